@@ -1,0 +1,19 @@
+# Team tool commands. Nothing outside tools/ names these tools; the Makefile calls the macros below.
+
+# SIMULATION
+# $(1) file list, $(2) top, $(3) seed, $(4) extra arguments (plusargs, -G parameters)
+SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
+SIM_PARAM = -G $(1)
+# Random start state of every register below module $(1), drawn from seed $(2)
+SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
+SIM_VERSION = poppy --version
+
+# ELABORATION CHECK
+# $(1) top, $(2) file list, $(3) parameter assignments NAME=VALUE
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G ,$(3)) -f $(2)
+ELAB_VERSION = gatesyn --version
+
+# SYNTHESIS
+SYN_VERSION = gatesyn --version
+EQ_VERSION = eqcheck --version
+PNR_EXE = $(shell command -v laypnr)
