@@ -1,0 +1,64 @@
+# Coleraine-MIMO build, check and test targets.
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+
+TOP := cm_top
+RTL_F := rtl/cm_top.f
+BUILDS := ul64 ul16
+PARAMS_ul64 := N_ANT=64 N_BEAM=16 TRX_EN=0
+PARAMS_ul16 := N_ANT=16 N_BEAM=4 TRX_EN=0
+
+include tools/sim.mk
+include dv/tests.mk
+
+.PHONY: all ci lint lint-verilator lint-slang elab test clean versions
+
+all: lint elab test
+
+ci: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) rtl/lint.vlt -f $(RTL_F)
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-slang-%:
+	slang -q --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_F)
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call ELAB_CHECK,$(TOP),$(RTL_F),$(PARAMS_$*))
+
+# SIMULATION REGRESSION
+test:
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/test/,$(addsuffix .rc,$(TESTS))) || true
+	@dv/scripts/regress_summary.sh $(BUILD)/test dv/known_failures.txt
+
+$(BUILD)/test/%.rc:
+	@mkdir -p $(@D)
+	@echo "run   $*"
+	@timeout $(TEST_TIMEOUT) $(call SIM_RUN,$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS)) \
+	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $@
+
+test-%:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/$*.rc
+	@$(MAKE) --no-print-directory $(BUILD)/test/$*.rc
+	@tail -n 5 $(BUILD)/test/$*.log
+
+versions:
+	@$(SIM_VERSION); $(ELAB_VERSION); verilator --version; slang --version
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to its own copy of the tree and run its test there.
+# These are deliberate test bugs, never applied to the product tree.
+# A mutant is killed when its test fails; a copy that does not build is reported as such, never as killed.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/table.tsv
+out=$root/build/mutants
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$out/$id
+  rm -rf "$copy" && mkdir -p "$copy"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    printf '%s\tline-gone\t%s\n' "$id" "$test"
+    return
+  fi
+  NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  (cd "$copy" && make --no-print-directory test-"$test" BUILD=build > "$copy/run.log" 2>&1)
+  local log=$copy/build/test/$test.log rc
+  rc=$(cat "$copy/build/test/$test.rc" 2>/dev/null || echo missing)
+  if grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)" "$log" 2>/dev/null && ! grep -q "^TEST" "$log"; then
+    printf '%s\tno-build\t%s\n' "$id" "$test"
+  elif [ "$rc" = "0" ] && grep -q "^TEST PASSED" "$log"; then
+    printf '%s\tsurvived\t%s\n' "$id" "$test"
+  elif [ "$rc" = "124" ]; then
+    printf '%s\ttimeout\t%s\n' "$id" "$test"
+  else
+    printf '%s\tkilled\t%s\n' "$id" "$test"
+  fi
+}
+export -f run_one
+export out root
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line class operator old new test; do
+  [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
+  grep -q "^$test\b" "$root/dv/mutants/ci_tests.txt" 2>/dev/null || [ -n "${ALL:-}" ] || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$out/results.tsv"
+
+cat "$out/results.tsv"
+total=$(wc -l < "$out/results.tsv")
+killed=$(grep -c $'\tkilled\t' "$out/results.tsv")
+echo "mutants: $killed killed of $total run"
+[ "$total" -gt 0 ] || { echo "no mutant was run"; exit 1; }
+status=0
+while IFS=$'\t' read -r id result test; do
+  [ "$result" = killed ] && continue
+  if grep -q "^$id\b" "$root/dv/mutants/waived.txt" 2>/dev/null; then
+    echo "$id $result, waived: $(grep "^$id\b" "$root/dv/mutants/waived.txt" | cut -f2-)"
+  else
+    echo "$id $result against $test"
+    status=1
+  fi
+done < "$out/results.tsv"
+exit $status
