@@ -1,0 +1,240 @@
+Ingress
+-------
+
+The ingress unit (``cm_ingress``) takes the UL resource elements from ``N_PORT`` AXI4-Stream ports, lines up
+the beats that belong to one subcarrier, checks their tags and writes each complete vector into an elastic
+buffer. The MAC array takes vectors from the buffer head. Every vector carries three stamps: the arrival cycle
+of its port 0 beat, the absolute slot and the symbol type. The arrival stamp is what makes the UL latency
+fixed, because egress plays every beam beat out at its arrival plus ``L_UL``.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_ul_tvalid``
+     - in
+     - ``N_PORT``
+     - beat offered
+   * - ``s_ul_tready``
+     - out
+     - ``N_PORT``
+     - beat taken when high together with ``tvalid``
+   * - ``s_ul_tdata``
+     - in
+     - ``N_PORT`` x 512
+     - antenna ``16p+i`` of port ``p`` at bits [32i+31:32i], I in [15:0], Q in [31:16]
+   * - ``s_ul_tuser``
+     - in
+     - ``N_PORT`` x ``TAG_W``
+     - ``cm_tag_t``: slot, symbol, subband, subcarrier
+   * - ``s_ul_tlast``
+     - in
+     - ``N_PORT``
+     - last subcarrier of the symbol
+   * - ``tim_ing_ul_valid``
+     - in
+     - 1
+     - the timing unit publishes a UL position
+   * - ``tim_ing_ul_sym_start``
+     - in
+     - 1
+     - first cycle of a UL symbol
+   * - ``tim_ing_ul_slot``, ``tim_ing_ul_symbol``
+     - in
+     - ``SLOT_W``, ``SYMBOL_W``
+     - expected UL slot and symbol
+   * - ``tim_ing_ul_abs_slot``
+     - in
+     - ``ABS_SLOT_W``
+     - absolute slot number
+   * - ``tim_ing_ul_sym_type``
+     - in
+     - ``cm_sym_type_e``
+     - symbol type of the published symbol
+   * - ``tim_all_ul_epoch_cur``, ``tim_all_ul_epoch_next``
+     - in
+     - ``cm_epoch_t``
+     - current and next UL epoch, for ``n_subband``
+   * - ``ing_mac_vec_valid``
+     - out
+     - 1
+     - a vector is offered to the MAC array
+   * - ``mac_ing_vec_ready``
+     - in
+     - 1
+     - the MAC array takes the vector in this cycle
+   * - ``ing_mac_vec_desc``
+     - out
+     - ``cm_vec_desc_t``
+     - descriptor of the offered vector
+   * - ``ing_mac_vec_data``
+     - out
+     - ``N_ANT`` x 32
+     - antenna ``a`` at bits [32a+31:32a]
+   * - ``ing_ctl_alarm``
+     - out
+     - ``cm_alarm_t``
+     - one-cycle pulses on ``tag_error``, ``underrun`` and ``overrun``, other bits zero
+   * - ``ing_ctl_quiet``
+     - out
+     - 1
+     - soft reset seen and nothing left in flight
+
+The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset`` and ``ctl_all_static``.
+
+Port handshake
+~~~~~~~~~~~~~~
+
+``s_ul_tready`` is a flop. It is high in every cycle that follows a cycle with ``ctl_all_enable`` high and
+``ctl_all_soft_reset`` low, and it is low during and in the first cycle after a hardware reset. The upstream is
+never stalled, so a source that sees ``tready`` low must treat the beat as lost. Every beat taken on every active
+port goes into that port's own deskew FIFO.
+
+We define cycle numbers by a 16-bit free-running counter that hardware reset clears. A beat is taken in cycle
+``c`` when ``tvalid`` and ``tready`` are high in that cycle. The arrival stamp of a vector is the counter value
+in the cycle in which its port 0 beat was taken. Egress keeps an identical counter.
+
+Upstream contract
+~~~~~~~~~~~~~~~~~
+
+The upstream must keep to the following rules. Under them no vector is dropped and every beam beat meets its
+due cycle.
+
+* Rate: in any window of ``4n`` cycles at most ``n + B`` vectors are taken on port 0, with ``B = 16``. At 273
+  PRBs a symbol of 3,276 vectors at one vector every 4 cycles uses 13,104 cycles.
+* Skew: every beat of a vector is taken within ``W = 4`` cycles of that vector's port 0 beat, before or after it.
+* Order: on every port the beats follow subcarrier order, and all ports carry the same sequence of tags.
+
+Deskew and vector assembly
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A vector is the set of one beat from every active port with equal ``tuser`` and ``tlast``. Each port has an
+8-entry FIFO. A beat is visible at its FIFO head from two cycles after it was taken. The age of a head beat is
+the current cycle minus the cycle in which it was taken.
+
+In every cycle the heads are examined once, in this order:
+
+#. If port 0 has a head and every active port has a head equal to it, the vector is formed and all heads are
+   removed.
+#. Otherwise, if port 0 has a head and other ports have heads behind it (same slot and symbol, lower
+   subcarrier), those heads are removed at once with one ``underrun`` alarm, because their port 0 beat can no
+   longer come.
+#. Otherwise, if any head is stale, the stale head of the lowest port is taken as the reference. A port 0
+   head is stale from an age of ``W + 3`` and a head of another port from ``2W + 3``, because such a beat may
+   lead its port 0 beat by ``W``. It is removed together with every other head that is not ahead of it. A head is ahead
+   of the reference when its slot or symbol differs from the reference's or its subcarrier is higher. One alarm
+   is raised: ``tag_error`` if every active port lost a head and at least one of them differs from the
+   reference in tag or ``tlast``, because the ports then disagree on one position, and ``underrun`` otherwise.
+#. Otherwise nothing is removed.
+
+A head that is ahead of the reference belongs to a later vector, which is the case of a beat that went missing
+on that port, so it is kept and the lost vector counts as an underrun. A FIFO that is
+full when a beat is taken drops that beat and raises ``overrun``. Under the contract this never happens, because
+a head leaves within ``2W + 3`` cycles.
+
+A vector formed from beats that arrive with zero skew is offered to the MAC array 6 cycles after its port 0 beat
+was taken, and with the full skew ``W`` after 10 cycles, when the buffer is empty and the MAC array is ready.
+
+32-antenna operation
+~~~~~~~~~~~~~~~~~~~~
+
+With ``ant64`` clear on a 64-antenna build only ports 0 and 1 are active. Ports 2 and 3 keep ``tready`` high
+while enabled, their beats are discarded unchecked, and antennas 32 to 63 of every vector read as zero. The
+UL16 build has one port, which is port 0.
+
+Tag checks
+~~~~~~~~~~
+
+Every formed vector is checked against the tag of the previous vector that reached the check, whether that one
+passed or not. A vector starts a new symbol when its slot or symbol differs from the previous vector's, or when
+it is the first vector after reset or soft reset. With ``S = 12 * n_prb - 1`` the checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - position
+     - ``tim_ing_ul_valid`` was high and the tag's slot and symbol equal ``tim_ing_ul_slot`` and
+       ``tim_ing_ul_symbol``, all taken in the cycle of the port 0 beat
+   * - subcarrier order
+     - the subcarrier is 0 in a new symbol and the previous subcarrier plus one otherwise
+   * - subcarrier range
+     - the subcarrier is at most ``S``
+   * - last flag
+     - ``tlast`` is high exactly when the subcarrier is ``S``
+   * - subband
+     - the subband is below ``n_subband`` of the vector's epoch, and in the same symbol at least the previous
+       vector's subband
+
+The vector's epoch is ``tim_all_ul_epoch_next`` when its absolute slot is at or after that epoch's
+``first_slot`` (modulo 2^16), and ``tim_all_ul_epoch_cur`` otherwise. A vector that fails any check is dropped
+with one ``tag_error`` pulse. Note that a missing vector inside a symbol costs its successor as well, because the
+successor fails the subcarrier order check.
+
+Short symbols
+~~~~~~~~~~~~~
+
+A symbol is open from its first vector that reaches the check until a vector with ``tlast`` does. A symbol that
+is still open when it ends has ended short and raises one ``underrun`` pulse. It has ended when a vector of
+another symbol reaches the check, or 16 cycles after ``tim_ing_ul_sym_start`` if its slot and symbol then differ
+from the published position, whichever comes first. A vector that reaches the check in the cycle of the 16-cycle check decides alone.
+Nothing is dropped for a short symbol.
+
+Elastic buffer
+~~~~~~~~~~~~~~
+
+Vectors that pass are written into a 32-entry buffer of ``N_ANT`` x 32 bits, with the descriptor in a FIFO beside
+it, and offered to the MAC array in order. The buffer holds 32 vectors besides the one offered. A vector that
+finds it full is dropped with one ``overrun`` pulse. The offered vector stays on ``ing_mac_vec_*`` until the MAC array takes it, and the next one can be offered
+in the following cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor field
+     - Value
+   * - ``tag``, ``last``
+     - ``tuser`` and ``tlast`` of the beats
+   * - ``sym_type``
+     - ``tim_ing_ul_sym_type`` in the cycle of the port 0 beat
+   * - ``abs_slot``
+     - ``tim_ing_ul_abs_slot`` in the cycle of the port 0 beat
+   * - ``arrival``
+     - counter value in the cycle of the port 0 beat
+
+Under the contract the buffer holds at most ``B + 3`` vectors while the MAC array spends 4 cycles on every vector,
+so a vector waits at most ``4 * (B + 3)`` cycles at the head.
+
+Alarms
+~~~~~~
+
+Each dropped vector and each short symbol gives exactly one pulse on its alarm bit. When two events of the same
+kind fall in one cycle the second pulse follows one cycle later, so the counters in the control unit count every
+event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - ``tag_error``
+     - vector dropped by a tag check, or ports that disagree at deskew
+   * - ``underrun``
+     - beat missing past the skew window, or a symbol that ended short
+   * - ``overrun``
+     - elastic buffer or a deskew FIFO full
+
+Soft reset and hardware reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ctl_all_soft_reset`` is high ``tready`` is low on every port, the deskew FIFOs, the check state and the
+elastic buffer are emptied, and ``ing_mac_vec_valid`` is low. ``ing_ctl_quiet`` rises in the second cycle of the
+soft reset and stays high until it ends. Vectors in flight are lost without alarms. The first beat taken after a
+soft reset or a hardware reset starts a new symbol at the check.
