@@ -1,0 +1,533 @@
+// Unit testbench of the covariance store against an entry-by-entry model.
+module tb_cov_store;
+  import cm_pkg::*;
+
+  parameter int unsigned N_ANT = 64;
+
+  localparam int unsigned N_SUB = SUBBAND_MAX;
+  localparam int unsigned GUARD = 64;
+  localparam int unsigned LANES = 16;
+  localparam int unsigned LANE_W = 2 * MAC_ACC_W;
+  localparam int unsigned ENTRIES = N_ANT * (N_ANT + 1) / 2;
+  localparam int unsigned WORDS = (ENTRIES + LANES - 1) / LANES;
+  localparam int unsigned RING = 8;  // model slots, indexed by absolute slot modulo RING
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        ctl_all_enable;
+  logic                                        ctl_all_soft_reset;
+  cm_static_cfg_t                              ctl_all_static;
+  cm_epoch_t                                   tim_all_ul_epoch_cur;
+  cm_epoch_t                                   tim_all_ul_epoch_next;
+  logic                                        tim_ws_ul_slot_start;
+  logic           [ABS_SLOT_W-1:0]             tim_ws_ul_abs_slot;
+  logic                                        tim_all_realign;
+  logic                                        mac_cov_drain_valid;
+  logic                                        cov_mac_drain_ready;
+  logic           [ SUBBAND_W-1:0]             mac_cov_drain_subband;
+  logic           [ABS_SLOT_W-1:0]             mac_cov_drain_abs_slot;
+  logic           [          11:0]             mac_cov_drain_entry_base;
+  logic           [     LANES-1:0][LANE_W-1:0] mac_cov_drain_entry;
+  logic                                        cov_seq_occ_valid;
+  logic                                        seq_cov_occ_take;
+  logic                                        cov_seq_occ_bank;
+  logic           [ABS_SLOT_W-1:0]             cov_seq_occ_abs_slot;
+  cm_epoch_cfg_t                               cov_seq_occ_cfg;
+  logic                                        seq_cov_avg_start;
+  logic                                        seq_cov_avg_bank;
+  logic           [ SUBBAND_W-1:0]             seq_cov_avg_subband;
+  logic           [           3:0]             seq_cov_avg_k;
+  logic                                        seq_cov_avg_release;
+  logic                                        cov_seq_avg_done;
+  logic                                        cov_seq_avg_restart;
+  logic signed    [          54:0]             cov_seq_trace;
+  logic                                        nrm_cov_rd_valid;
+  logic           [ SUBBAND_W-1:0]             nrm_cov_rd_subband;
+  logic           [           7:0]             nrm_cov_rd_word;
+  logic           [   2*LANES-1:0][LANE_W-1:0] cov_nrm_rd_data;
+  cm_alarm_t                                   cov_ctl_alarm;
+  logic                                        cov_ctl_quiet;
+
+  cm_cov_store #(
+      .N_ANT      (N_ANT),
+      .CLOSE_GUARD(GUARD)
+  ) u_dut (
+      .*
+  );
+
+  // Reset falls before the first clock edge, so a random start state is cleared
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // MODEL
+  // ---------------------------------------------------------------------------
+  longint acc_model      [   RING] [  N_SUB][ENTRIES] [2];
+  longint avg_model      [  N_SUB] [ENTRIES][      2];
+  bit     avg_valid_model[  N_SUB];
+  bit     diagonal       [ENTRIES];
+  int     errors;
+  int     no_bank_alarms;
+  int     checks;
+
+  function automatic void build_diagonal();
+    int unsigned start;
+    start = 0;
+    for (int e = 0; e < ENTRIES; e++) diagonal[e] = 1'b0;
+    for (int r = 0; r < N_ANT; r++) begin
+      diagonal[start] = 1'b1;
+      start += N_ANT - r;
+    end
+  endfunction
+
+  function automatic void clear_slot(int unsigned slot);
+    for (int s = 0; s < N_SUB; s++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        acc_model[slot%RING][s][e][0] = 0;
+        acc_model[slot%RING][s][e][1] = 0;
+      end
+    end
+  endfunction
+
+  function automatic longint random_value(bit nonnegative);
+    longint value;
+    value = {$urandom, $urandom};
+    value = value >>> 25;  // 39-bit signed
+    if (nonnegative && value < 0) value = -value;
+    return value;
+  endfunction
+
+  // Written with the exact rounding of the specification: add 2^(k-1), shift arithmetically
+  function automatic longint average(longint avg, longint acc, int k);
+    longint offset;
+    offset = (k == 0) ? 0 : (longint'(1) <<< (k - 1));
+    return avg + ((acc - avg + offset) >>> k);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cov_ctl_alarm.no_bank) no_bank_alarms++;
+    if (rst_n) begin
+      cm_alarm_t other;
+      other = cov_ctl_alarm;
+      other.no_bank = 1'b0;
+      if (other != '0) begin
+        $error("cov store raised an alarm other than no_bank");
+        errors++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAIN DRIVER (inputs change on the falling edge)
+  // ---------------------------------------------------------------------------
+  // Scrambled order sends the even words first, so beats of one parity meet back to back
+  task automatic send_run(int unsigned slot, int unsigned subband, bit expect_taken, bit gaps, bit scrambled = 1'b0);
+    for (int unsigned index = 0; index < WORDS; index++) begin
+      bit taken;
+      int unsigned word;
+      word = index;
+      if (scrambled) word = (2 * index < WORDS) ? 2 * index : 2 * index - (2 * ((WORDS + 1) / 2)) + 1;
+      if (gaps && ($urandom % 5 == 0)) begin
+        repeat (1 + $urandom % 2) @(negedge clk);
+      end
+      mac_cov_drain_valid      = 1'b1;
+      mac_cov_drain_subband    = SUBBAND_W'(subband);
+      mac_cov_drain_abs_slot   = ABS_SLOT_W'(slot);
+      mac_cov_drain_entry_base = 12'(word * LANES);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        int unsigned e;
+        longint re;
+        longint im;
+        e  = word * LANES + lane;
+        re = 0;
+        im = 0;
+        if (e < ENTRIES) begin
+          re = random_value(diagonal[e]);
+          im = random_value(1'b0);  // also on the diagonal, where the store must drop it
+        end
+        mac_cov_drain_entry[lane] = {im[MAC_ACC_W-1:0], re[MAC_ACC_W-1:0]};
+        if (e < ENTRIES && expect_taken) begin
+          acc_model[slot%RING][subband][e][0] += re;
+          if (!diagonal[e]) acc_model[slot%RING][subband][e][1] += im;
+        end
+      end
+      taken = 1'b0;
+      while (!taken) begin
+        taken = cov_mac_drain_ready;
+        @(negedge clk);
+      end
+      mac_cov_drain_valid = 1'b0;
+    end
+  endtask
+
+  task automatic slot_start(int unsigned slot);
+    tim_ws_ul_slot_start = 1'b1;
+    tim_ws_ul_abs_slot   = ABS_SLOT_W'(slot);
+    @(negedge clk);
+    tim_ws_ul_slot_start = 1'b0;
+  endtask
+
+  task automatic wait_guard();
+    repeat (GUARD + 8) @(negedge clk);
+  endtask
+
+  // With no other occasion closed, the offer comes exactly with the guard
+  task automatic wait_guard_checked();
+    int offered_at;
+    offered_at = -1;
+    for (int wait_cycles = 1; wait_cycles <= GUARD + 8; wait_cycles++) begin
+      if (cov_seq_occ_valid && offered_at < 0) offered_at = wait_cycles;
+      @(negedge clk);
+    end
+    if (offered_at != GUARD + 1) begin
+      $error("occasion offered %0d cycles after the slot start, expected %0d", offered_at, GUARD + 1);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER SIDE
+  // ---------------------------------------------------------------------------
+  task automatic take_occasion(int unsigned slot, output logic bank, output cm_epoch_cfg_t cfg);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (!cov_seq_occ_valid) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 10000) begin
+        $error("no occasion offered, expected slot %0d", slot);
+        errors++;
+        return;
+      end
+    end
+    if (cov_seq_occ_abs_slot != ABS_SLOT_W'(slot)) begin
+      $error("offered slot %0d, expected %0d", cov_seq_occ_abs_slot, slot);
+      errors++;
+    end
+    bank = cov_seq_occ_bank;
+    cfg = cov_seq_occ_cfg;
+    seq_cov_occ_take = 1'b1;
+    @(negedge clk);
+    seq_cov_occ_take = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic start_pass(logic bank, int unsigned subband, int unsigned k, bit release_bank);
+    seq_cov_avg_start   = 1'b1;
+    seq_cov_avg_bank    = bank;
+    seq_cov_avg_subband = SUBBAND_W'(subband);
+    seq_cov_avg_k       = 4'(k);
+    seq_cov_avg_release = release_bank;
+    @(negedge clk);
+    seq_cov_avg_start = 1'b0;
+  endtask
+
+  task automatic finish_pass(int unsigned slot, int unsigned subband, int unsigned k);
+    longint trace;
+    bit     restart;
+    int     wait_cycles;
+    wait_cycles = 0;
+    while (!cov_seq_avg_done) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 1000) begin
+        $error("averaging pass did not finish");
+        errors++;
+        return;
+      end
+    end
+    restart = !avg_valid_model[subband];
+    trace   = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int part = 0; part < 2; part++) begin
+        longint acc;
+        acc = acc_model[slot%RING][subband][e][part];
+        avg_model[subband][e][part] = restart ? acc : average(avg_model[subband][e][part], acc, k);
+      end
+      if (diagonal[e]) trace += avg_model[subband][e][0];
+    end
+    avg_valid_model[subband] = 1'b1;
+    checks++;
+    if (cov_seq_avg_restart != restart) begin
+      $error("slot %0d subband %0d: restart flag %0b, expected %0b", slot, subband, cov_seq_avg_restart, restart);
+      errors++;
+    end
+    if (cov_seq_trace != 55'(trace)) begin
+      $error("slot %0d subband %0d: trace %0d, expected %0d", slot, subband, cov_seq_trace, trace);
+      errors++;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic check_avg(int unsigned subband);
+    int mismatches;
+    mismatches = 0;
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      nrm_cov_rd_valid   = 1'b1;
+      nrm_cov_rd_subband = SUBBAND_W'(subband);
+      nrm_cov_rd_word    = 8'(word);
+      @(negedge clk);
+      nrm_cov_rd_valid = 1'b0;
+      @(negedge clk);
+      for (int unsigned lane = 0; lane < 2 * LANES; lane++) begin
+        int unsigned e;
+        logic [MAC_ACC_W-1:0] re;
+        logic [MAC_ACC_W-1:0] im;
+        e = word * LANES + lane;
+        if (e < ENTRIES) begin
+          re = MAC_ACC_W'(avg_model[subband][e][0]);
+          im = MAC_ACC_W'(avg_model[subband][e][1]);
+          if (cov_nrm_rd_data[lane] != {im, re}) begin
+            if (mismatches < 5) begin
+              $error("AVG subband %0d entry %0d: %h, expected %h", subband, e, cov_nrm_rd_data[lane], {im, re});
+            end
+            mismatches++;
+          end
+        end
+      end
+    end
+    checks++;
+    errors += mismatches;
+  endtask
+
+  // One whole occasion: take it, run its passes, read every AVG back
+  task automatic run_jobs(int unsigned slot, int unsigned expect_k, int unsigned expect_subbands);
+    logic          bank;
+    cm_epoch_cfg_t cfg;
+    take_occasion(slot, bank, cfg);
+    if (cfg.k_forget != 4'(expect_k) || cfg.n_subband != 3'(expect_subbands)) begin
+      $error("slot %0d: captured k %0d and subbands %0d, expected %0d and %0d", slot, cfg.k_forget, cfg.n_subband,
+             expect_k, expect_subbands);
+      errors++;
+    end
+    for (int unsigned s = 0; s < expect_subbands; s++) begin
+      start_pass(bank, s, cfg.k_forget, s == expect_subbands - 1);
+      finish_pass(slot, s, cfg.k_forget);
+      check_avg(s);
+    end
+  endtask
+
+  task automatic sounding(int unsigned slot, int unsigned symbols, int unsigned subbands, bit expect_taken);
+    for (int unsigned symbol = 0; symbol < symbols; symbol++) begin
+      for (int unsigned s = 0; s < subbands; s++) send_run(slot, s, expect_taken, 1'b1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic          bank;
+    cm_epoch_cfg_t cfg;
+    errors = 0;
+    checks = 0;
+    no_bank_alarms = 0;
+    build_diagonal();
+    for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    for (int slot = 0; slot < RING; slot++) clear_slot(slot);
+
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    ctl_all_enable = 1'b1;
+    ctl_all_soft_reset = 1'b0;
+    ctl_all_static = '0;
+    ctl_all_static.ant64 = 1'b1;
+    tim_all_ul_epoch_cur = '0;
+    tim_all_ul_epoch_cur.cfg = '{
+        n_beam: 5'd16,
+        n_subband: 3'd4,
+        sweeps: 4'd8,
+        k_forget: 4'd2,
+        d_delay: 3'd2,
+        out_shift: 3'd0
+    };
+    tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
+    tim_all_ul_epoch_next.first_slot = 16'd100;
+    tim_all_ul_epoch_next.cfg.k_forget = 4'd4;
+    tim_all_ul_epoch_next.cfg.n_subband = 3'd2;
+    tim_ws_ul_slot_start = 1'b0;
+    tim_ws_ul_abs_slot = '0;
+    tim_all_realign = 1'b0;
+    mac_cov_drain_valid = 1'b0;
+    mac_cov_drain_subband = '0;
+    mac_cov_drain_abs_slot = '0;
+    mac_cov_drain_entry_base = '0;
+    mac_cov_drain_entry = '0;
+    seq_cov_occ_take = 1'b0;
+    seq_cov_avg_start = 1'b0;
+    seq_cov_avg_bank = 1'b0;
+    seq_cov_avg_subband = '0;
+    seq_cov_avg_k = '0;
+    seq_cov_avg_release = 1'b0;
+    nrm_cov_rd_valid = 1'b0;
+    nrm_cov_rd_subband = '0;
+    nrm_cov_rd_word = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // First occasion, closed by the guard after the slot start; every AVG starts invalid
+    $display("case first_occasion");
+    clear_slot(10);
+    sounding(10, 2, 4, 1'b1);
+    slot_start(11);
+    wait_guard_checked();
+    run_jobs(10, 2, 4);
+
+    // Two closed occasions, the second closed by a newer beat, then one skipped for want of a bank
+    $display("case two_closed_and_skip");
+    clear_slot(11);
+    clear_slot(12);
+    sounding(11, 1, 4, 1'b1);
+    sounding(12, 2, 4, 1'b1);
+    slot_start(13);
+    wait_guard();
+    sounding(14, 1, 2, 1'b0);
+    run_jobs(11, 2, 4);
+    run_jobs(12, 2, 4);
+    if (no_bank_alarms != 1) begin
+      $error("no_bank alarms %0d, expected 1", no_bank_alarms);
+      errors++;
+    end
+
+    // Next epoch: k = 4 on two subbands, then a soft reset inside the pass of subband 1
+    $display("case epoch_and_soft_reset");
+    clear_slot(100);
+    sounding(100, 1, 3, 1'b1);
+    slot_start(101);
+    wait_guard_checked();
+    run_jobs(100, 4, 2);
+    clear_slot(102);
+    sounding(102, 1, 2, 1'b1);
+    slot_start(103);
+    wait_guard_checked();
+    take_occasion(102, bank, cfg);
+    start_pass(bank, 0, cfg.k_forget, 1'b0);
+    finish_pass(102, 0, cfg.k_forget);
+    check_avg(0);
+    start_pass(bank, 1, cfg.k_forget, 1'b1);
+    repeat (WORDS / 2) @(negedge clk);
+    ctl_all_soft_reset = 1'b1;
+    avg_valid_model[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    if (!cov_ctl_quiet) begin
+      $error("not quiet in soft reset");
+      errors++;
+    end
+    ctl_all_soft_reset = 1'b0;
+    @(negedge clk);
+    if (cov_seq_occ_valid) begin
+      $error("occasion offered after soft reset");
+      errors++;
+    end
+    clear_slot(104);
+    sounding(104, 1, 2, 1'b1);
+    slot_start(105);
+    wait_guard_checked();
+    run_jobs(104, 4, 2);
+
+    // k = 0 replaces the average
+    $display("case k_zero");
+    tim_all_ul_epoch_next.cfg.k_forget = 4'd0;
+    clear_slot(106);
+    sounding(106, 1, 2, 1'b1);
+    slot_start(107);
+    wait_guard_checked();
+    run_jobs(106, 0, 2);
+
+    // An antenna count change invalidates every AVG
+    $display("case antenna_count_change");
+    tim_all_ul_epoch_next.cfg.k_forget = 4'd3;
+    ctl_all_enable = 1'b0;
+    @(negedge clk);
+    ctl_all_static.ant64 = 1'b0;
+    @(negedge clk);
+    ctl_all_enable = 1'b1;
+    for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    clear_slot(108);
+    sounding(108, 1, 2, 1'b1);
+    slot_start(109);
+    wait_guard_checked();
+    run_jobs(108, 3, 2);
+
+    // A realignment abandons the open occasion, and its later beats are dropped
+    $display("case realign");
+    clear_slot(110);
+    clear_slot(111);
+    sounding(110, 1, 1, 1'b0);
+    tim_all_realign = 1'b1;
+    @(negedge clk);
+    tim_all_realign = 1'b0;
+    sounding(110, 1, 1, 1'b0);
+    sounding(111, 1, 2, 1'b1);
+    slot_start(112);
+    wait_guard_checked();
+    run_jobs(111, 3, 2);
+
+    // Back-to-back beats of one parity stall the drain for a cycle and lose nothing
+    $display("case same_parity");
+    clear_slot(113);
+    for (int unsigned s = 0; s < 2; s++) send_run(113, s, 1'b1, 1'b0, 1'b1);
+    slot_start(114);
+    wait_guard_checked();
+    run_jobs(113, 3, 2);
+
+    // Drains into the open bank while the passes read the closed one
+    $display("case drain_during_jobs");
+    clear_slot(115);
+    clear_slot(116);
+    sounding(115, 2, 2, 1'b1);
+    slot_start(116);
+    wait_guard_checked();
+    fork
+      run_jobs(115, 3, 2);
+      sounding(116, 3, 2, 1'b1);
+    join
+    slot_start(117);
+    wait_guard_checked();
+    run_jobs(116, 3, 2);
+
+    // A soft reset in mid-drain drops the occasion, and later beats of its slot are dropped too
+    $display("case soft_reset_in_drain");
+    clear_slot(118);
+    clear_slot(119);
+    fork
+      sounding(118, 2, 2, 1'b0);
+      begin
+        repeat (WORDS + 3) @(negedge clk);
+        ctl_all_soft_reset = 1'b1;
+        repeat (3) @(negedge clk);
+        ctl_all_soft_reset = 1'b0;
+      end
+    join
+    sounding(119, 1, 2, 1'b1);
+    slot_start(120);
+    wait_guard_checked();
+    run_jobs(119, 3, 2);
+
+    repeat (10) @(negedge clk);
+    if (no_bank_alarms != 1) begin
+      $error("no_bank alarms %0d at the end, expected 1", no_bank_alarms);
+      errors++;
+    end
+    if (errors != 0) $display("TEST FAILED tb_cov_store errors=%0d", errors);
+    if (errors != 0) $fatal(1, "tb_cov_store FAILED: %0d errors in %0d checks", errors, checks);
+    $display("tb_cov_store PASSED: %0d checks, N_ANT %0d", checks, N_ANT);
+    if (checks == 0) $fatal(1, "tb_cov_store checked nothing");
+    $display("TEST PASSED tb_cov_store checks=%0d", checks);
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $fatal(1, "tb_cov_store timed out");
+  end
+
+endmodule

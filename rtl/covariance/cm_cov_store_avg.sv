@@ -1,0 +1,150 @@
+// Averaging datapath of the covariance store, from the RAM read to the write-back and the trace.
+module cm_cov_store_avg
+  import cm_pkg::*;
+#(
+    parameter  int unsigned LANES      = 16,
+    parameter  int unsigned WORD_IDX_W = 8,
+    parameter  int unsigned TRACE_W    = 55,
+    localparam int unsigned LANE_W     = 2 * MAC_ACC_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // word issued to the RAMs in this cycle
+    input logic                  issue,
+    input logic [WORD_IDX_W-1:0] issue_word,
+    input logic                  issue_written,
+    input logic [     LANES-1:0] issue_diagonal,
+    input logic                  replace,
+    input logic [           3:0] k,
+
+    // both parities of the accumulation bank and of AVG, one cycle after the issue
+    input logic [LANES-1:0][LANE_W-1:0] acc_rdata[2],
+    input logic [LANES-1:0][LANE_W-1:0] avg_rdata[2],
+
+    output logic                                     write_valid,
+    output logic        [WORD_IDX_W-1:0]             write_word,
+    output logic        [     LANES-1:0][LANE_W-1:0] write_data,
+    output logic                                     done,
+    output logic signed [   TRACE_W-1:0]             trace
+);
+
+  localparam int unsigned PASS_LAT = 5;  // read to write-back
+  localparam int unsigned TREE_LAT = 5;  // write-back to trace
+  localparam int unsigned DIFF_W = MAC_ACC_W + 2;
+
+  logic        [PASS_LAT+TREE_LAT-1:0]             valid_pipe;
+  logic        [       WORD_IDX_W-1:0]             word_pipe  [PASS_LAT];
+  logic        [            LANES-1:0]             diag_pipe  [PASS_LAT];
+  logic                                            written_s1;
+  logic                                            written_s2;
+  logic        [            LANES-1:0][LANE_W-1:0] acc_s2;
+  logic        [            LANES-1:0][LANE_W-1:0] avg_s2;
+  logic signed [           DIFF_W-1:0]             diff_s3    [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             base_s3    [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             step_s4    [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             base_s4    [   LANES] [2];
+  logic signed [          TRACE_W-1:0]             tree_s6    [       8];
+  logic signed [          TRACE_W-1:0]             tree_s7    [       4];
+  logic signed [          TRACE_W-1:0]             tree_s8    [       2];
+  logic signed [          TRACE_W-1:0]             tree_s9;
+
+  assign write_valid = valid_pipe[PASS_LAT-1];
+  assign write_word  = word_pipe[PASS_LAT-1];
+  assign done        = valid_pipe[PASS_LAT+TREE_LAT-1] && !valid_pipe[PASS_LAT+TREE_LAT-2];
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+      trace      <= '0;
+    end else if (flush) begin
+      valid_pipe <= '0;
+      trace      <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[PASS_LAT+TREE_LAT-2:0], issue};
+      if (done) trace <= '0;
+      else if (valid_pipe[PASS_LAT+TREE_LAT-2]) trace <= trace + tree_s9;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AVERAGE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      word_pipe[0] <= issue_word;
+      diag_pipe[0] <= issue_diagonal;
+      written_s1   <= issue_written;
+    end
+    for (int unsigned i = 1; i < PASS_LAT; i++) begin
+      if (valid_pipe[i-1]) begin
+        word_pipe[i] <= word_pipe[i-1];
+        diag_pipe[i] <= diag_pipe[i-1];
+      end
+    end
+
+    if (valid_pipe[0]) begin
+      written_s2 <= written_s1;
+      acc_s2     <= acc_rdata[word_pipe[0][0]];
+      avg_s2     <= avg_rdata[word_pipe[0][0]];
+    end
+
+    // An invalid average is replaced, which is the formula with AVG = 0 and k = 0
+    if (valid_pipe[1]) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          logic signed [MAC_ACC_W-1:0] acc;
+          logic signed [MAC_ACC_W-1:0] avg;
+          acc = written_s2 ? acc_s2[lane][part*MAC_ACC_W+:MAC_ACC_W] : '0;
+          avg = replace ? '0 : avg_s2[lane][part*MAC_ACC_W+:MAC_ACC_W];
+          diff_s3[lane][part] <= DIFF_W'(acc) - DIFF_W'(avg);
+          base_s3[lane][part] <= avg;
+        end
+      end
+    end
+
+    if (valid_pipe[2]) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned part = 0; part < 2; part++) begin
+          logic signed [DIFF_W-1:0] rounded;
+          rounded = diff_s3[lane][part];
+          if (!replace && k != '0) rounded = rounded + (DIFF_W'(1) << (k - 1'b1));
+          step_s4[lane][part] <= MAC_ACC_W'(replace ? rounded : (rounded >>> k));
+          base_s4[lane][part] <= base_s3[lane][part];
+        end
+      end
+    end
+
+    if (valid_pipe[3]) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        // The result lies between AVG and ACC, so the 48-bit sum cannot wrap
+        write_data[lane] <= {base_s4[lane][1] + step_s4[lane][1], base_s4[lane][0] + step_s4[lane][0]};
+      end
+    end
+
+    // ---------------------------------------------------------------------------
+    // TRACE
+    // ---------------------------------------------------------------------------
+    if (valid_pipe[4]) begin
+      for (int unsigned i = 0; i < 8; i++) begin
+        logic signed [MAC_ACC_W-1:0] left;
+        logic signed [MAC_ACC_W-1:0] right;
+        left  = diag_pipe[4][2*i] ? write_data[2*i][MAC_ACC_W-1:0] : '0;
+        right = diag_pipe[4][2*i+1] ? write_data[2*i+1][MAC_ACC_W-1:0] : '0;
+        tree_s6[i] <= TRACE_W'(left) + TRACE_W'(right);
+      end
+    end
+    if (valid_pipe[5]) begin
+      for (int unsigned i = 0; i < 4; i++) tree_s7[i] <= tree_s6[2*i] + tree_s6[2*i+1];
+    end
+    if (valid_pipe[6]) begin
+      for (int unsigned i = 0; i < 2; i++) tree_s8[i] <= tree_s7[2*i] + tree_s7[2*i+1];
+    end
+    if (valid_pipe[7]) tree_s9 <= tree_s8[0] + tree_s8[1];
+  end
+
+endmodule
