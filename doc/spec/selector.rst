@@ -1,0 +1,206 @@
+Subspace selector and job sequence
+----------------------------------
+
+After the last sweep the Jacobi array holds the eigenvalues on its diagonal, in no particular order, and the
+eigenvector array holds the matching columns of V. The selector sorts the diagonal, reads the columns of the
+``L = n_beam`` largest eigenvalues, rotates each column so that its first element is real and positive, quantizes
+it to Q1.15 and writes it into the subband's free weight bank, beam 0 being the largest eigenvalue. It then hands
+the report record to control.
+
+Sorting
+~~~~~~~
+
+On ``jac_sel_done`` the selector captures ``jac_sel_diag`` (``N_ANT`` signed Q1.31 values) and sorts it in a
+bitonic network with a register after every compare-exchange stage (21 stages at 64 antennas, 10 at 16). The sort
+key of position ``p`` is the value with its sign bit inverted, followed by ``~p``, and the network orders keys
+from largest to smallest. Equal values therefore keep the lower position first, and every key is distinct, so the
+order is fully defined. The sorted list is ready 23 cycles after ``jac_sel_done`` at 64 antennas.
+
+Phase normalization
+~~~~~~~~~~~~~~~~~~~
+
+For beam ``b < L`` the selector reads column ``p_b``. Element ``a`` is ``v_a`` (Q2.30 real and imaginary parts).
+The phase of ``v_0`` is removed by a unit coefficient ``c + js``, close to ``2^17 * conj(v_0)/|v_0|``, found
+by CORDIC. Two CORDIC datapaths run in lockstep for 18 iterations: vectoring on ``(x, y) = v_0`` and rotation of
+``(p, q)`` by the same micro-rotations.
+
+* Start: ``x, y`` are ``v_0`` sign-extended to 34 bits and ``(p, q) = (P0, 0)`` with ``P0 = 318375``, which is
+  ``2^19`` divided by the CORDIC gain of 18 iterations, rounded. If ``x < 0`` then ``x, y, p`` are negated.
+* Iteration ``i`` (0 to 17): with ``d = +1`` if ``y >= 0`` and ``d = -1`` otherwise,
+  ``x' = x + d(y >>> i)``, ``y' = y - d(x >>> i)``, ``p' = p + d(q >>> i)``, ``q' = q - d(p >>> i)``.
+  ``>>>`` is an arithmetic shift, and ``p, q`` are 21-bit signed.
+* Coefficients: ``c = (p + 2) >>> 2`` and ``s = (q + 2) >>> 2`` (19-bit signed, Q1.17).
+* If both parts of ``v_0`` are zero, ``c = 2^17`` and ``s = 0``, so zero stays zero and the column is only
+  quantized.
+
+Quantization
+~~~~~~~~~~~~
+
+Each element is first rounded to Q2.18, ``r = sat20((v + 2^11) >>> 12)``, then multiplied and rounded to Q1.15:
+
+* ``W_re = r_re * c - r_im * s`` and ``W_im = r_re * s + r_im * c``,
+* ``w = sat16((W + 2^19) >>> 20)`` for each part,
+
+where ``sat_n`` saturates to the ``n``-bit two's complement range. The imaginary part of element 0 is set to zero,
+which removes the residual of the CORDIC angle. A weight word has I in ``[15:0]`` and Q in ``[31:16]``. Beams
+``L`` to ``N_BEAM - 1`` are written as zero.
+
+Beam schedule
+~~~~~~~~~~~~~
+
+Each beam takes ``P = D_eig + 20 + N_ANT/8 + 3`` cycles (33 at 64 antennas with the eigenvector read latency
+``D_eig = 2``): the column read, 18 CORDIC iterations and the coefficient rounding, then eight elements a cycle
+through the rounding, multiply and output stages, and the beam write on the last cycle of the period. Every beam
+of ``0`` to ``N_BEAM - 1`` runs the same schedule, so the selector always takes ``N_BEAM * P`` cycles after its
+start. When the job has no energy, the schedule runs with the write strobes held low.
+
+Report
+~~~~~~
+
+With the pulse ``sel_ctl_report_valid`` on the cycle after the last beam, the selector presents the report record,
+held until the next report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``abs_slot``
+     - 16
+     - absolute slot of the occasion
+   * - ``subband``
+     - 2
+     - subband of the job
+   * - ``shift``
+     - 7
+     - normalizer shift ``e`` (an eigenvalue in accumulator LSBs is the reported value times ``2^-e``)
+   * - ``sweeps``
+     - 4
+     - sweep count of the job
+   * - ``no_energy``
+     - 1
+     - trace was zero, weights kept
+   * - ``restart``
+     - 1
+     - AVG was invalid and was replaced by the accumulation
+   * - ``eigenvalues``
+     - ``N_ANT`` x 32
+     - sorted diagonal, largest first, Q1.31
+
+Selector ports
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``jac_sel_done``, ``jac_sel_diag``
+     - in
+     - 1, ``N_ANT`` x 32
+     - end of the decomposition and the final diagonal
+   * - ``sel_eig_rd_col``, ``eig_sel_col``
+     - out, in
+     - 6, ``N_ANT`` x ``cm_jac_cpx_t``
+     - V column read, data two cycles later
+   * - ``seq_sel_start``
+     - in
+     - 1
+     - start the beam schedule once the sort is ready
+   * - ``seq_sel_subband``, ``seq_sel_bank``, ``seq_sel_n_beam``, ``seq_sel_write``
+     - in
+     - 2, 1, 5, 1
+     - target of the writes, ``L`` and the write enable, sampled with the start
+   * - ``seq_sel_abs_slot``, ``seq_sel_shift``, ``seq_sel_sweeps``, ``seq_sel_no_energy``, ``seq_sel_restart``
+     - in
+     - 16, 7, 4, 1, 1
+     - report header fields, sampled with the start
+   * - ``sel_seq_done``
+     - out
+     - 1
+     - pulse with the report
+   * - ``sel_ws_wr_valid``, ``sel_ws_wr_subband``, ``sel_ws_wr_bank``, ``sel_ws_wr_beam``, ``sel_ws_wr_weights``
+     - out
+     - 1, 2, 1, 4, ``N_ANT`` x 32
+     - one beam a write
+   * - ``sel_ctl_report_valid`` and ``sel_ctl_report_*``
+     - out
+     - see Report
+     - report record
+   * - ``sel_ctl_quiet``
+     - out
+     - 1
+     - quiet in soft reset
+
+Job sequence
+~~~~~~~~~~~~
+
+The job sequencer runs one job at a time. It takes the oldest closed occasion from the covariance store and runs
+its subbands 0 to ``n_subband - 1``:
+
+1. averaging pass (the last subband's pass releases the bank),
+2. normalization and load, then the Jacobi decomposition with the occasion's sweep count,
+3. on ``jac_sel_done``, a request for the subband's free weight bank (``seq_ws_job_valid``). The sequencer
+   waits while ``ws_seq_bank_free`` is low, because a bank that is active or pending must never be written.
+   A no-energy job writes nothing and does not wait,
+4. the selector's beam schedule and report.
+
+After the last subband it pulses ``seq_ws_set_valid`` with the occasion's absolute slot, the mask of the subbands
+that ran and the keep mask of those that had no energy. The weight set is then complete.
+
+The sequencer has these ports besides those of the covariance store, normalizer and selector sections:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``jac_seq_done``
+     - in
+     - 1
+     - the Jacobi array's ``jac_sel_done``
+   * - ``seq_ws_job_valid``, ``seq_ws_job_abs_slot``, ``seq_ws_job_d_delay``
+     - out
+     - 1, 16, 3
+     - pulse at every job start, with the occasion's slot and ``D``
+   * - ``ws_seq_bank_free``, ``ws_seq_bank``
+     - in
+     - 4, 4
+     - per subband, a bank may be written and which one
+   * - ``seq_ws_set_valid``, ``seq_ws_set_abs_slot``, ``seq_ws_set_d_delay``, ``seq_ws_set_mask``,
+       ``seq_ws_set_keep``
+     - out
+     - 1, 16, 3, 4, 4
+     - the set is complete
+   * - ``seq_ctl_quiet``
+     - out
+     - 1
+     - quiet in soft reset
+
+Job cycle count
+~~~~~~~~~~~~~~~
+
+From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a job takes
+
+``C_job = C_avg + C_load + C_jac + C_sel``
+
+* ``C_avg = W + 12`` to ``seq_nrm_start``, ``W`` being the word count (142 at 64 antennas),
+* ``C_load = B + 7`` to ``nrm_jac_start``, ``B`` being the beat count (295 at 64 antennas),
+* ``C_jac``, the Jacobi array's cycles from ``nrm_jac_start`` to ``jac_sel_done`` (28,742 at 64 antennas and
+  8 sweeps, from its own section),
+* ``C_sel = S + 2 + N_BEAM * P`` to the last write, ``S`` being the sort stages (551 at 64 antennas).
+
+At 64 antennas ``C_job = 988 + C_jac``, which is 29,730 cycles at 8 sweeps and 36,912 at 10 sweeps, within the
+design budget of 40,000. The count does not depend on the matrix. At 16 antennas ``C_job = 172 + C_jac``. A
+job that waits for its weight bank is longer by the wait.
+
+Soft reset
+~~~~~~~~~~
+
+The selector and the sequencer drop their job at once. The write and report strobes fall, and the weight store
+abandons the pending set. ``sel_ctl_quiet`` and ``seq_ctl_quiet`` follow the soft reset one cycle later.

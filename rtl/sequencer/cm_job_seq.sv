@@ -1,0 +1,232 @@
+// Runs the jobs of each closed sounding occasion, one subband at a time.
+module cm_job_seq
+  import cm_pkg::*;
+#(
+    parameter  int unsigned N_SUB   = SUBBAND_MAX,
+    localparam int unsigned TRACE_W = 55
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_all_enable,
+    input logic ctl_all_soft_reset,
+
+    // covariance store
+    input  logic                           cov_seq_occ_valid,
+    output logic                           seq_cov_occ_take,
+    input  logic                           cov_seq_occ_bank,
+    input  logic          [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
+    input  cm_epoch_cfg_t                  cov_seq_occ_cfg,
+    output logic                           seq_cov_avg_start,
+    output logic                           seq_cov_avg_bank,
+    output logic          [ SUBBAND_W-1:0] seq_cov_avg_subband,
+    output logic          [           3:0] seq_cov_avg_k,
+    output logic                           seq_cov_avg_release,
+    input  logic                           cov_seq_avg_done,
+    input  logic                           cov_seq_avg_restart,
+    input  logic signed   [   TRACE_W-1:0] cov_seq_trace,
+
+    // normalizer
+    output logic                        seq_nrm_start,
+    output logic        [SUBBAND_W-1:0] seq_nrm_subband,
+    output logic signed [  TRACE_W-1:0] seq_nrm_trace,
+    output logic        [          3:0] seq_nrm_sweeps,
+    input  logic                        nrm_seq_done,
+    input  logic signed [          6:0] nrm_seq_shift,
+    input  logic                        nrm_seq_no_energy,
+
+    // Jacobi array
+    input logic jac_seq_done,
+
+    // weight store
+    output logic                   seq_ws_job_valid,
+    output logic [ ABS_SLOT_W-1:0] seq_ws_job_abs_slot,
+    output logic [            2:0] seq_ws_job_d_delay,
+    input  logic [SUBBAND_MAX-1:0] ws_seq_bank_free,
+    input  logic [SUBBAND_MAX-1:0] ws_seq_bank,
+    output logic                   seq_ws_set_valid,
+    output logic [ ABS_SLOT_W-1:0] seq_ws_set_abs_slot,
+    output logic [            2:0] seq_ws_set_d_delay,
+    output logic [SUBBAND_MAX-1:0] seq_ws_set_mask,
+    output logic [SUBBAND_MAX-1:0] seq_ws_set_keep,
+
+    // selector
+    output logic                         seq_sel_start,
+    output logic        [ SUBBAND_W-1:0] seq_sel_subband,
+    output logic                         seq_sel_bank,
+    output logic        [           4:0] seq_sel_n_beam,
+    output logic                         seq_sel_write,
+    output logic        [ABS_SLOT_W-1:0] seq_sel_abs_slot,
+    output logic signed [           6:0] seq_sel_shift,
+    output logic        [           3:0] seq_sel_sweeps,
+    output logic                         seq_sel_no_energy,
+    output logic                         seq_sel_restart,
+    input  logic                         sel_seq_done,
+
+    output logic seq_ctl_quiet
+);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE   = 3'd0,
+    SEQ_START  = 3'd1,
+    SEQ_AVG    = 3'd2,
+    SEQ_LOAD   = 3'd3,
+    SEQ_DECOMP = 3'd4,
+    SEQ_BANK   = 3'd5,
+    SEQ_SELECT = 3'd6
+  } seq_state_e;
+
+  seq_state_e                     state;
+  logic                           occ_bank;
+  logic          [ABS_SLOT_W-1:0] occ_slot;
+  cm_epoch_cfg_t                  occ_cfg;
+  logic          [ SUBBAND_W-1:0] subband;
+  logic          [ SUBBAND_W-1:0] last_subband;
+  logic                           job_restart;
+  logic                           job_no_energy;
+  logic signed   [           6:0] job_shift;
+  logic                           soft_reset_s1;
+  logic                           unused_cfg;
+
+  assign unused_cfg = ^{occ_cfg.n_subband, occ_cfg.out_shift};
+
+  // Subband count of the occasion, held to 1 to N_SUB
+  always_comb begin
+    if (cov_seq_occ_cfg.n_subband == '0) last_subband = '0;
+    else if (32'(cov_seq_occ_cfg.n_subband) > N_SUB) last_subband = SUBBAND_W'(N_SUB - 1);
+    else last_subband = SUBBAND_W'(cov_seq_occ_cfg.n_subband - 1'b1);
+  end
+
+  logic [SUBBAND_W-1:0] occ_last_subband;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) soft_reset_s1 <= 1'b0;
+    else soft_reset_s1 <= ctl_all_soft_reset;
+  end
+
+  assign seq_ctl_quiet = ctl_all_soft_reset && soft_reset_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state             <= SEQ_IDLE;
+      occ_bank          <= 1'b0;
+      occ_slot          <= '0;
+      occ_cfg           <= '0;
+      occ_last_subband  <= '0;
+      subband           <= '0;
+      job_restart       <= 1'b0;
+      job_no_energy     <= 1'b0;
+      job_shift         <= '0;
+      seq_cov_occ_take  <= 1'b0;
+      seq_cov_avg_start <= 1'b0;
+      seq_nrm_start     <= 1'b0;
+      seq_nrm_trace     <= '0;
+      seq_ws_job_valid  <= 1'b0;
+      seq_ws_set_valid  <= 1'b0;
+      seq_ws_set_mask   <= '0;
+      seq_ws_set_keep   <= '0;
+      seq_sel_start     <= 1'b0;
+      seq_sel_bank      <= 1'b0;
+      seq_sel_write     <= 1'b0;
+    end else begin
+      seq_cov_occ_take  <= 1'b0;
+      seq_cov_avg_start <= 1'b0;
+      seq_nrm_start     <= 1'b0;
+      seq_ws_job_valid  <= 1'b0;
+      seq_ws_set_valid  <= 1'b0;
+      seq_sel_start     <= 1'b0;
+
+      if (ctl_all_soft_reset) begin
+        state <= SEQ_IDLE;
+      end else begin
+        case (state)
+          SEQ_IDLE: begin
+            if (cov_seq_occ_valid && ctl_all_enable && !seq_cov_occ_take) begin
+              seq_cov_occ_take <= 1'b1;
+              occ_bank         <= cov_seq_occ_bank;
+              occ_slot         <= cov_seq_occ_abs_slot;
+              occ_cfg          <= cov_seq_occ_cfg;
+              occ_last_subband <= last_subband;
+              subband          <= '0;
+              seq_ws_set_mask  <= '0;
+              seq_ws_set_keep  <= '0;
+              state            <= SEQ_START;
+            end
+          end
+
+          SEQ_START: begin
+            seq_ws_job_valid  <= 1'b1;
+            seq_cov_avg_start <= 1'b1;
+            state             <= SEQ_AVG;
+          end
+
+          SEQ_AVG: begin
+            if (cov_seq_avg_done) begin
+              job_restart   <= cov_seq_avg_restart;
+              seq_nrm_trace <= cov_seq_trace;
+              seq_nrm_start <= 1'b1;
+              state         <= SEQ_LOAD;
+            end
+          end
+
+          SEQ_LOAD: begin
+            if (nrm_seq_done) begin
+              job_shift     <= nrm_seq_shift;
+              job_no_energy <= nrm_seq_no_energy;
+              state         <= SEQ_DECOMP;
+            end
+          end
+
+          SEQ_DECOMP: begin
+            if (jac_seq_done) state <= SEQ_BANK;
+          end
+
+          // A bank that is active or pending is never written, so the job waits here
+          SEQ_BANK: begin
+            if (job_no_energy || ws_seq_bank_free[subband]) begin
+              seq_sel_start <= 1'b1;
+              seq_sel_bank  <= ws_seq_bank[subband];
+              seq_sel_write <= !job_no_energy;
+              state         <= SEQ_SELECT;
+            end
+          end
+
+          SEQ_SELECT: begin
+            if (sel_seq_done) begin
+              seq_ws_set_mask[subband] <= 1'b1;
+              seq_ws_set_keep[subband] <= job_no_energy;
+              if (subband == occ_last_subband) begin
+                seq_ws_set_valid <= 1'b1;
+                state            <= SEQ_IDLE;
+              end else begin
+                subband <= subband + 1'b1;
+                state   <= SEQ_START;
+              end
+            end
+          end
+
+          default: state <= SEQ_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // The set outputs are read in the cycle of the valid pulse, after the last mask update
+  assign seq_cov_avg_bank    = occ_bank;
+  assign seq_cov_avg_subband = subband;
+  assign seq_cov_avg_k       = occ_cfg.k_forget;
+  assign seq_cov_avg_release = (subband == occ_last_subband);
+  assign seq_nrm_subband     = subband;
+  assign seq_nrm_sweeps      = occ_cfg.sweeps;
+  assign seq_ws_job_abs_slot = occ_slot;
+  assign seq_ws_job_d_delay  = occ_cfg.d_delay;
+  assign seq_ws_set_abs_slot = occ_slot;
+  assign seq_ws_set_d_delay  = occ_cfg.d_delay;
+  assign seq_sel_subband     = subband;
+  assign seq_sel_n_beam      = occ_cfg.n_beam;
+  assign seq_sel_abs_slot    = occ_slot;
+  assign seq_sel_shift       = job_shift;
+  assign seq_sel_sweeps      = occ_cfg.sweeps;
+  assign seq_sel_no_energy   = job_no_energy;
+  assign seq_sel_restart     = job_restart;
+
+endmodule
