@@ -49,7 +49,9 @@ $(BUILD)/test/%.rc:
 	@mkdir -p $(@D)
 	@echo "run   $*"
 	@timeout $(TEST_TIMEOUT) $(call SIM_RUN,$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS)) \
-	  > $(BUILD)/test/$*.log 2>&1; echo $$? > $@
+	  > $(BUILD)/test/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ -n "$($*_POST)" ]; then $($*_POST) >> $(BUILD)/test/$*.log 2>&1; rc=$$?; fi; \
+	  echo $$rc > $@
 
 test-%:
 	@mkdir -p $(BUILD)/test

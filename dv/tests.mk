@@ -45,3 +45,72 @@ egress_beams4_FILES := dv/egress/tb_egress.f
 egress_beams4_TOP := tb_egress
 egress_beams4_SEED := 2
 egress_beams4_ARGS := $(call SIM_PARAM,N_BEAM=4)
+
+# JACOBI CORE (update array, eigenvector array, bit-exact against the model, accuracy against eigh)
+TESTS += jacobi_core_ul16 jacobi_core_ul64
+jacobi_core_ul16_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_core_ul16_TOP := tb
+jacobi_core_ul16_SEED := 1
+jacobi_core_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +stress=8 +dump=$(BUILD)/test/jacobi_core_ul16.dump
+jacobi_core_ul16_POST := python3 dv/scripts/check_eigen.py $(BUILD)/test/jacobi_core_ul16.dump
+jacobi_core_ul64_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_core_ul64_TOP := tb
+jacobi_core_ul64_SEED := 1
+jacobi_core_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +stress=2 +dump=$(BUILD)/test/jacobi_core_ul64.dump
+jacobi_core_ul64_POST := python3 dv/scripts/check_eigen.py $(BUILD)/test/jacobi_core_ul64.dump
+
+# COVARIANCE STORE, NORMALIZER, SELECTOR, JOB CHAIN
+TESTS += covariance_ul64 covariance_ul16 covariance_random_state
+covariance_ul64_FILES := dv/covariance/tb_cov_store.f
+covariance_ul64_TOP := tb_cov_store
+covariance_ul64_SEED := 1
+covariance_ul16_FILES := dv/covariance/tb_cov_store.f
+covariance_ul16_TOP := tb_cov_store
+covariance_ul16_SEED := 2
+covariance_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+covariance_random_state_FILES := dv/covariance/tb_cov_store.f
+covariance_random_state_TOP := tb_cov_store
+covariance_random_state_SEED := 31
+covariance_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_cov_store,31)
+
+TESTS += normalizer_ul64 normalizer_ul16
+normalizer_ul64_FILES := dv/normalizer/tb_normalizer.f
+normalizer_ul64_TOP := tb_normalizer
+normalizer_ul64_SEED := 1
+normalizer_ul16_FILES := dv/normalizer/tb_normalizer.f
+normalizer_ul16_TOP := tb_normalizer
+normalizer_ul16_SEED := 2
+normalizer_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+
+TESTS += selector_ul64 selector_ul16
+selector_ul64_FILES := dv/selector/tb_subspace_sel.f
+selector_ul64_TOP := tb_subspace_sel
+selector_ul64_SEED := 1
+selector_ul16_FILES := dv/selector/tb_subspace_sel.f
+selector_ul16_TOP := tb_subspace_sel
+selector_ul16_SEED := 2
+selector_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4)
+
+TESTS += job_chain_ul64 job_chain_ul16 job_chain_random_state
+job_chain_ul64_FILES := dv/selector/tb_job_chain.f
+job_chain_ul64_TOP := tb_job_chain
+job_chain_ul64_SEED := 1
+job_chain_ul16_FILES := dv/selector/tb_job_chain.f
+job_chain_ul16_TOP := tb_job_chain
+job_chain_ul16_SEED := 2
+job_chain_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4)
+job_chain_random_state_FILES := dv/selector/tb_job_chain.f
+job_chain_random_state_TOP := tb_job_chain
+job_chain_random_state_SEED := 7
+job_chain_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_job_seq,7)
+
+# JACOBI ARRAY SMOKE (independent float64 checks of convergence, trace and unitarity)
+TESTS += jacobi_array_ul16 jacobi_array_random_state
+jacobi_array_ul16_FILES := dv/jacobi_array/files.f
+jacobi_array_ul16_TOP := tb_jacobi_array
+jacobi_array_ul16_SEED := 1
+jacobi_array_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+jacobi_array_random_state_FILES := dv/jacobi_array/files.f
+jacobi_array_random_state_TOP := tb_jacobi_array
+jacobi_array_random_state_SEED := 7
+jacobi_array_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_RANDOM_INIT,cm_jacobi_array,7)
