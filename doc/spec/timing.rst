@@ -1,0 +1,189 @@
+Timing
+------
+
+The timing unit (``cm_timing``) keeps the air-interface position of the UL timeline and, in TRX64, of the DL
+timeline. It is aligned to ``frame_pulse`` and otherwise free-running. It publishes the position to ingress,
+counts absolute slots, commits the shadow configuration at slot boundaries into configuration epochs, and looks up
+the symbol type that ingress stamps on each vector.
+
+Counters
+~~~~~~~~
+
+A frame is 3,686,400 cycles. Each slot has 14 symbols. Symbol lengths in cycles are exact and come from the
+package constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing (``scs30``)
+     - Normal symbol
+     - Long symbol
+     - Long symbols
+     - Slot
+     - Slots per frame
+   * - 30 kHz (1)
+     - 13,152
+     - 13,344
+     - 0
+     - 184,320
+     - 20
+   * - 15 kHz (0)
+     - 26,304
+     - 26,496
+     - 0 and 7
+     - 368,640
+     - 10
+
+Each timeline has a cycle counter inside the symbol, a symbol counter, a slot counter and a 16-bit absolute slot
+number. The absolute slot number counts every slot boundary, natural or forced, and wraps modulo 2^16. Units
+compare absolute slot numbers modulo 2^16, so ``a`` is at or after ``b`` when ``(a - b) mod 2^16 < 2^15``. The UL
+timeline also keeps a 10-bit frame number, which counts every entry into slot 0 that is a counted boundary.
+
+The published UL position is the set of outputs below. All are registered and change together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``tim_ing_ul_valid``
+     - the counters run, the block is enabled and aligned to a first pulse
+   * - ``tim_ing_ul_sym_start``
+     - one-cycle pulse in the first cycle of every symbol
+   * - ``tim_ing_ul_slot``, ``tim_ing_ul_symbol``
+     - slot in the frame and symbol in the slot
+   * - ``tim_ing_ul_abs_slot``
+     - absolute slot number
+   * - ``tim_ing_ul_sym_type``
+     - symbol type of this symbol from the table of the epoch that this slot belongs to
+   * - ``tim_ws_ul_slot_start``, ``tim_ws_ul_abs_slot``
+     - one-cycle pulse at every counted UL slot boundary, with the new absolute slot number
+   * - ``tim_all_realign``
+     - one-cycle pulse with the first cycle of a realigned frame (early or late pulse)
+
+The DL outputs (``tim_ing_dl_*`` and ``tim_ws_dl_*``) have the same meaning for the DL timeline. They are held at
+zero in the UL builds.
+
+Frame pulse alignment
+~~~~~~~~~~~~~~~~~~~~~
+
+A frame pulse in cycle ``t`` asks for a frame start in cycle ``F = t + pulse_offset + 5``. This means that if the
+counters are realigned by that pulse, the published UL position shows slot 0, symbol 0 with
+``tim_ing_ul_sym_start`` exactly in cycle ``F``. The extra 5 cycles are the input register, the offset counter and
+the two output stages. A new pulse before the previous one has reached its frame start replaces it.
+
+The first pulse after the enable bit is set starts the counters. In cycle ``F`` the UL position is slot 0, symbol
+0, frame 0 and absolute slot 0, and ``tim_ws_ul_slot_start`` is pulsed. No alarm is raised for it.
+
+For every later pulse, let ``F0`` be the frame start that the running counters would publish on their own nearest
+to ``F`` and ``W`` the tolerance window (``PULSE_WINDOW``, 0 to 4,095 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Condition
+     - Alarm
+     - Action
+   * - on time
+     - ``|F - F0| <= W``
+     - none
+     - nothing changes
+   * - late
+     - otherwise, and the published position in cycle ``F - 1`` is in slot 0
+     - ``pulse_late``
+     - slot 0 restarts at ``F``, without a slot boundary
+   * - early
+     - otherwise, the published position in cycle ``F - 1`` is in any other slot
+     - ``pulse_early``
+     - forced slot boundary at ``F``, which counts
+   * - missing
+     - no pulse (on time, early or late) since the previous check, checked where slot 0 ends
+     - ``pulse_missing``
+     - counters keep running
+
+A late pulse leaves the absolute slot number and the frame number alone, because the natural boundary into slot 0
+was already counted. ``tim_ing_ul_sym_start`` is pulsed at ``F`` and ``tim_ws_ul_slot_start`` is not. Vectors
+tagged in the restarted part of slot 0 then fail the ingress tag check.
+
+An early pulse cuts the current slot short. At ``F`` the position is slot 0, symbol 0, the absolute slot number
+and the frame number are incremented, and ``tim_ws_ul_slot_start`` is pulsed. It is a boundary like any other, so a
+pending commit can be taken there.
+
+The missing check is made at every natural boundary out of slot 0 into slot 1, and then the record of seen pulses
+is cleared. The early window of the next frame lies after that check, so an on-time pulse that comes a little early
+counts for its own frame.
+
+The ``pulse_early`` and ``pulse_late`` alarms leave the timing unit in cycle ``F - 2``. The ``pulse_missing``
+alarm leaves it two cycles before ``tim_ing_ul_slot`` shows slot 1. ``tim_all_realign`` is pulsed in cycle ``F``
+for early and late pulses.
+
+DL timeline
+~~~~~~~~~~~
+
+In TRX64 the DL timeline runs ahead of the UL timeline by ``A = dl_advance * N`` cycles, where ``N`` is the normal
+symbol length. The DL timeline has the same symbol lengths as the UL timeline, so a DL slot boundary comes exactly
+``A`` cycles before the UL boundary of the same slot, when the UL timeline reaches symbol ``14 - dl_advance``,
+cycle 0. ``dl_advance`` must be 0 to 13 at 30 kHz and 0 to 6 at 15 kHz, so that the last ``dl_advance`` symbols
+of a slot are all normal.
+
+A slot has one absolute number in both directions, so the DL absolute slot number is never counted on its own. At
+every natural DL boundary it becomes the UL absolute number of that moment plus one, and the DL slot in the frame
+likewise. With ``dl_advance`` of 0 the two boundaries coincide and both directions show the same number from the
+same cycle.
+
+Whenever the UL counters are started or realigned in cycle ``F``, the DL timeline is set in the same cycle to the
+position ``A`` cycles into slot 0, with the same absolute slot number as UL. With ``dl_advance`` of 2 or more
+that is symbol ``dl_advance - 1``, cycle ``N - 192``. With ``dl_advance`` of 1 it is symbol 0, cycle ``N``.
+``tim_ing_dl_sym_start`` is pulsed at ``F`` only when ``dl_advance`` is 0, because the DL timeline otherwise lands
+inside a symbol. ``tim_ws_dl_slot_start`` is pulsed at ``F`` when the counters are first started, and at a realignment only if it
+changes the DL absolute slot number. Note that after a late pulse the DL number can go back by one (the DL
+timeline had already entered slot 1), and after an early pulse the DL timeline can enter a slot number it had
+already entered. The weight store must treat a boundary to a number it has already seen as harmless.
+
+Configuration epochs
+~~~~~~~~~~~~~~~~~~~~
+
+The shadow configuration (``cm_epoch_cfg_t`` and the symbol-type table) is written by software and committed by a
+commit request. The commit is taken at a slot boundary of the leading direction, which is DL in TRX64 and UL
+otherwise. All shadow values are copied at once into a new epoch, whose ``first_slot`` is the absolute number of the
+slot that starts at that boundary. The timing unit keeps two epochs, published as ``tim_all_ul_epoch_cur`` and
+``tim_all_ul_epoch_next``. A commit moves next into cur and the new epoch into next. Work tagged with absolute
+slot ``s`` uses next when ``s`` is at or after ``next.first_slot`` and cur otherwise. The same pair serves DL,
+because the two directions agree on slot numbers.
+
+Because only two epochs are kept, a commit is taken only at a leading boundary that is at least 8 counted leading
+boundaries after the previous commit. A request that comes earlier waits. From the 8th boundary after a commit on, every
+leading boundary without a new commit sets cur equal to next, so a stale epoch can never be chosen after the
+absolute number wraps.
+Units must therefore finish all work of a slot within 8 slots.
+
+Let ``B`` be the cycle in which ``tim_ws_<dir>_slot_start`` of the leading direction is pulsed for a boundary.
+
+* A commit request or shadow write whose APB access phase is in cycle ``B - 3`` or earlier is part of the epoch
+  committed at ``B``.
+* One whose access phase is in cycle ``B - 2``, ``B - 1`` or ``B`` is not. A request is taken at the next
+  eligible boundary. A shadow write made after the request was taken is committed only by a later request.
+* The epoch outputs change in cycle ``B - 1``. ``COMMIT.REQUEST`` reads 0 from cycle ``B``.
+
+While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
+commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The
+configuration written before enabling is therefore in force from the first slot.
+
+Symbol-type lookup
+~~~~~~~~~~~~~~~~~~
+
+The table has 20 slots of 14 symbols, 2 bits each (``cm_sym_type_e``). Rows 10 to 19 are unused at 15 kHz. The
+published ``tim_ing_ul_sym_type`` is the entry of the published slot and symbol in the table of the epoch that the
+published absolute slot belongs to, so it already reflects a commit at the boundary into that slot. The DL
+position uses the same tables with the DL slot and symbol.
+
+Enable, soft reset and hardware reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the enable bit is clear, the counters are held at slot 0, symbol 0, frame 0, absolute slot 0,
+``tim_ing_ul_valid`` is low, frame pulses are ignored and the offset counter is idle. Setting the enable bit makes
+the unit wait for the first pulse. A soft reset does not touch the counters, the alignment, the epochs or a pending
+commit, and ``tim_ctl_quiet`` is always high because the unit holds no work in flight. A hardware reset clears the
+counters. The epochs then follow the shadow registers from the second cycle after reset, because the enable bit is
+clear.

@@ -1,0 +1,797 @@
+// Unit testbench for cm_timing against a closed-form model of the timelines.
+module tb_timing;
+  import cm_pkg::*;
+
+  parameter bit TRX_EN = 1'b1;
+
+  localparam int unsigned CYCLE_W = 15;
+  localparam int PULSE_LATENCY = 5;
+  localparam int COMMIT_GAP = 8;
+  localparam int WINDOW = 64;
+
+  typedef logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] sym_table_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                  clk;
+  logic                  rst_n;
+  logic                  enable;
+  cm_static_cfg_t        static_cfg;
+  logic                  frame_pulse;
+  logic           [11:0] pulse_window;
+  cm_epoch_cfg_t         shadow_cfg;
+  sym_table_t            shadow_table;
+  logic                  commit_req;
+  logic                  commit_done;
+
+  logic ul_valid, ul_sym_start, dl_valid, dl_sym_start;
+  logic [SLOT_W-1:0] ul_slot, dl_slot;
+  logic [SYMBOL_W-1:0] ul_symbol, dl_symbol;
+  logic [ABS_SLOT_W-1:0] ul_abs, dl_abs, ws_ul_abs, ws_dl_abs;
+  cm_sym_type_e ul_type, dl_type;
+  logic ws_ul_start, ws_dl_start, realign;
+  cm_epoch_t epoch_cur, epoch_next;
+  logic ctl_valid;
+  logic [SLOT_W-1:0] ctl_slot;
+  logic [SYMBOL_W-1:0] ctl_symbol;
+  logic [9:0] ctl_frame;
+  logic [ABS_SLOT_W-1:0] ctl_ul_abs, ctl_dl_abs;
+  cm_alarm_t alarm;
+  logic quiet;
+
+  cm_timing #(
+      .TRX_EN(TRX_EN)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_all_enable       (enable),
+      .ctl_all_static       (static_cfg),
+      .frame_pulse          (frame_pulse),
+      .ctl_tim_pulse_window (pulse_window),
+      .ctl_tim_epoch_cfg    (shadow_cfg),
+      .ctl_tim_sym_table    (shadow_table),
+      .ctl_tim_commit_req   (commit_req),
+      .tim_ctl_commit_done  (commit_done),
+      .tim_ing_ul_valid     (ul_valid),
+      .tim_ing_ul_sym_start (ul_sym_start),
+      .tim_ing_ul_slot      (ul_slot),
+      .tim_ing_ul_symbol    (ul_symbol),
+      .tim_ing_ul_abs_slot  (ul_abs),
+      .tim_ing_ul_sym_type  (ul_type),
+      .tim_ing_dl_valid     (dl_valid),
+      .tim_ing_dl_sym_start (dl_sym_start),
+      .tim_ing_dl_slot      (dl_slot),
+      .tim_ing_dl_symbol    (dl_symbol),
+      .tim_ing_dl_abs_slot  (dl_abs),
+      .tim_ing_dl_sym_type  (dl_type),
+      .tim_ws_ul_slot_start (ws_ul_start),
+      .tim_ws_ul_abs_slot   (ws_ul_abs),
+      .tim_ws_dl_slot_start (ws_dl_start),
+      .tim_ws_dl_abs_slot   (ws_dl_abs),
+      .tim_all_realign      (realign),
+      .tim_all_ul_epoch_cur (epoch_cur),
+      .tim_all_ul_epoch_next(epoch_next),
+      .tim_ctl_ul_valid     (ctl_valid),
+      .tim_ctl_ul_slot      (ctl_slot),
+      .tim_ctl_ul_symbol    (ctl_symbol),
+      .tim_ctl_ul_frame     (ctl_frame),
+      .tim_ctl_ul_abs_slot  (ctl_ul_abs),
+      .tim_ctl_dl_abs_slot  (ctl_dl_abs),
+      .tim_ctl_alarm        (alarm),
+      .tim_ctl_quiet        (quiet)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // MODEL: AIR TIMING
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    EV_FIRST,
+    EV_EARLY,
+    EV_LATE,
+    EV_ON_TIME
+  } event_kind_e;
+
+  typedef struct {
+    longint      start;        // published cycle the segment starts
+    event_kind_e kind;
+    longint      ul_base;      // cycle of frame offset 0
+    int          ul_abs_base;
+    int          frame_base;
+    longint      dl_base;
+    bit          scs30;
+    int          advance;
+  } segment_t;
+
+  typedef struct {
+    bit     valid;
+    int     slot;
+    int     symbol;
+    longint in_symbol;
+    longint in_slot;
+    int     abs_slot;
+    int     frame;
+  } position_t;
+
+  segment_t segments[$];
+  longint disabled_from;  // first cycle the published position is idle again
+  longint last_missing_check;
+  longint pulse_starts[$];  // requested frame starts of every pulse
+
+  function automatic longint symbol_length(bit scs30, int symbol);
+    bit long_symbol = (symbol == 0) || (!scs30 && symbol == 7);
+    if (scs30) return long_symbol ? SYM_LONG_30K : SYM_NORMAL_30K;
+    return long_symbol ? SYM_LONG_15K : SYM_NORMAL_15K;
+  endfunction
+
+  function automatic longint slot_length(bit scs30);
+    return scs30 ? SLOT_30K : SLOT_15K;
+  endfunction
+
+  function automatic int slots_per_frame(bit scs30);
+    return scs30 ? 20 : 10;
+  endfunction
+
+  function automatic position_t line_position(longint offset, bit scs30, int abs_base,
+                                              int frame_base);
+    position_t position;
+    longint    frames;
+    longint    in_frame;
+    longint    rest;
+    frames           = offset / FRAME_CYCLES;
+    in_frame         = offset % FRAME_CYCLES;
+    position.valid   = 1'b1;
+    position.slot    = int'(in_frame / slot_length(scs30));
+    position.in_slot = in_frame % slot_length(scs30);
+    rest             = position.in_slot;
+    position.symbol  = 0;
+    while (rest >= symbol_length(
+        scs30, position.symbol
+    )) begin
+      rest -= symbol_length(scs30, position.symbol);
+      position.symbol++;
+    end
+    position.in_symbol = rest;
+    position.abs_slot  = (abs_base + int'(frames) * slots_per_frame(scs30) + position.slot) % 65536;
+    position.frame     = (frame_base + int'(frames)) % 1024;
+    return position;
+  endfunction
+
+  function automatic int segment_at(longint cycle);
+    if (disabled_from >= 0 && cycle >= disabled_from) return -1;
+    for (int index = segments.size() - 1; index >= 0; index--) begin
+      if (segments[index].start <= cycle) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic position_t ul_position(longint cycle);
+    position_t position;
+    int        index = segment_at(cycle);
+    position.valid = 1'b0;
+    if (index < 0) return position;
+    return line_position(
+        cycle - segments[index].ul_base,
+        segments[index].scs30,
+        segments[index].ul_abs_base,
+        segments[index].frame_base
+    );
+  endfunction
+
+  function automatic position_t dl_position(longint cycle);
+    position_t position;
+    int        index = segment_at(cycle);
+    position.valid = 1'b0;
+    if (index < 0 || !TRX_EN) return position;
+    return line_position(
+        cycle - segments[index].dl_base,
+        segments[index].scs30,
+        segments[index].ul_abs_base,
+        segments[index].frame_base
+    );
+  endfunction
+
+  // Boundaries as the specification counts them
+  function automatic bit ul_boundary(longint cycle);
+    int        index = segment_at(cycle);
+    position_t position;
+    if (index < 0) return 1'b0;
+    if (segments[index].start == cycle) return segments[index].kind != EV_LATE;
+    position = ul_position(cycle);
+    return position.in_slot == 0;
+  endfunction
+
+  function automatic bit dl_boundary(longint cycle);
+    int        index = segment_at(cycle);
+    position_t position;
+    position_t prior;
+    if (index < 0 || !TRX_EN) return 1'b0;
+    position = dl_position(cycle);
+    if (segments[index].start == cycle) begin
+      if (segments[index].kind == EV_FIRST) return 1'b1;
+      prior = dl_position(cycle - 1);
+      return !prior.valid || (prior.abs_slot != position.abs_slot);
+    end
+    return position.in_slot == 0;
+  endfunction
+
+  function automatic bit lead_boundary(longint cycle);
+    return TRX_EN ? dl_boundary(cycle) : ul_boundary(cycle);
+  endfunction
+
+  function automatic int lead_abs(longint cycle);
+    position_t position = TRX_EN ? dl_position(cycle) : ul_position(cycle);
+    return position.abs_slot;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MODEL: EPOCHS
+  // ---------------------------------------------------------------------------
+  cm_epoch_t model_cur;
+  cm_epoch_t model_next;
+  sym_table_t model_table_cur;
+  sym_table_t model_table_next;
+  cm_epoch_t previous_cur;
+  cm_epoch_t previous_next;
+  sym_table_t previous_table_cur;
+  sym_table_t previous_table_next;
+  int model_age;
+  bit expect_done;
+  longint commit_cycles[$];  // leading boundaries where a commit was taken
+
+  // ---------------------------------------------------------------------------
+  // CONTROL REGISTER EMULATION
+  // ---------------------------------------------------------------------------
+  bit request_write;  // APB access phase writing COMMIT in this cycle
+  bit shadow_write;
+  cm_epoch_cfg_t shadow_write_cfg;
+  sym_table_t shadow_write_table;
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  int errors;
+  int checked_boundaries;
+  int checked_symbols;
+  int alarm_count[3];
+  cm_alarm_t expected_alarm[longint];
+  bit checking;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors < 20) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic logic [1:0] model_type(position_t position, cm_epoch_t next,
+                                            sym_table_t table_cur, sym_table_t table_next);
+    logic [15:0] distance = 16'(position.abs_slot) - next.first_slot;
+    return distance[15] ? table_cur[position.slot][position.symbol] :
+        table_next[position.slot][position.symbol];
+  endfunction
+
+  task automatic check_line(string name, position_t position, bit boundary, logic valid,
+                            logic sym_start, logic [SLOT_W-1:0] slot, logic [SYMBOL_W-1:0] symbol,
+                            logic [ABS_SLOT_W-1:0] abs_slot, cm_sym_type_e sym_type, logic ws_start,
+                            logic [ABS_SLOT_W-1:0] ws_abs);
+    logic [1:0] expected_type;
+    if (valid !== position.valid) begin
+      fail($sformatf("%s valid %0b, expected %0b", name, valid, position.valid));
+      return;
+    end
+    if (!position.valid) begin
+      if (sym_start !== 1'b0 || ws_start !== 1'b0) fail($sformatf("%s pulse while idle", name));
+      return;
+    end
+    expected_type = model_type(position, previous_next, previous_table_cur, previous_table_next);
+    if (slot !== SLOT_W'(position.slot) || symbol !== SYMBOL_W'(position.symbol) ||
+        abs_slot !== ABS_SLOT_W'(position.abs_slot)) begin
+      fail($sformatf(
+           "%s position %0d/%0d/%0d, expected %0d/%0d/%0d",
+           name,
+           slot,
+           symbol,
+           abs_slot,
+           position.slot,
+           position.symbol,
+           position.abs_slot
+           ));
+    end
+    if (sym_start !== (position.in_symbol == 0)) begin
+      fail($sformatf("%s sym_start %0b at offset %0d", name, sym_start, position.in_symbol));
+    end
+    if (ws_start !== boundary)
+      fail($sformatf("%s slot_start %0b, expected %0b", name, ws_start, boundary));
+    if (ws_abs !== abs_slot) fail($sformatf("%s boundary abs differs", name));
+    if (sym_type !== cm_sym_type_e'(expected_type)) begin
+      fail($sformatf("%s sym_type %0d, expected %0d", name, sym_type, expected_type));
+    end
+    if (boundary) checked_boundaries++;
+    if (sym_start) checked_symbols++;
+  endtask
+
+  // Missing-pulse check points: natural boundaries out of slot 0
+  function automatic bit missing_check_at(longint at);
+    position_t now = ul_position(at);
+    position_t prior = ul_position(at - 1);
+    int index = segment_at(at);
+    if (!now.valid || !prior.valid || index < 0) return 1'b0;
+    if (segments[index].start == at) return 1'b0;
+    return (now.slot == 1) && (prior.slot == 0) && (now.in_slot == 0);
+  endfunction
+
+  always @(posedge clk) begin
+    position_t ul_expected;
+    position_t dl_expected;
+    cm_alarm_t expected;
+    longint    at;
+    bit        seen;
+
+    if (checking) begin
+      // published positions
+      ul_expected = ul_position(cycle);
+      dl_expected = dl_position(cycle);
+      check_line("UL", ul_expected, ul_boundary(cycle), ul_valid, ul_sym_start, ul_slot, ul_symbol,
+                 ul_abs, ul_type, ws_ul_start, ws_ul_abs);
+      check_line("DL", dl_expected, dl_boundary(cycle), dl_valid, dl_sym_start, dl_slot, dl_symbol,
+                 dl_abs, dl_type, ws_dl_start, ws_dl_abs);
+      if (ul_expected.valid && ctl_frame !== 10'(ul_expected.frame)) begin
+        fail($sformatf("frame %0d, expected %0d", ctl_frame, ul_expected.frame));
+      end
+      if (ctl_valid !== ul_valid || ctl_slot !== ul_slot || ctl_symbol !== ul_symbol ||
+          ctl_ul_abs !== ul_abs || ctl_dl_abs !== dl_abs) begin
+        fail("status copy differs from published position");
+      end
+      if (realign !== (segment_at(
+              cycle
+          ) >= 0 && segments[segment_at(
+              cycle
+          )].start == cycle && segments[segment_at(
+              cycle
+          )].kind inside {EV_EARLY, EV_LATE})) begin
+        fail("realign pulse");
+      end
+
+      // missing pulse: the check two cycles ahead
+      at = cycle + 2;
+      if (missing_check_at(at)) begin
+        seen = 1'b0;
+        foreach (pulse_starts[index]) begin
+          if (pulse_starts[index] > last_missing_check && pulse_starts[index] < at) seen = 1'b1;
+        end
+        last_missing_check = at;
+        if (!seen) begin
+          expected = expected_alarm.exists(cycle) ? expected_alarm[cycle] : '0;
+          expected.pulse_missing = 1'b1;
+          expected_alarm[cycle] = expected;
+        end
+      end
+      expected = expected_alarm.exists(cycle) ? expected_alarm[cycle] : '0;
+      if (alarm !== expected) begin
+        fail($sformatf("alarm %03x, expected %03x", alarm, expected));
+      end
+      if (alarm.pulse_early) alarm_count[0]++;
+      if (alarm.pulse_late) alarm_count[1]++;
+      if (alarm.pulse_missing) alarm_count[2]++;
+
+      // epochs and commit
+      if (epoch_cur !== model_cur || epoch_next !== model_next) begin
+        fail($sformatf("epochs %h %h, expected %h %h", epoch_cur, epoch_next, model_cur, model_next
+             ));
+      end
+      if (commit_done !== expect_done) fail($sformatf("commit_done %0b", commit_done));
+      if (quiet !== 1'b1) fail("quiet low");
+    end
+
+    // model for the next cycle
+    previous_cur        = model_cur;
+    previous_next       = model_next;
+    previous_table_cur  = model_table_cur;
+    previous_table_next = model_table_next;
+    expect_done         = 1'b0;
+    if (!enable) begin
+      model_cur        = '{cfg: shadow_cfg, first_slot: '0};
+      model_next       = '{cfg: shadow_cfg, first_slot: '0};
+      model_table_cur  = shadow_table;
+      model_table_next = shadow_table;
+      model_age        = COMMIT_GAP;
+      expect_done      = commit_req && !commit_done;
+    end else if (lead_boundary(cycle + 2)) begin
+      model_age = (model_age + 1 > COMMIT_GAP) ? COMMIT_GAP : model_age + 1;
+      if (model_age == COMMIT_GAP) begin
+        model_cur       = model_next;
+        model_table_cur = model_table_next;
+        if (commit_req) begin
+          model_next       = '{cfg: shadow_cfg, first_slot: 16'(lead_abs(cycle + 2))};
+          model_table_next = shadow_table;
+          model_age        = 0;
+          expect_done      = 1'b1;
+          commit_cycles.push_back(cycle + 2);
+        end
+      end
+    end
+    cycle++;
+  end
+
+  // Control emulation: a write in an access phase is visible in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_req <= 1'b0;
+    end else if (request_write) begin
+      commit_req <= 1'b1;
+    end else if (commit_done) begin
+      commit_req <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (shadow_write) begin
+      shadow_cfg   <= shadow_write_cfg;
+      shadow_table <= shadow_write_table;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS HELPERS
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycle(longint target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Pulse in cycle t, classified by the specification's rule
+  task automatic pulse_at(longint t);
+    longint      start = t + longint'(static_cfg.pulse_offset) + PULSE_LATENCY;
+    position_t   prior;
+    int          index;
+    event_kind_e kind;
+    segment_t    segment;
+    longint      nearest;
+    longint      distance;
+    position_t   at_start;
+    cm_alarm_t   expected;
+
+    wait_cycle(t);
+    frame_pulse = 1'b1;
+    @(negedge clk);
+    frame_pulse = 1'b0;
+    pulse_starts.push_back(start);
+
+    prior = ul_position(start - 1);
+    index = segment_at(start - 1);
+    if (!prior.valid) begin
+      kind = EV_FIRST;
+    end else begin
+      // nearest natural frame start of the running counters
+      nearest  = start - 1 - ((start - 1 - segments[index].ul_base) % FRAME_CYCLES);
+      distance = start - nearest;
+      if (distance > FRAME_CYCLES / 2) distance = FRAME_CYCLES - distance;
+      if (distance <= WINDOW) kind = EV_ON_TIME;
+      else if (prior.slot == 0) kind = EV_LATE;
+      else kind = EV_EARLY;
+    end
+    if (kind == EV_ON_TIME) begin
+      $display("cycle %0d: pulse at %0d, kind %s, frame start %0d", cycle, t, kind.name(), start);
+      return;
+    end
+
+    if (kind != EV_FIRST) begin
+      expected = '0;
+      expected.pulse_early = (kind == EV_EARLY);
+      expected.pulse_late = (kind == EV_LATE);
+      expected_alarm[start-2] = expected;
+    end
+    segment.start   = start;
+    segment.kind    = kind;
+    segment.ul_base = start;
+    segment.scs30   = static_cfg.scs30;
+    segment.advance = int'(static_cfg.dl_advance);
+    segment.dl_base = start - longint'(segment.advance) * symbol_length(segment.scs30, 1);
+    case (kind)
+      EV_FIRST: begin
+        segment.ul_abs_base = 0;
+        segment.frame_base  = 0;
+      end
+      EV_EARLY: begin
+        segment.ul_abs_base = (prior.abs_slot + 1) % 65536;
+        segment.frame_base  = (prior.frame + 1) % 1024;
+      end
+      default: begin
+        segment.ul_abs_base = prior.abs_slot;
+        segment.frame_base  = prior.frame;
+      end
+    endcase
+    segments.push_back(segment);
+    at_start = ul_position(start);
+    $display("cycle %0d: pulse at %0d, kind %s, frame start %0d, abs %0d", cycle, t, kind.name(),
+             start, at_start.abs_slot);
+  endtask
+
+  // Next leading boundary at or after a cycle
+  function automatic longint next_lead_boundary(longint from);
+    longint probe = from;
+    while (!lead_boundary(probe)) probe++;
+    return probe;
+  endfunction
+
+  task automatic request_commit_at(longint access);
+    wait_cycle(access);
+    request_write = 1'b1;
+    @(negedge clk);
+    request_write = 1'b0;
+  endtask
+
+  task automatic shadow_write_at(longint access, cm_epoch_cfg_t cfg, sym_table_t table_value);
+    wait_cycle(access);
+    shadow_write       = 1'b1;
+    shadow_write_cfg   = cfg;
+    shadow_write_table = table_value;
+    @(negedge clk);
+    shadow_write = 1'b0;
+  endtask
+
+  function automatic sym_table_t random_table();
+    sym_table_t value;
+    for (int slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) begin
+      for (int symbol = 0; symbol < SYMBOLS_PER_SLOT; symbol++) begin
+        value[slot][symbol] = 2'($urandom_range(0, 3));
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic cm_epoch_cfg_t random_cfg();
+    cm_epoch_cfg_t value;
+    value.n_beam    = 5'($urandom_range(1, 16));
+    value.n_subband = 3'($urandom_range(1, 4));
+    value.sweeps    = 4'($urandom_range(4, 10));
+    value.k_forget  = 4'($urandom_range(0, 15));
+    value.d_delay   = 3'($urandom_range(2, 4));
+    value.out_shift = 3'($urandom_range(0, 7));
+    return value;
+  endfunction
+
+  // Directed commit check: expected boundary from the rule, independent of the model
+  task automatic expect_commit(string name, longint boundary);
+    bit found = 1'b0;
+    foreach (commit_cycles[index]) if (commit_cycles[index] == boundary) found = 1'b1;
+    if (!found) fail($sformatf("%s: no commit at boundary %0d", name, boundary));
+    foreach (commit_cycles[index]) begin
+      if (commit_cycles[index] > boundary - 1000 && commit_cycles[index] < boundary) begin
+        fail($sformatf("%s: commit too early at %0d", name, commit_cycles[index]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM PULSES AND COMMITS
+  // ---------------------------------------------------------------------------
+  int random_count;
+  bit random_done;
+  longint slot_len;
+
+  task automatic random_pulses(int count);
+    longint base;
+    longint next;
+    longint target;
+    longint earliest;
+    int     offset = int'(static_cfg.pulse_offset);
+    repeat (count) begin
+      base = segments[segments.size()-1].ul_base;
+      next = base + ((cycle - base) / FRAME_CYCLES + 1) * FRAME_CYCLES;
+      earliest = cycle + offset + PULSE_LATENCY + 20;
+      if (next - WINDOW < earliest) next += FRAME_CYCLES;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: target = next - WINDOW + $urandom_range(0, 2 * WINDOW);
+        1: target = next + WINDOW + 1 + $urandom_range(0, int'(slot_len) - WINDOW - 2);
+        2: begin
+          target = next - WINDOW - 1 -
+              $urandom_range(0, FRAME_CYCLES - int'(slot_len) - WINDOW - 2);
+          if (target < earliest) target = earliest;
+        end
+        default: target = next + FRAME_CYCLES - WINDOW + $urandom_range(0, 2 * WINDOW);
+      endcase
+      pulse_at(target - offset - PULSE_LATENCY);
+    end
+    wait_cycle(cycle + FRAME_CYCLES + 2 * slot_len);
+  endtask
+
+  task automatic random_commits();
+    while (!random_done) begin
+      wait_cycle(cycle + $urandom_range(1000, 3 * int'(slot_len)));
+      if (random_done) break;
+      shadow_write_at(cycle + 1, random_cfg(), random_table());
+      if ($urandom_range(0, 1) == 0) request_commit_at(cycle + $urandom_range(1, 50));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST SEQUENCE
+  // ---------------------------------------------------------------------------
+  longint frame_start;
+  longint boundary;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors                  = 0;
+    cycle                   = 0;
+    checking                = 1'b0;
+    disabled_from           = -1;
+    last_missing_check      = -1;
+    rst_n                   = 1'b0;
+    enable                  = 1'b0;
+    frame_pulse             = 1'b0;
+    request_write           = 1'b0;
+    shadow_write            = 1'b0;
+    pulse_window            = 12'(WINDOW);
+    static_cfg              = '0;
+    static_cfg.scs30        = 1'b1;
+    static_cfg.n_prb        = 9'd273;
+    static_cfg.ant64        = 1'b1;
+    static_cfg.dl_advance   = TRX_EN ? 4'(seed % 14) : 4'd0;
+    static_cfg.pulse_offset = 16'd100;
+    shadow_cfg              = random_cfg();
+    shadow_table            = random_table();
+    model_age               = COMMIT_GAP;
+    model_cur               = '0;
+    model_next              = '0;
+    model_table_cur         = '0;
+    model_table_next        = '0;
+    expect_done             = 1'b0;
+
+    // Reset ends, model starts in the first cycle after it
+    repeat (3) @(negedge clk);
+    rst_n            = 1'b1;
+    model_cur        = '{cfg: shadow_cfg, first_slot: '0};
+    model_next       = model_cur;
+    model_table_cur  = shadow_table;
+    model_table_next = shadow_table;
+    @(negedge clk);
+    checking = 1'b1;
+
+    // -------------------------------------------------------------------------
+    // 30 kHz: start, a whole frame, commits around boundaries
+    // -------------------------------------------------------------------------
+    wait_cycle(20);
+    enable = 1'b1;
+    pulse_at(40);
+    frame_start = 40 + 100 + PULSE_LATENCY;
+    slot_len = SLOT_30K;
+
+    // commit with access at B-3 of the second leading boundary: taken there
+    boundary = next_lead_boundary(frame_start + 1);
+    shadow_write_at(boundary - 10, random_cfg(), random_table());
+    request_commit_at(boundary - 3);
+    wait_cycle(boundary + 2);
+    expect_commit("access at B-3", boundary);
+
+    // 8 boundaries later, access at B-2 misses B and is taken at the following one
+    for (int step = 0; step < COMMIT_GAP; step++) boundary = next_lead_boundary(boundary + 1);
+    shadow_write_at(boundary - 20, random_cfg(), random_table());
+    request_commit_at(boundary - 2);
+    wait_cycle(boundary + 2);
+    boundary = next_lead_boundary(boundary + 1);
+    wait_cycle(boundary + 2);
+    expect_commit("access at B-2", boundary);
+
+    // access at B-1 one boundary later must wait for the gap of 8
+    boundary = next_lead_boundary(boundary + 1);
+    shadow_write_at(boundary - 30, random_cfg(), random_table());
+    request_commit_at(boundary - 1);
+    // a shadow write at B-3 of the eligible boundary is part of the commit
+    for (int step = 1; step < COMMIT_GAP; step++) boundary = next_lead_boundary(boundary + 1);
+    shadow_write_at(boundary - 3, random_cfg(), random_table());
+    // and one at B-2 is not
+    shadow_write_at(boundary - 2, random_cfg(), random_table());
+    wait_cycle(boundary + 2);
+    expect_commit("gap of 8 after B-1 access", boundary);
+
+    // on-time pulses at both edges of the window
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start + WINDOW - 100 - PULSE_LATENCY);
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start - WINDOW - 100 - PULSE_LATENCY);
+
+    // -------------------------------------------------------------------------
+    // 30 kHz: early, late and missing pulses
+    // -------------------------------------------------------------------------
+    // late by W+1
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start + WINDOW + 1 - 100 - PULSE_LATENCY);
+    frame_start = frame_start + WINDOW + 1;
+
+    // commit request pending across the realigned frame
+    request_commit_at(frame_start + 5000);
+
+    // early by W+1
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start - WINDOW - 1 - 100 - PULSE_LATENCY);
+    frame_start = frame_start - WINDOW - 1;
+
+    // early in the middle of slot 7
+    pulse_at(frame_start + 7 * slot_len + 12345 - 100 - PULSE_LATENCY);
+    frame_start = frame_start + 7 * slot_len + 12345;
+
+    // late deep into slot 0, after the DL timeline entered slot 1
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start + 150000 - 100 - PULSE_LATENCY);
+    frame_start = frame_start + 150000;
+
+    // early two symbols prior the frame end, inside the DL advance
+    frame_start += FRAME_CYCLES;
+    pulse_at(frame_start - 2 * SYM_NORMAL_30K - 100 - PULSE_LATENCY);
+    frame_start = frame_start - 2 * SYM_NORMAL_30K;
+
+    // one frame without a pulse, then an on-time pulse
+    frame_start += 2 * FRAME_CYCLES;
+    pulse_at(frame_start - 100 - PULSE_LATENCY);
+    wait_cycle(frame_start + 2 * slot_len);
+
+    // -------------------------------------------------------------------------
+    // 15 kHz: disable, reconfigure, a whole frame
+    // -------------------------------------------------------------------------
+    @(negedge clk);
+    enable = 1'b0;
+    disabled_from = cycle + 2;
+    checking = 1'b0;
+    repeat (4) @(negedge clk);
+    checking = 1'b1;
+    // a commit request while disabled completes at once
+    request_commit_at(cycle + 2);
+    static_cfg.scs30 = 1'b0;
+    static_cfg.dl_advance = TRX_EN ? 4'((seed * 3) % 7) : 4'd0;
+    static_cfg.pulse_offset = 16'd7;
+    shadow_write_at(cycle + 2, random_cfg(), random_table());
+    repeat (4) @(negedge clk);
+    segments.delete();
+    pulse_starts.delete();
+    disabled_from = -1;
+    enable = 1'b1;
+    slot_len = SLOT_15K;
+    pulse_at(cycle + 10);
+    boundary = next_lead_boundary(cycle + 1);
+    for (int step = 0; step < COMMIT_GAP; step++) boundary = next_lead_boundary(boundary + 1);
+    shadow_write_at(boundary - 50, random_cfg(), random_table());
+    request_commit_at(boundary - 3);
+    frame_start = segments[segments.size()-1].start + FRAME_CYCLES;
+    pulse_at(frame_start - 3 - 7 - PULSE_LATENCY);
+    pulse_at(frame_start + 5 * slot_len - 7 - PULSE_LATENCY);
+    wait_cycle(frame_start + 5 * slot_len + FRAME_CYCLES + slot_len + 100);
+
+    if (alarm_count[0] != 4) fail($sformatf("%0d early alarms, expected 4", alarm_count[0]));
+    if (alarm_count[1] != 2) fail($sformatf("%0d late alarms, expected 2", alarm_count[1]));
+    if (alarm_count[2] != 2) fail($sformatf("%0d missing alarms, expected 2", alarm_count[2]));
+
+    // -------------------------------------------------------------------------
+    // Random pulses and commits, classified by the model
+    // -------------------------------------------------------------------------
+    if (!$value$plusargs("random_pulses=%d", random_count)) random_count = 3;
+    fork
+      random_commits();
+    join_none
+    random_pulses(random_count);
+    random_done = 1'b1;
+    wait fork;
+
+    // -------------------------------------------------------------------------
+    // SUMMARY
+    // -------------------------------------------------------------------------
+    $display(
+        "tb_timing TRX_EN=%0d DL advance %0d/%0d: %0d cycles, %0d boundaries, %0d symbol starts, %0d commits, alarms early %0d late %0d missing %0d, %0d errors",
+        TRX_EN, TRX_EN ? seed % 14 : 0, TRX_EN ? (seed * 3) % 7 : 0, cycle, checked_boundaries,
+        checked_symbols, commit_cycles.size(), alarm_count[0], alarm_count[1], alarm_count[2],
+        errors);
+    if (errors != 0 || checked_symbols == 0) begin
+      $display("TEST FAILED tb_timing errors=%0d", errors);
+      $error("tb_timing FAILED");
+    end else $display("TEST PASSED tb_timing checks=%0d", checked_symbols);
+    $finish;
+  end
+
+endmodule
