@@ -1,0 +1,377 @@
+Registers
+---------
+
+Software sees the block through an APB4 subordinate with a 12-bit byte address and 32-bit registers
+(``cm_control``). Every register is 32 bits wide and word aligned. Bits not listed read 0 and ignore writes.
+
+APB transfers
+~~~~~~~~~~~~~
+
+``apb_pready`` is low during reset and in the first cycle after it, which can only hold a setup phase, and high
+from then on. Every transfer therefore takes exactly a setup and an access phase, and an access phase in the second
+cycle after reset completes normally. Read data is driven in the access phase and is 0 outside a read access phase.
+A write takes effect at the end of its access phase and is visible to a read whose access phase is in the next
+cycle. Byte lanes whose ``apb_pstrb`` bit is low keep their value. ``apb_pprot`` is ignored.
+
+``apb_pslverr`` is asserted in the access phase, and the whole write is ignored, in these cases:
+
+* the address is unmapped or not word aligned (reads return 0 as well),
+* a static register (``STATIC0``, ``STATIC1``, ``RING_BASE``, ``RING_SIZE``) is written while ``CTRL.ENABLE`` is
+  1,
+* a written field is outside its range as listed below (the check is made on the value after byte-lane merging).
+
+Writes to read-only registers are ignored without an error.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434D_0100 (``CM``, version 1.0)
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [7:0] ``N_ANT``, [12:8] ``N_BEAM``, [16] ``TRX_EN``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - enable and soft reset
+   * - 0x00C
+     - ``STATIC0``
+     - RW, static
+     - PRB count, antennas, spacing, DL advance
+   * - 0x010
+     - ``STATIC1``
+     - RW, static
+     - frame pulse offset and tolerance window
+   * - 0x014
+     - ``SHADOW0``
+     - RW, shadow
+     - beams, subbands, sweeps, forgetting factor
+   * - 0x018
+     - ``SHADOW1``
+     - RW, shadow
+     - activation delay, output shift
+   * - 0x01C
+     - ``COMMIT``
+     - W1S
+     - [0] ``REQUEST``
+   * - 0x020
+     - ``STATUS``
+     - W1C
+     - [11:0] sticky alarms
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - [11:0] interrupt enable per alarm, reset 0
+   * - 0x028
+     - ``IRQ_STATUS``
+     - RO
+     - [11:0] ``STATUS & IRQ_ENABLE``
+   * - 0x030
+     - ``POSITION``
+     - RO
+     - [4:0] UL slot, [11:8] UL symbol, [25:16] frame, [31] running
+   * - 0x034
+     - ``ABS_SLOT``
+     - RO
+     - [15:0] UL absolute slot, [31:16] DL absolute slot (0 in UL builds)
+   * - 0x040 + 4i
+     - ``ALARM_COUNT[i]``
+     - RO, clear on write
+     - [15:0] saturating count of alarm ``i`` (i = 0 to 11), reset 0
+   * - 0x080
+     - ``CAL_INDEX``
+     - RW
+     - [5:0] antenna, [9:8] subband, reset 0
+   * - 0x084
+     - ``CAL_DATA``
+     - WO
+     - [15:0] I, [31:16] Q of a calibration entry, reads 0
+   * - 0x090
+     - ``RING_BASE``
+     - RW, static
+     - [31:9] report ring base address, [8:0] read 0, reset 0
+   * - 0x094
+     - ``RING_SIZE``
+     - RW, static
+     - [15:0] number of report slots, reset 0
+   * - 0x098
+     - ``RING_WR_PTR``
+     - RO
+     - [15:0] hardware write pointer, reset 0
+   * - 0x09C
+     - ``RING_RD_PTR``
+     - RW
+     - [15:0] software read pointer, reset 0, must be below ``RING_SIZE``
+   * - 0x100 + 4s
+     - ``SYMTAB[s]``
+     - RW, shadow
+     - symbol types of slot ``s`` (s = 0 to 19), bits [2j+1:2j] for symbol ``j``, reset 0
+
+``CTRL``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [0]
+     - ``ENABLE``
+     - RW
+     - 0
+     - block enabled
+   * - [1]
+     - ``SOFT_RESET``
+     - W1S
+     - 0
+     - writing 1 starts a soft reset, reads 1 until it has completed, writing 0 has no effect
+
+``STATIC0`` and ``STATIC1`` hold ``cm_static_cfg_t`` and the tolerance window. ``dl_advance`` is stored in every
+build and used only by TRX64. ``ant64`` is ignored by UL16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Range
+   * - ``STATIC0``
+     - [8:0]
+     - ``N_PRB``
+     - 273
+     - 24 to 273
+   * - ``STATIC0``
+     - [12]
+     - ``ANT64``
+     - 1
+     -
+   * - ``STATIC0``
+     - [16]
+     - ``SCS30``
+     - 1
+     -
+   * - ``STATIC0``
+     - [27:24]
+     - ``DL_ADVANCE``
+     - 0
+     - 0 to 13 at 30 kHz, 0 to 6 at 15 kHz
+   * - ``STATIC1``
+     - [15:0]
+     - ``PULSE_OFFSET``
+     - 0
+     - cycles from frame pulse to frame start
+   * - ``STATIC1``
+     - [27:16]
+     - ``PULSE_WINDOW``
+     - 64
+     - tolerance window in cycles
+
+``SHADOW0`` and ``SHADOW1`` hold ``cm_epoch_cfg_t``. They are read back as written, not as committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Range
+   * - ``SHADOW0``
+     - [4:0]
+     - ``N_BEAM``
+     - ``N_BEAM`` of the build
+     - 1 to ``N_BEAM``
+   * - ``SHADOW0``
+     - [10:8]
+     - ``N_SUBBAND``
+     - 4
+     - 1 to 4
+   * - ``SHADOW0``
+     - [19:16]
+     - ``SWEEPS``
+     - 8
+     - 4 to 10
+   * - ``SHADOW0``
+     - [27:24]
+     - ``K_FORGET``
+     - 0
+     - 0 to 15, 0 replaces
+   * - ``SHADOW1``
+     - [2:0]
+     - ``D_DELAY``
+     - 2
+     - 2 to 4
+   * - ``SHADOW1``
+     - [10:8]
+     - ``OUT_SHIFT``
+     - 0
+     - 0 to 7
+
+Alarms
+~~~~~~
+
+Bit ``i`` of ``STATUS``, ``IRQ_ENABLE`` and ``IRQ_STATUS`` and counter ``ALARM_COUNT[i]`` belong to the alarm at
+bit ``i`` of ``cm_alarm_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Alarm
+     - Bit
+     - Alarm
+   * - 0
+     - ``tag_error``
+     - 6
+     - ``deadline``
+   * - 1
+     - ``underrun``
+     - 7
+     - ``pulse_early``
+   * - 2
+     - ``overrun``
+     - 8
+     - ``pulse_late``
+   * - 3
+     - ``sched_drop``
+     - 9
+     - ``pulse_missing``
+   * - 4
+     - ``egress_drop``
+     - 10
+     - ``report_drop``
+   * - 5
+     - ``no_bank``
+     - 11
+     - ``axi_error``
+
+An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
+visible from cycle ``t + 1``. Counters saturate at 0xFFFF. ``irq`` is the OR of ``IRQ_STATUS`` delayed by one
+register, so it follows ``STATUS`` and ``IRQ_ENABLE`` one cycle later.
+
+Where an APB write meets a hardware update of the same bit in the same cycle, the hardware update wins:
+
+* a ``STATUS`` write of 1 (clear) in the cycle of a new pulse of that alarm leaves the bit set,
+* a write to ``ALARM_COUNT[i]`` in the cycle of a new pulse leaves the counter at 1,
+* a ``COMMIT`` write of 1 in the cycle in which the timing unit completes the previous request leaves
+  ``REQUEST`` set, so the request is taken again at a later boundary,
+* a ``CTRL.SOFT_RESET`` write of 1 while a soft reset is in progress has no effect.
+
+Commit
+~~~~~~
+
+Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1`` and ``SYMTAB``) to be
+committed at a slot boundary. The bit reads 1 until the timing unit has taken the request. The section on timing
+gives the boundary and the cycles.
+
+Soft reset
+~~~~~~~~~~
+
+A write of 1 to ``CTRL.SOFT_RESET`` in access phase cycle ``a`` asserts ``ctl_all_soft_reset`` from cycle ``a + 1``.
+Each unit then drops its work, holds its input ``tready`` low, completes what it has already offered on an output,
+and raises its quiet signal. ``ctl_all_soft_reset`` stays high for at least 4 cycles. It falls after the first
+cycle ``c >= a + 4`` for which every quiet input was high in cycle ``c - 1``, so the earliest it reads 0 again is in
+cycle ``a + 5``. The registers, the alarms, the counters and a pending commit request are kept, and APB accesses
+complete normally during a soft reset.
+
+Calibration table
+~~~~~~~~~~~~~~~~~
+
+A write to ``CAL_DATA`` writes the shadow calibration entry of antenna ``CAL_INDEX.ANTENNA`` on subband
+``CAL_INDEX.SUBBAND`` and then increments the index, antenna first, wrapping from antenna 63 of subband 3 to 0 of
+subband 0. The weight store holds the table. ``CAL_DATA`` reads 0, because the table is not readable over APB
+without wait states. In the UL builds the writes are accepted and have no effect.
+
+Report ring
+~~~~~~~~~~~
+
+After each job the report manager (``cm_report_axi``) writes a report into a ring of ``RING_SIZE`` slots of 512
+bytes at ``RING_BASE``. Slot ``p`` starts at ``RING_BASE + 512 p``, so a report never crosses a 4 KB boundary.
+The manager writes the report into slot ``RING_WR_PTR`` when that is possible and advances ``RING_WR_PTR`` (modulo
+``RING_SIZE``) when the write response has arrived. Software reads reports from slot ``RING_RD_PTR`` and advances
+``RING_RD_PTR``.
+
+* The ring is full when advancing the slot being allocated would make it equal ``RING_RD_PTR``. A report that
+  finds the ring full is dropped, with the ``report_drop`` alarm. A ring of 0 or 1 slots drops every report.
+* A write response other than OKAY raises ``axi_error``. ``RING_WR_PTR`` still advances, and the slot contents are
+  undefined.
+* Writing ``RING_SIZE`` clears ``RING_WR_PTR`` and ``RING_RD_PTR``.
+
+A report is one INCR burst of ``N_ANT / 2 + 1`` beats of 64 bits (``awsize`` 3, ``awlen`` ``N_ANT / 2``,
+``awid`` 0, ``awcache`` 0b0011, ``awprot`` 0). Beat 0 is the header below. Beat ``k`` (from 1) holds eigenvalue
+``2k - 2`` in bits [31:0] and eigenvalue ``2k - 1`` in bits [63:32]. Eigenvalues are in decreasing order as the
+selector sorted them. All write strobes are set. At most 2 bursts are outstanding (address sent, response not yet
+received), and W beats of a burst follow its address handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+   * - [15:0]
+     - absolute slot of the occasion
+   * - [20:16]
+     - slot in the frame of the occasion
+   * - [31:22]
+     - frame number of the occasion
+   * - [33:32]
+     - subband
+   * - [39:36]
+     - sweeps
+   * - [47:40]
+     - exponent, the normalizer shift of the job, two's complement
+   * - [48]
+     - no sounding energy, the subband kept its weights
+   * - [49]
+     - the averaged matrix was invalid and was replaced by the accumulation
+   * - [50]
+     - frame and slot unknown, and read as 0
+   * - other bits
+     - 0
+
+The record names the occasion by its absolute slot only. The manager therefore keeps, for each value of the low
+four bits of the absolute slot, the frame and slot that the UL position showed when it last entered such a slot.
+It fills header bits [31:16] and [50] itself when it decides to write the report, and a report whose absolute
+slot is not the one kept there has bit 50 set.
+
+Records reach the manager over a valid/ready handshake. The source (a holding register behind the selector)
+keeps a record and its valid stable until ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sel_ctl_rpt_valid``
+     - 1
+     - record offered
+   * - ``ctl_sel_rpt_ready``
+     - 1
+     - record taken in this cycle
+   * - ``sel_ctl_rpt_header``
+     - 64
+     - header beat in the layout above, bits [31:16] and [50] ignored
+   * - ``sel_ctl_rpt_eigen``
+     - ``N_ANT`` x 32
+     - sorted eigenvalues, element 0 the largest
+
+The manager reads the record directly from these inputs while it writes the burst. It raises ready for one cycle
+in the cycle after the last W beat has been accepted, or in the cycle after it decided to drop the record. During
+a soft reset a record whose burst has not started is taken and discarded without an alarm. A burst that has
+started is completed with its response, and the manager reports quiet only when it is idle and no burst is
+outstanding.

@@ -1,0 +1,815 @@
+// Unit testbench for cm_control against a cycle model of the register map.
+module tb_control;
+  import cm_pkg::*;
+
+  parameter int unsigned N_ANT = 64;
+  parameter int unsigned N_BEAM = 16;
+  parameter bit TRX_EN = 1'b0;
+
+  localparam int N_ALARM_SRC = 3;
+  localparam int N_QUIET = 4;
+  localparam int COUNT_MAX = 65535;
+
+  typedef logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] sym_table_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic psel, penable, pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic enable, soft_reset;
+  cm_static_cfg_t static_cfg;
+  logic [N_QUIET-1:0] quiet;
+  cm_alarm_t [N_ALARM_SRC-1:0] alarm;
+  logic irq;
+  logic [11:0] pulse_window;
+  cm_epoch_cfg_t epoch_cfg;
+  sym_table_t sym_table;
+  logic commit_req, commit_done;
+  logic tim_valid;
+  logic [SLOT_W-1:0] tim_slot;
+  logic [SYMBOL_W-1:0] tim_symbol;
+  logic [9:0] tim_frame;
+  logic [ABS_SLOT_W-1:0] tim_ul_abs, tim_dl_abs;
+  logic cal_valid;
+  logic [5:0] cal_antenna;
+  logic [SUBBAND_W-1:0] cal_subband;
+  logic [31:0] cal_data;
+  logic [31:0] ring_base;
+  logic [15:0] ring_size, rd_ptr, wr_ptr;
+  logic ring_clear;
+
+  cm_control #(
+      .N_ANT      (N_ANT),
+      .N_BEAM     (N_BEAM),
+      .TRX_EN     (TRX_EN),
+      .N_ALARM_SRC(N_ALARM_SRC),
+      .N_QUIET    (N_QUIET)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (psel),
+      .apb_penable         (penable),
+      .apb_pwrite          (pwrite),
+      .apb_paddr           (paddr),
+      .apb_pwdata          (pwdata),
+      .apb_pstrb           (pstrb),
+      .apb_pprot           (pprot),
+      .apb_pready          (pready),
+      .apb_prdata          (prdata),
+      .apb_pslverr         (pslverr),
+      .ctl_all_enable      (enable),
+      .ctl_all_soft_reset  (soft_reset),
+      .ctl_all_static      (static_cfg),
+      .all_ctl_quiet       (quiet),
+      .all_ctl_alarm       (alarm),
+      .irq                 (irq),
+      .ctl_tim_pulse_window(pulse_window),
+      .ctl_tim_epoch_cfg   (epoch_cfg),
+      .ctl_tim_sym_table   (sym_table),
+      .ctl_tim_commit_req  (commit_req),
+      .tim_ctl_commit_done (commit_done),
+      .tim_ctl_ul_valid    (tim_valid),
+      .tim_ctl_ul_slot     (tim_slot),
+      .tim_ctl_ul_symbol   (tim_symbol),
+      .tim_ctl_ul_frame    (tim_frame),
+      .tim_ctl_ul_abs_slot (tim_ul_abs),
+      .tim_ctl_dl_abs_slot (tim_dl_abs),
+      .ctl_ws_cal_wr_valid (cal_valid),
+      .ctl_ws_cal_antenna  (cal_antenna),
+      .ctl_ws_cal_subband  (cal_subband),
+      .ctl_ws_cal_data     (cal_data),
+      .ctl_rpt_ring_base   (ring_base),
+      .ctl_rpt_ring_size   (ring_size),
+      .ctl_rpt_rd_ptr      (rd_ptr),
+      .ctl_rpt_ring_clear  (ring_clear),
+      .rpt_ctl_wr_ptr      (wr_ptr)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // MODEL STATE (register map as the specification gives it)
+  // ---------------------------------------------------------------------------
+  bit            m_enable;
+  bit            m_soft;
+  longint        m_soft_start;  // access phase cycle of the soft-reset write
+  bit            m_quiet_prior;
+  int            m_n_prb;
+  bit            m_ant64;
+  bit            m_scs30;
+  int            m_dl_advance;
+  int            m_offset;
+  int            m_window;
+  int            m_n_beam;
+  int            m_n_subband;
+  int            m_sweeps;
+  int            m_k_forget;
+  int            m_d_delay;
+  int            m_out_shift;
+  bit            m_commit;
+  bit     [11:0] m_status;
+  bit     [11:0] m_irq_enable;
+  bit            m_irq;
+  int            m_count                                                     [12];
+  int            m_cal_antenna;
+  int            m_cal_subband;
+  bit     [31:0] m_ring_base;
+  int            m_ring_size;
+  int            m_rd_ptr;
+  bit     [27:0] m_symtab                                                    [20];
+  bit            m_cal_valid;
+  int            m_cal_antenna_out;
+  int            m_cal_subband_out;
+  bit     [31:0] m_cal_data_out;
+  bit            m_ring_clear;
+
+  longint        cycle;
+  longint        reset_release;  // first cycle after reset
+  int            errors;
+  bit            checking;
+  int            accesses;
+  int            slverrs;
+  int            races;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors < 30) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic model_reset();
+    m_enable      = 0;
+    m_soft        = 0;
+    m_soft_start  = 0;
+    m_quiet_prior = 0;
+    m_n_prb       = 273;
+    m_ant64       = 1;
+    m_scs30       = 1;
+    m_dl_advance  = 0;
+    m_offset      = 0;
+    m_window      = 64;
+    m_n_beam      = N_BEAM;
+    m_n_subband   = 4;
+    m_sweeps      = 8;
+    m_k_forget    = 0;
+    m_d_delay     = 2;
+    m_out_shift   = 0;
+    m_commit      = 0;
+    m_status      = '0;
+    m_irq_enable  = '0;
+    m_irq         = 0;
+    foreach (m_count[index]) m_count[index] = 0;
+    m_cal_antenna = 0;
+    m_cal_subband = 0;
+    m_ring_base   = '0;
+    m_ring_size   = 0;
+    m_rd_ptr      = 0;
+    foreach (m_symtab[index]) m_symtab[index] = '0;
+    m_cal_valid = 0;
+    m_cal_antenna_out = 0;
+    m_cal_subband_out = 0;
+    m_cal_data_out = '0;
+    m_ring_clear = 0;
+  endtask
+
+  // Register contents as read, and whether the offset is mapped
+  function automatic bit model_read(int offset, output bit [31:0] value);
+    value = '0;
+    if (offset[1:0] != 0) return 0;
+    case (offset)
+      'h000: value = 32'h434D_0100;
+      'h004: value = (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT);
+      'h008: value = {30'd0, m_soft, m_enable};
+      'h00C:
+      value = (32'(m_dl_advance) << 24) | (32'(m_scs30) << 16) | (32'(m_ant64) << 12) |
+                     32'(m_n_prb);
+      'h010: value = (32'(m_window) << 16) | 32'(m_offset);
+      'h014:
+      value = (32'(m_k_forget) << 24) | (32'(m_sweeps) << 16) | (32'(m_n_subband) << 8) |
+                     32'(m_n_beam);
+      'h018: value = (32'(m_out_shift) << 8) | 32'(m_d_delay);
+      'h01C: value = 32'(m_commit);
+      'h020: value = 32'(m_status);
+      'h024: value = 32'(m_irq_enable);
+      'h028: value = 32'(m_status & m_irq_enable);
+      'h030: value = {tim_valid, 5'd0, tim_frame, 4'd0, tim_symbol, 3'd0, tim_slot};
+      'h034: value = {TRX_EN ? tim_dl_abs : 16'd0, tim_ul_abs};
+      'h080: value = (32'(m_cal_subband) << 8) | 32'(m_cal_antenna);
+      'h084: value = '0;
+      'h090: value = m_ring_base;
+      'h094: value = 32'(m_ring_size);
+      'h098: value = 32'(wr_ptr);
+      'h09C: value = 32'(m_rd_ptr);
+      default: begin
+        if (offset >= 'h040 && offset < 'h070) value = 32'(m_count[(offset-'h040)/4]);
+        else if (offset >= 'h100 && offset < 'h150) value = 32'(m_symtab[(offset-'h100)/4]);
+        else return 0;
+      end
+    endcase
+    return 1;
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // Whether a write is refused, from the specification's PSLVERR list
+  function automatic bit model_refused(int offset, bit [31:0] data, bit [3:0] strobe);
+    bit [31:0] current;
+    bit [31:0] merged;
+    bit        mapped = model_read(offset, current);
+    if (!mapped) return 1;
+    merged = (current & ~strobe_mask(strobe)) | (data & strobe_mask(strobe));
+    case (offset)
+      'h00C: begin
+        if (m_enable) return 1;
+        if (merged[8:0] < 24 || merged[8:0] > 273) return 1;
+        if (merged[27:24] > (merged[16] ? 13 : 6)) return 1;
+      end
+      'h010, 'h090, 'h094: if (m_enable) return 1;
+      'h014: begin
+        if (merged[4:0] < 1 || merged[4:0] > N_BEAM) return 1;
+        if (merged[10:8] < 1 || merged[10:8] > 4) return 1;
+        if (merged[19:16] < 4 || merged[19:16] > 10) return 1;
+      end
+      'h018: if (merged[2:0] < 2 || merged[2:0] > 4) return 1;
+      'h09C: if (merged[15:0] >= m_ring_size) return 1;
+      default: ;
+    endcase
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE MODEL AND CHECKS
+  // ---------------------------------------------------------------------------
+  logic [11:0] alarm_any;
+  logic        hold_outputs_check;
+
+  always_comb begin
+    alarm_any = '0;
+    for (int source = 0; source < N_ALARM_SRC; source++) alarm_any |= alarm[source];
+  end
+
+  always @(posedge clk) begin
+    bit [31:0] expected_data;
+    bit        mapped;
+    bit        refused;
+    bit [31:0] merged;
+    bit [31:0] data_masked;
+    bit [11:0] next_status;
+    bit        clear_counter [12];
+    int        offset;
+    bit        next_soft;
+    bit        next_irq;
+
+    if (checking && rst_n) begin
+      // OUTPUTS OF THIS CYCLE
+      if (pready !== (cycle != reset_release)) fail("pready");
+      if (enable !== m_enable) fail("enable");
+      if (soft_reset !== m_soft)
+        fail($sformatf("soft_reset %0b, expected %0b", soft_reset, m_soft));
+      if (irq !== m_irq) fail($sformatf("irq %0b, expected %0b", irq, m_irq));
+      if (static_cfg.n_prb !== 9'(m_n_prb) || static_cfg.ant64 !== m_ant64 ||
+          static_cfg.scs30 !== m_scs30 || static_cfg.dl_advance !== 4'(m_dl_advance) ||
+          static_cfg.pulse_offset !== 16'(m_offset) || pulse_window !== 12'(m_window)) begin
+        fail("static outputs");
+      end
+      if (epoch_cfg.n_beam !== 5'(m_n_beam) || epoch_cfg.n_subband !== 3'(m_n_subband) ||
+          epoch_cfg.sweeps !== 4'(m_sweeps) || epoch_cfg.k_forget !== 4'(m_k_forget) ||
+          epoch_cfg.d_delay !== 3'(m_d_delay) || epoch_cfg.out_shift !== 3'(m_out_shift)) begin
+        fail("shadow outputs");
+      end
+      for (int slot = 0; slot < 20; slot++) begin
+        for (int symbol = 0; symbol < 14; symbol++) begin
+          if (sym_table[slot][symbol] !== m_symtab[slot][2*symbol+:2]) begin
+            fail($sformatf("symbol table %0d/%0d", slot, symbol));
+          end
+        end
+      end
+      if (commit_req !== m_commit) fail("commit request");
+      if (ring_base !== m_ring_base || ring_size !== 16'(m_ring_size) ||
+          rd_ptr !== 16'(m_rd_ptr) || ring_clear !== m_ring_clear) begin
+        fail("ring outputs");
+      end
+      if (cal_valid !== m_cal_valid) fail("calibration write strobe");
+      if (m_cal_valid && (cal_antenna !== 6'(m_cal_antenna_out) ||
+                          cal_subband !== 2'(m_cal_subband_out) || cal_data !== m_cal_data_out)) begin
+        fail("calibration write");
+      end
+
+      // APB ACCESS OF THIS CYCLE
+      next_irq = |(m_status & m_irq_enable);
+      m_cal_valid = 0;
+      m_ring_clear = 0;
+      for (int index = 0; index < 12; index++) clear_counter[index] = 0;
+      next_status = m_status;
+      next_soft   = m_soft;
+      if (psel && penable) begin
+        accesses++;
+        offset  = int'(paddr);
+        mapped  = model_read(offset, expected_data);
+        refused = pwrite ? model_refused(offset, pwdata, pstrb) : !mapped;
+        if (pslverr !== refused) begin
+          fail($sformatf(
+               "pslverr %0b at %03x write %0b, expected %0b", pslverr, paddr, pwrite, refused));
+        end
+        if (refused) slverrs++;
+        if (!pwrite && prdata !== expected_data) begin
+          fail($sformatf("read %03x = %08x, expected %08x", paddr, prdata, expected_data));
+        end
+        if (pwrite && !refused) begin
+          merged = (expected_data & ~strobe_mask(pstrb)) | (pwdata & strobe_mask(pstrb));
+          data_masked = pwdata & strobe_mask(pstrb);
+          case (offset)
+            'h008: begin
+              m_enable = merged[0];
+              if (data_masked[1] && !m_soft) begin
+                next_soft = 1;
+                m_soft_start = cycle;
+              end
+            end
+            'h00C: begin
+              m_n_prb = merged[8:0];
+              m_ant64 = merged[12];
+              m_scs30 = merged[16];
+              m_dl_advance = merged[27:24];
+            end
+            'h010: begin
+              m_offset = merged[15:0];
+              m_window = merged[27:16];
+            end
+            'h014: begin
+              m_n_beam = merged[4:0];
+              m_n_subband = merged[10:8];
+              m_sweeps = merged[19:16];
+              m_k_forget = merged[27:24];
+            end
+            'h018: begin
+              m_d_delay   = merged[2:0];
+              m_out_shift = merged[10:8];
+            end
+            'h020: next_status = next_status & ~data_masked[11:0];
+            'h024: m_irq_enable = merged[11:0];
+            'h080: begin
+              m_cal_antenna = merged[5:0];
+              m_cal_subband = merged[9:8];
+            end
+            'h084: begin
+              m_cal_valid = TRX_EN;
+              m_cal_antenna_out = m_cal_antenna;
+              m_cal_subband_out = m_cal_subband;
+              m_cal_data_out = data_masked;
+              m_cal_antenna = (m_cal_antenna + 1) % 64;
+              if (m_cal_antenna == 0) m_cal_subband = (m_cal_subband + 1) % 4;
+            end
+            'h090: m_ring_base = {merged[31:9], 9'd0};
+            'h094: begin
+              m_ring_size = merged[15:0];
+              m_rd_ptr = 0;
+              m_ring_clear = 1;
+            end
+            'h09C: m_rd_ptr = merged[15:0];
+            default: begin
+              if (offset >= 'h040 && offset < 'h070) clear_counter[(offset-'h040)/4] = 1;
+              if (offset >= 'h100 && offset < 'h150) m_symtab[(offset-'h100)/4] = merged[27:0];
+            end
+          endcase
+        end
+      end
+
+      // HARDWARE EVENTS OF THIS CYCLE (the hardware update wins)
+      // commit: a request written in the cycle of done stays set
+      if (psel && penable && pwrite && paddr == 12'h01C && pstrb[0] && pwdata[0]) begin
+        if (commit_done) races++;
+        m_commit = 1;
+      end else if (commit_done) begin
+        m_commit = 0;
+      end
+      for (int index = 0; index < 12; index++) begin
+        if (alarm_any[index]) begin
+          if (clear_counter[index]) races++;
+          if (clear_counter[index]) m_count[index] = 1;
+          else if (m_count[index] < COUNT_MAX) m_count[index]++;
+        end else if (clear_counter[index]) begin
+          m_count[index] = 0;
+        end
+      end
+      if ((alarm_any & ~next_status & m_status) != 0) races++;
+      m_irq = next_irq;
+      m_status = next_status | alarm_any;
+
+      // soft reset: at least four cycles, then the cycle after all quiet inputs were high
+      if (m_soft && cycle >= m_soft_start + 4 && m_quiet_prior) next_soft = 0;
+      m_soft = next_soft;
+      m_quiet_prior = &quiet;
+    end
+    cycle++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB DRIVER
+  // ---------------------------------------------------------------------------
+  task automatic apb_access(bit write, int offset, bit [31:0] data, bit [3:0] strobe,
+                            output bit [31:0] read_data, output bit error);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = 12'(offset);
+    pwdata  = data;
+    pstrb   = write ? strobe : 4'd0;
+    pprot   = 3'($urandom_range(0, 7));
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (pready !== 1'b1) @(posedge clk);
+    read_data = prdata;
+    error     = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwdata  = 32'($urandom());
+    paddr   = 12'($urandom());
+  endtask
+
+  task automatic apb_write(int offset, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    bit [31:0] ignored;
+    bit        error;
+    apb_access(1'b1, offset, data, strobe, ignored, error);
+  endtask
+
+  task automatic apb_read(int offset, output bit [31:0] data);
+    bit error;
+    apb_access(1'b0, offset, 32'd0, 4'd0, data, error);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Expected values that the specification lists explicitly
+  task automatic expect_read(int offset, bit [31:0] expected, string what);
+    bit [31:0] data;
+    apb_read(offset, data);
+    if (data !== expected) fail($sformatf("%s: read %08x, expected %08x", what, data, expected));
+  endtask
+
+  function automatic int random_offset();
+    int choice = $urandom_range(0, 9);
+    if (choice < 6) begin
+      automatic
+      int
+      known[] = '{
+          'h000,
+          'h004,
+          'h008,
+          'h00C,
+          'h010,
+          'h014,
+          'h018,
+          'h01C,
+          'h020,
+          'h024,
+          'h028,
+          'h030,
+          'h034,
+          'h080,
+          'h084,
+          'h090,
+          'h094,
+          'h098,
+          'h09C
+      };
+      return known[$urandom_range(0, known.size()-1)];
+    end
+    if (choice == 6) return 'h040 + 4 * $urandom_range(0, 11);
+    if (choice == 7) return 'h100 + 4 * $urandom_range(0, 19);
+    return $urandom_range(0, 4095);
+  endfunction
+
+  function automatic bit [31:0] random_data(int offset);
+    bit [31:0] data = $urandom();
+    // bias towards legal values so that writes land
+    if ($urandom_range(0, 3) != 0) begin
+      case (offset)
+        'h008:   data[1] = ($urandom_range(0, 15) == 0);
+        'h00C: begin
+          data[8:0] = 9'($urandom_range(24, 273));
+          data[16] = $urandom_range(0, 1);
+          data[27:24] = 4'($urandom_range(0, data[16] ? 13 : 6));
+        end
+        'h014: begin
+          data[4:0]   = 5'($urandom_range(1, N_BEAM));
+          data[10:8]  = 3'($urandom_range(1, 4));
+          data[19:16] = 4'($urandom_range(4, 10));
+        end
+        'h018:   data[2:0] = 3'($urandom_range(2, 4));
+        'h094:   data[15:0] = 16'($urandom_range(0, 40));
+        'h09C:   data[15:0] = 16'($urandom_range(0, 40));
+        default: ;
+      endcase
+    end
+    return data;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TEST SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    int            seed;
+    bit     [31:0] data;
+    bit            error;
+    longint        start;
+    int            quiet_delay;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors      = 0;
+    cycle       = 0;
+    checking    = 1'b0;
+    accesses    = 0;
+    slverrs     = 0;
+    races       = 0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    pwrite      = 1'b0;
+    paddr       = '0;
+    pwdata      = '0;
+    pstrb       = '0;
+    pprot       = '0;
+    quiet       = '1;
+    alarm       = '0;
+    commit_done = 1'b0;
+    tim_valid   = 1'b0;
+    tim_slot    = '0;
+    tim_symbol  = '0;
+    tim_frame   = '0;
+    tim_ul_abs  = '0;
+    tim_dl_abs  = '0;
+    wr_ptr      = '0;
+    model_reset();
+
+    // -------------------------------------------------------------------------
+    // Reset, and an access whose setup phase is the first cycle after it
+    // -------------------------------------------------------------------------
+    rst_n = 1'b0;
+    idle(3);
+    if (pready !== 1'b0) fail("pready high in reset");
+    rst_n = 1'b1;
+    reset_release = cycle;
+    checking = 1'b1;
+    expect_read('h000, 32'h434D_0100, "ID right after reset");
+    expect_read('h004, (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT), "BUILD");
+    expect_read('h008, 32'h0000_0000, "CTRL reset");
+    expect_read('h00C, 32'h0001_1111, "STATIC0 reset");
+    expect_read('h010, 32'h0040_0000, "STATIC1 reset");
+    expect_read('h014, 32'h0008_0400 | 32'(N_BEAM), "SHADOW0 reset");
+    expect_read('h018, 32'h0000_0002, "SHADOW1 reset");
+    for (int offset = 'h01C; offset < 'h150; offset += 4) begin
+      if (model_read(offset, data) && !(offset inside {'h030, 'h034, 'h098})) begin
+        expect_read(offset, 32'h0, $sformatf("reset value at %03x", offset));
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Every address: mapped or PSLVERR, reads and writes
+    // -------------------------------------------------------------------------
+    for (int offset = 0; offset < 4096; offset += ($urandom_range(0, 3) == 0 ? 1 : 4)) begin
+      apb_access(1'b0, offset, 0, 0, data, error);
+    end
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      if (!model_read(offset, data)) apb_write(offset, $urandom());
+    end
+    apb_write('h002, 32'h1);
+
+    // -------------------------------------------------------------------------
+    // Static settings refused while enabled, range checks, byte strobes
+    // -------------------------------------------------------------------------
+    apb_write('h00C, 32'h0100_0040);
+    apb_write('h00C, 32'h0000_0017);
+    apb_write('h00C, 32'h0E01_0100);
+    apb_write('h00C, 32'h0700_0100);
+    apb_write('h00C, 32'h0000_0112, 4'b0001);
+    apb_write('h014, 32'h0008_0400);
+    apb_write('h014, 32'h000B_0401);
+    apb_write('h018, 32'h0000_0005);
+    apb_write('h018, 32'h0000_0703, 4'b0010);
+    apb_write('h008, 32'h1);
+    apb_write('h00C, 32'h0001_1111);
+    apb_write('h010, 32'h0123_4567);
+    apb_write('h090, 32'hFFFF_FFFF);
+    apb_write('h094, 32'h0000_0010);
+    apb_write('h008, 32'h0);
+    apb_write('h090, 32'h8000_0FFF);
+    apb_write('h094, 32'h0000_0008);
+    apb_write('h09C, 32'h0000_0008);
+    apb_write('h09C, 32'h0000_0007);
+    apb_write('h094, 32'h0000_0009);
+
+    // -------------------------------------------------------------------------
+    // Alarms, counters, W1C and interrupt
+    // -------------------------------------------------------------------------
+    apb_write('h024, 32'h0000_0A5A);
+    fork
+      begin
+        repeat (400) begin
+          @(negedge clk);
+          for (int source = 0; source < N_ALARM_SRC; source++)
+          alarm[source] = 12'($urandom()) & 12'($urandom());
+        end
+        alarm = '0;
+      end
+      begin
+        repeat (60) begin
+          automatic
+          int
+          offset = ($urandom_range(
+              0, 1
+          ) == 0) ? 'h020 : 'h040 + 4 * $urandom_range(
+              0, 11
+          );
+          if ($urandom_range(0, 2) == 0) apb_write(offset, $urandom());
+          else apb_read(offset, data);
+        end
+      end
+    join
+    // W1C and counter clear in the same cycle as a new alarm
+    for (int trial = 0; trial < 24; trial++) begin
+      psel = 1'b1;
+      pwrite = 1'b1;
+      paddr = (trial % 2 == 0) ? 12'h020 : 12'(('h040 + 4 * (trial % 12)));
+      pwdata = 32'hFFFF_FFFF;
+      pstrb = 4'hF;
+      penable = 1'b0;
+      @(negedge clk);
+      penable = 1'b1;
+      alarm[trial%N_ALARM_SRC] = 12'(1 << (trial % 12));
+      @(negedge clk);
+      alarm = '0;
+      psel = 1'b0;
+      penable = 1'b0;
+      idle(2);
+    end
+    // saturation of one counter
+    for (int pulse = 0; pulse < COUNT_MAX + 10; pulse++) begin
+      @(negedge clk);
+      alarm[0] = 12'h800;
+      alarm[1] = (pulse % 3 == 0) ? 12'h800 : 12'h000;
+    end
+    @(negedge clk);
+    alarm = '0;
+    expect_read('h06C, 32'h0000_FFFF, "saturated counter");
+    apb_write('h06C, 32'h0);
+    expect_read('h06C, 32'h0000_0000, "cleared counter");
+    apb_write('h020, 32'hFFF);
+    expect_read('h020, 32'h0, "all alarms cleared");
+    idle(2);
+    if (irq !== 1'b0) fail("irq with no alarm");
+
+    // -------------------------------------------------------------------------
+    // Commit request and the done race
+    // -------------------------------------------------------------------------
+    apb_write('h01C, 32'h1);
+    expect_read('h01C, 32'h1, "commit pending");
+    @(negedge clk);
+    commit_done = 1'b1;
+    @(negedge clk);
+    commit_done = 1'b0;
+    expect_read('h01C, 32'h0, "commit done");
+    apb_write('h01C, 32'h1);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h01C;
+    pwdata = 32'h1;
+    pstrb = 4'h1;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    commit_done = 1'b1;
+    @(negedge clk);
+    commit_done = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_read('h01C, 32'h1, "request written with done stays");
+    apb_write('h01C, 32'h0);
+    expect_read('h01C, 32'h1, "writing 0 keeps the request");
+    @(negedge clk);
+    commit_done = 1'b1;
+    @(negedge clk);
+    commit_done = 1'b0;
+
+    // -------------------------------------------------------------------------
+    // Soft reset handshake
+    // -------------------------------------------------------------------------
+    // all units quiet: the bit reads 0 again in cycle a + 5
+    apb_write('h008, 32'h3);
+    start = cycle;
+    expect_read('h008, 32'h3, "soft reset in progress");
+    idle(6);
+    expect_read('h008, 32'h1, "soft reset done");
+    // units slow to go quiet
+    for (int trial = 0; trial < 12; trial++) begin
+      quiet_delay = $urandom_range(0, 30);
+      fork
+        apb_write('h008, 32'h2 | 32'($urandom_range(0, 1)));
+        begin
+          @(negedge clk);
+          quiet = 4'($urandom());
+          repeat (quiet_delay) begin
+            @(negedge clk);
+            quiet = quiet | 4'($urandom());
+          end
+          @(negedge clk);
+          quiet = '1;
+        end
+      join
+      idle(40);
+      if (soft_reset !== 1'b0) fail("soft reset stuck");
+    end
+
+    // -------------------------------------------------------------------------
+    // Position registers, calibration and symbol table
+    // -------------------------------------------------------------------------
+    repeat (20) begin
+      @(negedge clk);
+      tim_valid = $urandom_range(0, 1);
+      tim_slot = 5'($urandom_range(0, 19));
+      tim_symbol = 4'($urandom_range(0, 13));
+      tim_frame = 10'($urandom());
+      tim_ul_abs = 16'($urandom());
+      tim_dl_abs = 16'($urandom());
+      wr_ptr = 16'($urandom());
+      apb_read('h030, data);
+      apb_read('h034, data);
+      apb_read('h098, data);
+    end
+    apb_write('h080, 32'h0000_033E);
+    repeat (5) apb_write('h084, $urandom(), 4'($urandom()));
+    expect_read('h080, 32'h0000_0003, "calibration index wraps");
+    for (int slot = 0; slot < 20; slot++) apb_write('h100 + 4 * slot, $urandom());
+
+    // -------------------------------------------------------------------------
+    // Random traffic against the model
+    // -------------------------------------------------------------------------
+    repeat (3000) begin
+      automatic int offset = random_offset();
+      if ($urandom_range(0, 7) == 0) begin
+        @(negedge clk);
+        alarm[$urandom_range(0, N_ALARM_SRC-1)] = 12'(1 << $urandom_range(0, 11));
+        @(negedge clk);
+        alarm = '0;
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        apb_write(offset, random_data(offset), ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF);
+      end else begin
+        apb_read(offset, data);
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Reset in the middle of traffic, then an access right after it
+    // -------------------------------------------------------------------------
+    apb_write('h014, 32'h0009_0301);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h024;
+    pwdata = 32'hFFF;
+    pstrb = 4'hF;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n = 1'b0;
+    checking = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(2);
+    model_reset();
+    rst_n = 1'b1;
+    reset_release = cycle;
+    checking = 1'b1;
+    expect_read('h014, 32'h0008_0400 | 32'(N_BEAM), "SHADOW0 after reset");
+    expect_read('h024, 32'h0, "IRQ_ENABLE after reset");
+
+    // -------------------------------------------------------------------------
+    // SUMMARY
+    // -------------------------------------------------------------------------
+    idle(4);
+    if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
+    $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
+             N_ANT, TRX_EN, accesses, slverrs, races, errors);
+    if (errors != 0 || accesses == 0) begin
+      $display("TEST FAILED tb_control errors=%0d", errors);
+      $error("tb_control FAILED");
+    end else $display("TEST PASSED tb_control checks=%0d", accesses);
+    $finish;
+  end
+
+endmodule

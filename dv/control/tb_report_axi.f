@@ -1,0 +1,4 @@
+rtl/common/cm_pkg.sv
+rtl/control/cm_report_axi.sv
+rtl/control/cm_report_axi_chk.sv
+dv/control/tb_report_axi.sv
