@@ -114,3 +114,80 @@ jacobi_array_random_state_FILES := dv/jacobi_array/files.f
 jacobi_array_random_state_TOP := tb_jacobi_array
 jacobi_array_random_state_SEED := 7
 jacobi_array_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_RANDOM_INIT,cm_jacobi_array,7)
+
+# TIMING AND CONTROL
+TESTS += timing_ul timing_trx_seed_one timing_trx_seed_seven
+timing_ul_FILES := dv/timing/tb_timing.f
+timing_ul_TOP := tb_timing
+timing_ul_SEED := 1
+timing_ul_ARGS := $(call SIM_PARAM,TRX_EN=0) +seed=1
+timing_trx_seed_one_FILES := dv/timing/tb_timing.f
+timing_trx_seed_one_TOP := tb_timing
+timing_trx_seed_one_SEED := 1
+timing_trx_seed_one_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=1
+timing_trx_seed_seven_FILES := dv/timing/tb_timing.f
+timing_trx_seed_seven_TOP := tb_timing
+timing_trx_seed_seven_SEED := 7
+timing_trx_seed_seven_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=7
+
+TESTS += control_ul64 control_trx64 control_ul16
+control_ul64_FILES := dv/control/tb_control.f
+control_ul64_TOP := tb_control
+control_ul64_SEED := 1
+control_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) $(call SIM_PARAM,TRX_EN=0) +seed=1
+control_trx64_FILES := dv/control/tb_control.f
+control_trx64_TOP := tb_control
+control_trx64_SEED := 2
+control_trx64_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) $(call SIM_PARAM,TRX_EN=1) +seed=2
+control_ul16_FILES := dv/control/tb_control.f
+control_ul16_TOP := tb_control
+control_ul16_SEED := 3
+control_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) $(call SIM_PARAM,TRX_EN=0) +seed=3
+
+TESTS += report_axi_ul64 report_axi_ul16
+report_axi_ul64_FILES := dv/control/tb_report_axi.f
+report_axi_ul64_TOP := tb_report_axi
+report_axi_ul64_SEED := 1
+report_axi_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +seed=1
+report_axi_ul16_FILES := dv/control/tb_report_axi.f
+report_axi_ul16_TOP := tb_report_axi
+report_axi_ul16_SEED := 2
+report_axi_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +seed=2
+
+TESTS += commit_ul commit_trx
+commit_ul_FILES := dv/control/tb_commit.f
+commit_ul_TOP := tb_commit
+commit_ul_SEED := 1
+commit_ul_ARGS := $(call SIM_PARAM,TRX_EN=0)
+commit_trx_FILES := dv/control/tb_commit.f
+commit_trx_TOP := tb_commit
+commit_trx_SEED := 1
+commit_trx_ARGS := $(call SIM_PARAM,TRX_EN=1)
+
+# MAC ARRAY AND WEIGHT STORE
+TESTS += mac_ul64 mac_ul16 mac_random_state
+mac_ul64_FILES := dv/mac/tb_mac.f
+mac_ul64_TOP := tb_mac
+mac_ul64_SEED := 1
+mac_ul16_FILES := dv/mac/tb_mac.f
+mac_ul16_TOP := tb_mac
+mac_ul16_SEED := 2
+mac_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4)
+mac_random_state_FILES := dv/mac/tb_mac.f
+mac_random_state_TOP := tb_mac
+mac_random_state_SEED := 3
+mac_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) \
+  $(call SIM_RANDOM_INIT,cm_mac_array,3) $(call SIM_RANDOM_INIT,cm_weight_store,3)
+
+TESTS += weights_ul16 weights_ul64 weights_random_state
+weights_ul16_FILES := dv/weights/tb_weights.f
+weights_ul16_TOP := tb_weights
+weights_ul16_SEED := 1
+weights_ul64_FILES := dv/weights/tb_weights.f
+weights_ul64_TOP := tb_weights
+weights_ul64_SEED := 2
+weights_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16)
+weights_random_state_FILES := dv/weights/tb_weights.f
+weights_random_state_TOP := tb_weights
+weights_random_state_SEED := 4
+weights_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_weight_store,4)
