@@ -9,8 +9,8 @@ SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
 SIM_VERSION = poppy --version
 
 # ELABORATION CHECK
-# $(1) top, $(2) file list, $(3) parameter assignments NAME=VALUE
-ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G ,$(3)) -f $(2)
+# $(1) top, $(2) file list, $(3) parameter assignments NAME=VALUE, $(4) macro models, read as trusted black boxes
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(4)) $(addprefix -G ,$(3)) -f $(2)
 ELAB_VERSION = gatesyn --version
 
 # SYNTHESIS
