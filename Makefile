@@ -7,6 +7,8 @@ TEST_TIMEOUT ?= 900
 
 TOP := cm_top
 RTL_F := rtl/cm_top.f
+MACRO_F := rtl/cm_macros_sim.f
+CHK_F := rtl/cm_chk.f
 BUILDS := ul64 ul16
 PARAMS_ul64 := N_ANT=64 N_BEAM=16 TRX_EN=0
 PARAMS_ul16 := N_ANT=16 N_BEAM=4 TRX_EN=0
@@ -26,18 +28,18 @@ lint: lint-verilator lint-slang
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
 lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) rtl/lint.vlt -f $(MACRO_F) -f $(RTL_F)
 
 lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
 lint-slang-%:
-	slang -q --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_F)
+	slang -q --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(MACRO_F) -f $(RTL_F) -f $(CHK_F)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	$(call ELAB_CHECK,$(TOP),$(RTL_F),$(PARAMS_$*))
+	$(call ELAB_CHECK,$(TOP),$(RTL_F),$(PARAMS_$*),$(shell cat $(MACRO_F)))
 
 # SIMULATION REGRESSION
 test:

@@ -1,0 +1,29 @@
+`verilator_config
+
+// The package holds constants for every build and for the specification's tables; no single build uses all.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/cm_pkg.sv"
+
+// The synchronizer's first flop takes the asynchronous reset by design and feeds the synchronized release.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/cm_reset_sync.sv"
+
+// The downlink path is not built: its ports, the timing unit's DL outputs and the calibration writes of the
+// control unit have no user in the UL builds.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*s_dl_t*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*m_dl_tready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*ctl_ws_cal_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cm_top.sv" -match "*_dl_*"
+
+// Status outputs kept on the unit ports for checkers and later users: the covariance store closes runs by its
+// own slot timing, and nothing waits on the Jacobi array's busy flag because the sequencer waits for done.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*mac_cov_drain_last*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*mac_cov_run_end*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*jac_busy*"
+
+// Whole configuration records are passed by rule; a unit that needs only some fields leaves the others unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/cm_ingress.sv" -match "*ctl_all_static*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/cm_ingress_check.sv" -match "*tim_all_ul_epoch_cur*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mac/cm_mac_array.sv" -match "*tim_all_ul_epoch_cur*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/cm_egress.sv" -match "*mac_egr_beam_desc*"
+
+// Egress plays out whatever the array produced, also while the block is being disabled.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/cm_egress.sv" -match "*ctl_all_enable*"
