@@ -102,10 +102,19 @@ Playout buffer
 ~~~~~~~~~~~~~~
 
 The buffer holds 128 beats in a one-read one-write RAM. The next beat is fetched from it ahead of its due cycle
-and the presented beat sits in the output register, so egress holds 130 beats in all. Without a stall it holds
-at most ``L_UL / 4 + B + 1 = 45`` beats under the contract, so a stall of up to ``4 * (128 - B - 1) - L_UL =
-332`` cycles is absorbed without loss. A beat that arrives from the MAC array while 130 beats are held is dropped
-with one ``egress_drop`` pulse, one cycle later, and the beats already held keep their place.
+and the presented beat sits in the output register, so egress holds 130 beats in all.
+
+A beat that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped, with one
+``egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the beats already held
+keep their place. A beat taken on the port in cycle ``e`` makes room in time and a beat taken in cycle ``e + 1``
+does not. With the RAM full a beat is always fetched and one presented, so the limit is 130 held beats. The only
+exception is a fetched head that is not yet due with nothing presented, which needs more than 128 beats that are
+not yet due and is outside the upstream contract.
+
+The beats held during a stall that starts in cycle ``s`` are those whose port 0 beats were taken from cycle
+``s - L_UL`` on. Under the contract of the ingress section a stall of ``T`` cycles therefore leaves at most
+``(T + L_UL) / 4 + B + 1`` beats held, and a stall of up to ``4 * (130 - B - 1) - L_UL = 340`` cycles is
+absorbed without loss. Without a stall egress holds at most ``L_UL / 4 + B + 1 = 45`` beats.
 
 A beat that arrives after its due cycle, because the upstream broke the contract, is not dropped. It is presented
 as early as the buffer allows, 4 cycles after it arrived at the earliest, and the fixed latency is lost for it.

@@ -61,6 +61,10 @@ Ports
      - in
      - ``cm_epoch_t``
      - current and next UL epoch, for ``n_subband``
+   * - ``tim_all_realign``
+     - in
+     - 1
+     - the UL timeline was realigned to a frame pulse (one-cycle pulse)
    * - ``ing_mac_vec_valid``
      - out
      - 1
@@ -114,9 +118,9 @@ due cycle.
 Deskew and vector assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A vector is the set of one beat from every active port with equal ``tuser`` and ``tlast``. Each port has an
-8-entry FIFO. A beat is visible at its FIFO head from two cycles after it was taken. The age of a head beat is
-the current cycle minus the cycle in which it was taken.
+A vector is the set of one beat from every active port with equal ``tuser`` and ``tlast``. Each port has a
+deskew FIFO that holds ``2W + 2 = 10`` beats. A beat is visible at its FIFO head from two cycles after it was
+taken. The age of a head beat is the current cycle minus the cycle in which it was taken.
 
 In every cycle the heads are examined once, in this order:
 
@@ -127,16 +131,22 @@ In every cycle the heads are examined once, in this order:
    longer come.
 #. Otherwise, if any head is stale, the stale head of the lowest port is taken as the reference. A port 0
    head is stale from an age of ``W + 3`` and a head of another port from ``2W + 3``, because such a beat may
-   lead its port 0 beat by ``W``. It is removed together with every other head that is not ahead of it. A head is ahead
-   of the reference when its slot or symbol differs from the reference's or its subcarrier is higher. One alarm
-   is raised: ``tag_error`` if every active port lost a head and at least one of them differs from the
-   reference in tag or ``tlast``, because the ports then disagree on one position, and ``underrun`` otherwise.
+   lead its port 0 beat by ``W``. It is removed together with every other head that is not ahead of it. A head
+   is ahead of the reference when it has the reference's slot and symbol and a higher subcarrier, or another
+   slot or symbol and a lower subcarrier, as the start of a later symbol has. One alarm is raised:
+   ``tag_error`` if every active port lost a head and at least one of them differs from the reference in tag
+   or ``tlast``, because the ports then disagree on one position, and ``underrun`` otherwise.
 #. Otherwise nothing is removed.
 
 A head that is ahead of the reference belongs to a later vector, which is the case of a beat that went missing
-on that port, so it is kept and the lost vector counts as an underrun. A FIFO that is
-full when a beat is taken drops that beat and raises ``overrun``. Under the contract this never happens, because
-a head leaves within ``2W + 3`` cycles.
+on that port, so it is kept and the lost vector counts as an underrun. A head with the reference's subcarrier
+and another slot or symbol is not ahead. A beat whose slot, symbol, subband or ``tlast`` is corrupted on one
+port therefore leaves with the other beats of its vector and raises ``tag_error``.
+
+A beat taken in cycle ``c`` is dropped with ``overrun`` when 10 beats of its port taken before it are still in
+the FIFO at the end of cycle ``c``. Under the contract this never happens. A beat that leads its port 0 beat by
+``W`` can wait ``2W + 1`` cycles for a partner on another port that trails by ``W``, and a burst adds one beat a
+cycle to its FIFO meanwhile.
 
 A vector formed from beats that arrive with zero skew is offered to the MAC array 6 cycles after its port 0 beat
 was taken, and with the full skew ``W`` after 10 cycles, when the buffer is empty and the MAC array is ready.
@@ -152,8 +162,14 @@ Tag checks
 ~~~~~~~~~~
 
 Every formed vector is checked against the tag of the previous vector that reached the check, whether that one
-passed or not. A vector starts a new symbol when its slot or symbol differs from the previous vector's, or when
-it is the first vector after reset or soft reset. With ``S = 12 * n_prb - 1`` the checks are:
+passed or not. A vector starts a new symbol when its slot or symbol differs from the previous vector's, when
+it is the first vector after reset or soft reset, or when it carries a realignment mark.
+
+A realignment of the UL timeline (``tim_all_realign`` high) marks the first port 0 beat taken in that cycle or
+later. The mark goes with the vector of that beat. If that vector is removed at deskew, or the beat is lost to
+a full FIFO, the mark passes to the next vector that is formed. An upstream that follows the frame pulse
+restarts at subcarrier 0 after a realignment, so the restarted symbol passes the order check even when its slot
+and symbol equal those of the symbol that was cut off. With ``S = 12 * n_prb - 1`` the checks are:
 
 .. list-table::
    :header-rows: 1
@@ -182,18 +198,24 @@ Short symbols
 ~~~~~~~~~~~~~
 
 A symbol is open from its first vector that reaches the check until a vector with ``tlast`` does. A symbol that
-is still open when it ends has ended short and raises one ``underrun`` pulse. It has ended when a vector of
-another symbol reaches the check, or 16 cycles after ``tim_ing_ul_sym_start`` if its slot and symbol then differ
-from the published position, whichever comes first. A vector that reaches the check in the cycle of the 16-cycle check decides alone.
+is still open when it ends has ended short and raises one ``underrun`` pulse. It has ended when a vector that
+starts a new symbol reaches the check, or 16 cycles after ``tim_ing_ul_sym_start`` if its slot and symbol then
+differ from the published position, whichever comes first. A vector that reaches the check in the cycle of the
+16-cycle check decides alone.
 Nothing is dropped for a short symbol.
 
 Elastic buffer
 ~~~~~~~~~~~~~~
 
-Vectors that pass are written into a 32-entry buffer of ``N_ANT`` x 32 bits, with the descriptor in a FIFO beside
-it, and offered to the MAC array in order. The buffer holds 32 vectors besides the one offered. A vector that
-finds it full is dropped with one ``overrun`` pulse. The offered vector stays on ``ing_mac_vec_*`` until the MAC array takes it, and the next one can be offered
-in the following cycle.
+Vectors that pass are written, with their descriptors, into a 32-entry buffer of ``N_ANT`` x 32 bits plus the
+descriptor width, and offered to the MAC array in order. The buffer holds 32 vectors besides the one offered.
+The offered vector stays on ``ing_mac_vec_*`` until the MAC array takes it, and the next one can be offered in
+the following cycle.
+
+A vector formed in cycle ``f`` finds the buffer full when, in cycle ``f + 1``, 32 vectors besides the offered
+one are held, counting the vector formed in cycle ``f - 1`` if it passes its checks. A take in cycle ``f`` makes
+room for it and a take in cycle ``f + 1`` does not. A vector that passes its checks and finds the buffer full is
+dropped with one ``overrun`` pulse. A vector that fails a check raises only ``tag_error``.
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +239,9 @@ Alarms
 
 Each dropped vector and each short symbol gives exactly one pulse on its alarm bit. When two events of the same
 kind fall in one cycle the second pulse follows one cycle later, so the counters in the control unit count every
-event.
+event. Up to 127 events of one kind can wait for their pulse (63 in the UL16 build). Only a flood of more than
+one event of a kind per cycle, sustained for over a hundred cycles, can exceed that, and the excess is then not
+counted. This needs traffic far outside the upstream contract.
 
 .. list-table::
    :header-rows: 1

@@ -14,16 +14,18 @@ module tb_egress;
   localparam int unsigned BURST = 16;
   localparam int unsigned BUCKET_CAP = 4 * BURST + 3;
   localparam int unsigned MAC_LATENCY_MIN = 19;  // ingress 6 plus MAC 9 plus take
-  localparam int unsigned STALL_ABSORBED = 300;
+  localparam int unsigned STALL_ABSORBED = 4 * (HOLD_MAX - BURST - 1) - L_UL;
 
   // Phases, in cycles
   localparam longint PHASE_BACKPRESSURE = 3000;
   localparam longint PHASE_LONG_STALL = 6000;
-  localparam longint LONG_STALL_START = 6500;
+  // The stall starts when the due beats of a full burst at the phase start begin to pile up
+  localparam longint LONG_STALL_START = PHASE_LONG_STALL + L_UL + 1;
   localparam longint PHASE_OVERFLOW = 8000;
   localparam longint OVERFLOW_STALL_START = 8200;
   localparam longint OVERFLOW_STALL_END = 10400;
   localparam longint OVERFLOW_TRAFFIC_END = 9600;
+  localparam longint OVERFLOW_TAKES_START = 9000;  // single takes while full
   localparam longint PHASE_LATE = 11000;
   localparam longint SOFT_RESET_START = 12000;
   localparam longint SOFT_RESET_END = 12020;
@@ -119,6 +121,7 @@ module tb_egress;
   int unsigned exact_due = 0;
   int unsigned late_presented = 0;
   int unsigned max_held = 0;
+  int unsigned max_held_absorbed = 0;  // inside the stall that must not drop
   longint previous_take = -10;
   bit soft_reset_previous = 1'b0;
 
@@ -199,7 +202,26 @@ module tb_egress;
     end
   endtask
 
+  // The buffer decides in the cycle after a beat arrives, so a take in the
+  // arrival cycle makes room and a take in the next cycle does not
+  beam_beat arriving;
+
+  task automatic decide_arrival();
+    if (arriving == null) return;
+    if (rst_n && !ctl_all_soft_reset) begin
+      if (held.size() >= HOLD_MAX) begin
+        drops_model++;
+        if (cycle < PHASE_OVERFLOW) fail("beat dropped inside the absorbed stall");
+      end else held.push_back(arriving);
+      if (held.size() > max_held) max_held = held.size();
+      if (cycle < PHASE_OVERFLOW && held.size() > max_held_absorbed)
+        max_held_absorbed = held.size();
+    end
+    arriving = null;
+  endtask
+
   task automatic drive_mac();
+    decide_arrival();
     mac_egr_beam_valid = 1'b0;
     mac_egr_beam_desc  = '0;
     mac_egr_beam_data  = '0;
@@ -215,14 +237,14 @@ module tb_egress;
       mac_egr_beam_desc.abs_slot = 16'($urandom());
       mac_egr_beam_data          = beat.data;
       if (!rst_n || ctl_all_soft_reset || !beat.arrival_known) return;
-      if (held.size() >= HOLD_MAX) drops_model++;
-      else held.push_back(beat);
-      if (held.size() > max_held) max_held = held.size();
+      arriving = beat;
     end
   endtask
 
   function automatic bit stalled();
     if (cycle >= LONG_STALL_START && cycle < LONG_STALL_START + STALL_ABSORBED) return 1'b1;
+    if (cycle >= OVERFLOW_TAKES_START && cycle < OVERFLOW_TRAFFIC_END && cycle % 8 == 0)
+      return 1'b0;
     if (cycle >= OVERFLOW_STALL_START && cycle < OVERFLOW_STALL_END) return 1'b1;
     if (cycle >= SOFT_RESET_START - 150 && cycle < SOFT_RESET_START + 10) return 1'b1;
     return 1'b0;
@@ -342,10 +364,15 @@ module tb_egress;
     $display(
         "egress N_BEAM=%0d: %0d beats planned, %0d taken, %0d on their due cycle, %0d after it",
         N_BEAM, next_id, taken, exact_due, late_presented);
-    $display("drops %0d (model %0d), most beats held %0d, stall of %0d cycles absorbed",
-             drops_seen, drops_model, max_held, STALL_ABSORBED);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %0d errors", errors);
+    $display(
+        "drops %0d (model %0d), most beats held %0d, stall of %0d cycles absorbed with %0d held",
+        drops_seen, drops_model, max_held, STALL_ABSORBED, max_held_absorbed);
+    if (errors == 0) begin
+      $display("TEST PASSED tb_egress checks=%0d", taken + exact_due + late_presented + 1);
+    end else begin
+      $display("TEST FAILED tb_egress errors=%0d", errors);
+      $error("%0d errors", errors);
+    end
     $finish;
   end
 

@@ -22,6 +22,8 @@ module tb_ingress;
   localparam int unsigned SUBBANDS_NEXT = 2;
   localparam int unsigned EPOCH_SLOT = 1;
   localparam int unsigned CLOSE_DELAY = 16;
+  localparam int unsigned RESTART_AFTER = 40;  // vectors of a symbol before its realignment
+  localparam longint SPREAD_SYMBOL = 2;  // bursts with one port leading and one trailing by W
 
   typedef enum {
     SC_CLEAN,
@@ -31,7 +33,8 @@ module tb_ingress;
     SC_DRAIN,
     SC_SOFT_RESET,
     SC_HARD_RESET,
-    SC_AFTER_RESET
+    SC_AFTER_RESET,
+    SC_REALIGN
   } scenario_e;
 
   // ---------------------------------------------------------------------------
@@ -50,6 +53,7 @@ module tb_ingress;
     string                       error_kind;
     bit                          probe;
     bit                          dont_care;
+    bit                          restart;
     logic         [ STAMP_W-1:0] stamp;
     bit                          position_valid;
     logic         [  SLOT_W-1:0] position_slot;
@@ -63,6 +67,7 @@ module tb_ingress;
       error_kind = "none";
       probe      = 1'b0;
       dont_care  = 1'b0;
+      restart    = 1'b0;
       for (int port = 0; port < 4; port++) begin
         port_skip[port]  = 1'b0;
         port_taken[port] = 1'b0;
@@ -100,6 +105,7 @@ module tb_ingress;
   cm_sym_type_e tim_ing_ul_sym_type;
   cm_epoch_t tim_all_ul_epoch_cur;
   cm_epoch_t tim_all_ul_epoch_next;
+  logic tim_all_realign;
   logic ing_mac_vec_valid;
   logic mac_ing_vec_ready;
   cm_vec_desc_t ing_mac_vec_desc;
@@ -128,6 +134,7 @@ module tb_ingress;
       .tim_ing_ul_sym_type  (tim_ing_ul_sym_type),
       .tim_all_ul_epoch_cur (tim_all_ul_epoch_cur),
       .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+      .tim_all_realign      (tim_all_realign),
       .ing_mac_vec_valid    (ing_mac_vec_valid),
       .mac_ing_vec_ready    (mac_ing_vec_ready),
       .ing_mac_vec_desc     (ing_mac_vec_desc),
@@ -176,9 +183,10 @@ module tb_ingress;
 
   function automatic scenario_e scenario(longint symbol_index);
     case (symbol_index)
-      0, 1, 2, 15, 18: return SC_CLEAN;
+      0, 1, 2, 18: return SC_CLEAN;
       3, 4: return SC_STALLS;
-      5, 6, 7, 8, 16, 17: return SC_ERRORS;
+      5, 6, 7, 16, 17: return SC_ERRORS;
+      8, 15: return SC_REALIGN;
       9: return SC_OVERRUN;
       10: return SC_DRAIN;
       11: return SC_SOFT_RESET;
@@ -221,6 +229,7 @@ module tb_ingress;
 
   // Check state of the model
   bit have_previous = 1'b0;
+  bit restart_carry = 1'b0;
   bit symbol_open = 1'b0;
   logic [SLOT_W-1:0] previous_slot;
   logic [SYMBOL_W-1:0] previous_symbol;
@@ -232,6 +241,9 @@ module tb_ingress;
   int unsigned vectors_out = 0;
   int unsigned latency_checks = 0;
   int unsigned offer_checks = 0;
+  int unsigned vector_checks = 0;
+  int unsigned realign_count = 0;
+  longint realign_cycles[$];
   longint max_take_latency = 0;
   int unsigned error_counts[string];
 
@@ -272,7 +284,7 @@ module tb_ingress;
 
   function automatic string pick_error(int unsigned subcarrier, int unsigned subband);
     int unsigned draw;
-    draw = $urandom_range(0, 7);
+    draw = $urandom_range(0, 8);
     if (N_PORT == 1 && draw >= 5) draw = $urandom_range(0, 4);
     case (draw)
       0: return "position";
@@ -282,6 +294,7 @@ module tb_ingress;
       4: return "subband_high";
       5: return "miss_port";
       6: return "miss_port0";
+      7: return "corrupt_symbol";
       default: return "corrupt";
     endcase
   endfunction
@@ -293,6 +306,7 @@ module tb_ingress;
     longint      candidate;
     bit          bursty;
     bit          skewed;
+    int unsigned restart_at;
     int unsigned n_subband;
     int unsigned truncate_at;
     bit          add_range_error;
@@ -304,7 +318,8 @@ module tb_ingress;
     stop  = boundary(symbol_index + 1);
     if (kind == SC_SOFT_RESET) stop = SOFT_RESET_START;
     if (kind == SC_HARD_RESET) stop = HARD_RESET_START;
-    bursty = $urandom_range(0, 1) && kind != SC_OVERRUN;
+    bursty = ($urandom_range(0, 1) && kind != SC_OVERRUN) || symbol_index == SPREAD_SYMBOL;
+    restart_at = (kind == SC_REALIGN) ? RESTART_AFTER : LAST_SC + 2;
     skewed = (symbol_index != 0);
     n_subband = subbands_at(symbol_index);
     truncate_at = LAST_SC + 1;
@@ -323,6 +338,7 @@ module tb_ingress;
           forced[100] = "miss_port";
           forced[120] = "miss_port0";
           forced[140] = "corrupt";
+          forced[160] = "corrupt_symbol";
         end
       end
       if (symbol_index == 6 || symbol_index == 16) add_range_error = 1'b1;
@@ -333,11 +349,19 @@ module tb_ingress;
     if (symbol_index == N_SYMBOLS - 1) truncate_at = 150;
 
     candidate = start;
-    for (int unsigned subcarrier = 0; subcarrier <= LAST_SC + 1; subcarrier++) begin
+    for (
+        int unsigned index = 0;
+        index <= LAST_SC + 1 + ((kind == SC_REALIGN) ? RESTART_AFTER : 0);
+        index++
+    ) begin
       vector_item  item;
       longint      t0;
       longint      common_time;
       int unsigned subband;
+      int unsigned subcarrier;
+
+      // A realignment restarts the symbol from subcarrier 0
+      subcarrier = (index >= restart_at) ? index - restart_at : index;
 
       if (subcarrier >= truncate_at) break;
       if (subcarrier == LAST_SC + 1 && !add_range_error) break;
@@ -355,6 +379,15 @@ module tb_ingress;
       item = new(next_id++);
       item.symbol_index = int'(symbol_index);
       item.t0 = t0;
+      if (index == restart_at) begin
+        longint realign_cycle;
+        realign_cycle = t0 - longint'($urandom_range(0, 2));
+        if (realign_cycle <= last_t0) realign_cycle = last_t0 + 1;
+        realign_cycles.push_back(realign_cycle);
+        item.restart = 1'b1;
+        // The marked vector is lost at deskew in the second case, so its mark moves on
+        if (symbol_index == 15 && active_ports > 1) item.error_kind = "miss_port";
+      end
       subband = subband_of((subcarrier > LAST_SC) ? LAST_SC : subcarrier, n_subband);
       for (int port = 0; port < 4; port++) begin
         item.port_tag[port].slot = SLOT_W'((symbol_index / 14) % 20);
@@ -375,7 +408,8 @@ module tb_ingress;
       if (subcarrier == LAST_SC + 1) item.error_kind = "range";
       if (item.error_kind == "subband_dec" && subband == 0) item.error_kind = "subband_high";
       if (item.error_kind == "miss_port0" && active_ports < 2) item.error_kind = "skip";
-      if ((item.error_kind == "miss_port" || item.error_kind == "corrupt") && active_ports < 2)
+      if ((item.error_kind == "miss_port" || item.error_kind == "corrupt" ||
+           item.error_kind == "corrupt_symbol") && active_ports < 2)
         item.error_kind = "tlast";
 
       // Beat times within the skew window
@@ -383,6 +417,10 @@ module tb_ingress;
       for (int port = 1; port < int'(active_ports); port++) begin
         longint offset;
         offset = skewed ? longint'($urandom_range(0, 2 * SKEW)) - SKEW : 0;
+        if (symbol_index == SPREAD_SYMBOL && active_ports >= 3) begin
+          if (port == 1) offset = SKEW;
+          if (port == int'(active_ports) - 1) offset = -longint'(SKEW);
+        end
         if (kind == SC_AFTER_RESET && subcarrier == 0) offset = 0;
         item.port_time[port] = t0 + offset;
         if (item.port_time[port] <= last_port_time[port])
@@ -423,6 +461,11 @@ module tb_ingress;
           int unsigned victim;
           victim = $urandom_range(0, active_ports - 1);
           item.port_tag[victim].subband = item.port_tag[victim].subband ^ 1'b1;
+        end
+        "corrupt_symbol": begin
+          int unsigned victim;
+          victim = $urandom_range(0, active_ports - 1);
+          item.port_tag[victim].symbol = item.port_tag[victim].symbol ^ 1'b1;
         end
         default: ;
       endcase
@@ -481,7 +524,9 @@ module tb_ingress;
 
     tag = item.port_tag[0];
     last = item.port_last[0];
-    new_symbol = !have_previous || tag.slot != previous_slot || tag.symbol != previous_symbol;
+    new_symbol = !have_previous || item.restart || restart_carry || tag.slot != previous_slot ||
+        tag.symbol != previous_symbol;
+    restart_carry = 1'b0;
     if (new_symbol && symbol_open) model_underrun++;
     expected_subcarrier = new_symbol ? '0 : previous_subcarrier + 1'b1;
     distance = item.position_abs_slot - ABS_SLOT_W'(EPOCH_SLOT);
@@ -528,8 +573,11 @@ module tb_ingress;
       end
 
       case (item.error_kind)
-        "miss_port", "miss_port0": model_underrun++;
-        "corrupt": model_tag_error++;
+        "miss_port", "miss_port0": begin
+          model_underrun++;
+          if (item.restart) restart_carry = 1'b1;
+        end
+        "corrupt", "corrupt_symbol": model_tag_error++;
         "skip": ;
         default: begin
           item.form_time = form_time;
@@ -538,11 +586,8 @@ module tb_ingress;
           if (model_check(item)) begin
             if (scenario(item.symbol_index) == SC_OVERRUN && form_time + 1 >= OVERRUN_STALL_END)
               fail("overrun symbol plan runs past the stall");
-            // No vector leaves during the stall, so every passed one still holds a place
-            if (cycle >= boundary(
-                    9
-                ) && cycle < OVERRUN_STALL_END && expected.size() >= ELASTIC_KEEP)
-              model_overrun++;
+            // A take in the cycle of the check does not make room
+            if (expected.size() + (took_now ? 1 : 0) >= ELASTIC_KEEP) model_overrun++;
             else expected.push_back(item);
           end else begin
             model_tag_error++;
@@ -572,6 +617,7 @@ module tb_ingress;
 
   task automatic model_reset();
     have_previous  = 1'b0;
+    restart_carry  = 1'b0;
     symbol_open    = 1'b0;
     last_form_time = -100;
     foreach (expected[index]) dont_care_out.push_back(expected[index]);
@@ -587,6 +633,7 @@ module tb_ingress;
   longint previous_take = -100;
   bit tready_model = 1'b0;
   bit soft_reset_previous = 1'b0;
+  bit took_now = 1'b0;
 
   task automatic drive_ports();
     for (int port = 0; port < int'(N_PORT); port++) begin
@@ -664,10 +711,12 @@ module tb_ingress;
   task automatic drive_mac_and_monitor();
     scenario_e kind;
     kind = scenario(symbol_of_cycle(cycle));
+    took_now = 1'b0;
 
     case (kind)
       SC_STALLS: mac_ing_vec_ready = cycle >= mac_busy_until && $urandom_range(0, 99) < 60;
-      SC_OVERRUN: mac_ing_vec_ready = cycle >= OVERRUN_STALL_END && cycle >= mac_busy_until;
+      SC_OVERRUN:
+      mac_ing_vec_ready = (cycle >= OVERRUN_STALL_END || cycle % 8 == 0) && cycle >= mac_busy_until;
       default: mac_ing_vec_ready = cycle >= mac_busy_until;
     endcase
 
@@ -678,6 +727,7 @@ module tb_ingress;
     if (!(ing_mac_vec_valid && mac_ing_vec_ready)) return;
 
     // Transfer at the end of this cycle
+    took_now = 1'b1;
     // Random stalls on top of 2 cycles a vector keep the stand-in faster than the contract rate
     mac_busy_until = cycle + ((kind == SC_STALLS) ? 2 : mac_cost(ing_mac_vec_desc.sym_type));
     vectors_out++;
@@ -685,6 +735,7 @@ module tb_ingress;
       vector_item item;
       scenario_e  item_kind;
       item = expected.pop_front();
+      vector_checks++;
       item_kind = scenario(item.symbol_index);
       if (item_kind == SC_CLEAN || item_kind == SC_AFTER_RESET) begin
         latency_checks++;
@@ -766,6 +817,7 @@ module tb_ingress;
     tim_all_ul_epoch_next = '0;
     tim_all_ul_epoch_next.cfg.n_subband = 3'(SUBBANDS_NEXT);
     tim_all_ul_epoch_next.first_slot = ABS_SLOT_W'(EPOCH_SLOT);
+    tim_all_realign = 1'b0;
     s_ul_tvalid = '0;
     s_ul_tdata = '0;
     s_ul_tuser = '0;
@@ -793,6 +845,12 @@ module tb_ingress;
         if (cycle == boundary(symbol_index) - 40) plan_symbol(symbol_index);
       end
 
+      tim_all_realign = realign_cycles.size() != 0 && realign_cycles[0] == cycle;
+      if (tim_all_realign) begin
+        void'(realign_cycles.pop_front());
+        realign_count++;
+      end
+
       drive_ports();
       drive_mac_and_monitor();
       model_step();
@@ -816,6 +874,7 @@ module tb_ingress;
       fail($sformatf("overrun pulses %0d, model %0d", seen_overrun, model_overrun));
     if (model_overrun == 0) fail("overrun never exercised");
     if (latency_checks == 0 || offer_checks == 0) fail("latency never checked");
+    if (realign_count != 2) fail($sformatf("%0d realignments driven, 2 planned", realign_count));
 
     $display("ingress N_ANT=%0d ports=%0d: %0d vectors planned, %0d taken by the MAC stand-in",
              N_ANT, active_ports, next_id, vectors_out);
@@ -826,8 +885,13 @@ module tb_ingress;
     $display(
         "latency: %0d vectors checked, max port 0 beat to take %0d cycles (bound %0d), %0d offer cycles exact",
         latency_checks, max_take_latency, TAKE_LATENCY_MAX, offer_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %0d errors", errors);
+    if (errors == 0) begin
+      $display("TEST PASSED tb_ingress checks=%0d",
+               vector_checks + latency_checks + offer_checks + 3);
+    end else begin
+      $display("TEST FAILED tb_ingress errors=%0d", errors);
+      $error("%0d errors", errors);
+    end
     $finish;
   end
 

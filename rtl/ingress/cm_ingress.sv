@@ -4,7 +4,6 @@ module cm_ingress
 #(
     parameter int unsigned N_ANT = 64,
     parameter int unsigned SKEW_WINDOW = 4,  // cycles a beat may lead or trail its port 0 beat
-    parameter int unsigned PORT_FIFO_DEPTH = 8,
     parameter int unsigned ELASTIC_DEPTH = 32,
     localparam int unsigned N_PORT = N_ANT / PORT_ANT
 ) (
@@ -30,6 +29,7 @@ module cm_ingress
     input cm_sym_type_e                  tim_ing_ul_sym_type,
     input cm_epoch_t                     tim_all_ul_epoch_cur,
     input cm_epoch_t                     tim_all_ul_epoch_next,
+    input logic                          tim_all_realign,
 
     // MAC array
     output logic                                ing_mac_vec_valid,
@@ -47,6 +47,15 @@ module cm_ingress
   // old, and a beat of another port can lead the port 0 beat by W as well.
   localparam int unsigned STALE_AGE_PORT0 = SKEW_WINDOW + 3;
   localparam int unsigned STALE_AGE_OTHER = 2 * SKEW_WINDOW + 3;
+
+  // A beat that leads its port 0 beat by W waits for a partner that trails by
+  // W, 2W+1 cycles, while a burst brings one beat a cycle. The head register
+  // and the FIFO behind it hold 2W+2 beats, one more than that, because the
+  // FIFO ready does not see a pop in the same cycle.
+  localparam int unsigned PORT_FIFO_DEPTH = 2 * SKEW_WINDOW + 1;
+  localparam int unsigned AGE_MAX = STALE_AGE_OTHER;
+  localparam int unsigned AGE_W = $clog2(AGE_MAX + 1);
+
   localparam int unsigned KEY_W = TAG_W + 1;
   localparam int unsigned PORT_W = (N_PORT > 1) ? $clog2(N_PORT) : 1;
 
@@ -63,6 +72,7 @@ module cm_ingress
     logic [SYMBOL_W-1:0]   symbol;
     logic [ABS_SLOT_W-1:0] abs_slot;
     cm_sym_type_e          sym_type;
+    logic                  restart;   // first port 0 beat since a realignment
   } position_t;
 
   localparam int unsigned PORT_BEAT_W = $bits(port_beat_t);
@@ -85,10 +95,18 @@ module cm_ingress
     end
   end
 
-  // Ports 2 and 3 stay idle in 32-antenna runs
-  always_comb begin
-    for (int unsigned port = 0; port < N_PORT; port++) begin
-      port_active[port] = (N_PORT < 4) || ctl_all_static.ant64 || (port < 2);
+  // Ports 2 and 3 stay idle in 32-antenna runs. The antenna count is static
+  // and tready is low in the first cycle after reset, so a registered copy is
+  // settled before any beat is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < N_PORT; port++) begin
+        port_active[port] <= (N_PORT < 4) || (port < 2);
+      end
+    end else begin
+      for (int unsigned port = 0; port < N_PORT; port++) begin
+        port_active[port] <= (N_PORT < 4) || ctl_all_static.ant64 || (port < 2);
+      end
     end
   end
 
@@ -107,8 +125,26 @@ module cm_ingress
   port_beat_t [N_PORT-1:0] beat_s1;
   position_t               position_s1;
   logic       [N_PORT-1:0] port_take;
+  logic                    realign_pending;
+  logic                    restart_lost_s1;
+  logic       [N_PORT-1:0] fifo_ready;
+  logic       [N_PORT-1:0] fifo_push;
 
   assign port_take = s_ul_tvalid & s_ul_tready;
+
+  // Realignment mark for the next port 0 beat. A marked beat that finds its
+  // FIFO full hands the mark on to the beat after it.
+  assign restart_lost_s1 = fifo_push[0] && !fifo_ready[0] && position_s1.restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_pending <= 1'b0;
+    end else if (ctl_all_soft_reset) begin
+      realign_pending <= 1'b0;
+    end else begin
+      realign_pending <= (realign_pending || tim_all_realign || restart_lost_s1) && !port_take[0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,55 +169,104 @@ module cm_ingress
       position_s1.symbol   <= tim_ing_ul_symbol;
       position_s1.abs_slot <= tim_ing_ul_abs_slot;
       position_s1.sym_type <= tim_ing_ul_sym_type;
+      position_s1.restart  <= realign_pending || tim_all_realign || restart_lost_s1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // DESKEW FIFOS
+  // DESKEW FIFOS AND HEAD REGISTERS
   // ---------------------------------------------------------------------------
-  logic       [N_PORT-1:0] fifo_ready;
-  logic       [N_PORT-1:0] head_valid;
-  logic       [N_PORT-1:0] head_pop;
-  port_beat_t [N_PORT-1:0] head_beat;
-  position_t               head_position;
-  logic                    position_ready;
-  logic                    position_valid;
-  logic       [N_PORT-1:0] fifo_overrun;
+  // Every port keeps its head beat and the age of that beat in flops, so the
+  // decision below starts from registers. A beat reaches an empty head register
+  // straight from the input register and otherwise waits in the FIFO.
+  logic       [N_PORT-1:0]            fifo_valid;
+  logic       [N_PORT-1:0]            fifo_pop;
+  port_beat_t [N_PORT-1:0]            fifo_beat;
+  logic       [N_PORT-1:0][AGE_W-1:0] fifo_age;  // age of the FIFO front in the next cycle
+  logic       [N_PORT-1:0]            head_valid;
+  logic       [N_PORT-1:0]            head_load;
+  logic       [N_PORT-1:0]            head_pop;
+  port_beat_t [N_PORT-1:0]            head_beat;
+  logic       [N_PORT-1:0][AGE_W-1:0] head_age;
+  position_t                          fifo_position;
+  position_t                          head_position;
+  logic       [N_PORT-1:0]            fifo_overrun;
 
   for (genvar port = 0; port < N_PORT; port++) begin : g_port_fifo
-    cm_fifo #(
-        .DEPTH(PORT_FIFO_DEPTH),
-        .WIDTH(PORT_BEAT_W)
-    ) u_port_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (ctl_all_soft_reset || !port_active[port]),
-        .in_valid (beat_valid_s1[port]),
-        .in_ready (fifo_ready[port]),
-        .in_data  (beat_s1[port]),
-        .out_valid(head_valid[port]),
-        .out_ready(head_pop[port]),
-        .out_data (head_beat[port])
-    );
+    logic [STAMP_W-1:0] fifo_distance;
+
+    assign head_load[port] = !head_valid[port] || head_pop[port];
+    assign fifo_pop[port]  = head_load[port] && fifo_valid[port];
+    assign fifo_push[port] = beat_valid_s1[port] && !(head_load[port] && !fifo_valid[port]);
+
+    // Port 0 positions travel with the port 0 beats
+    if (port == 0) begin : g_with_position
+      logic [PORT_BEAT_W+POSITION_W-1:0] fifo_word;
+
+      cm_fifo #(
+          .DEPTH(PORT_FIFO_DEPTH),
+          .WIDTH(PORT_BEAT_W + POSITION_W)
+      ) u_port_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (ctl_all_soft_reset),
+          .in_valid (fifo_push[port]),
+          .in_ready (fifo_ready[port]),
+          .in_data  ({beat_s1[port], position_s1}),
+          .out_valid(fifo_valid[port]),
+          .out_ready(fifo_pop[port]),
+          .out_data (fifo_word)
+      );
+
+      assign fifo_beat[port] = port_beat_t'(fifo_word[POSITION_W+:PORT_BEAT_W]);
+      assign fifo_position   = position_t'(fifo_word[POSITION_W-1:0]);
+    end else begin : g_beat_only
+      cm_fifo #(
+          .DEPTH(PORT_FIFO_DEPTH),
+          .WIDTH(PORT_BEAT_W)
+      ) u_port_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (ctl_all_soft_reset || !port_active[port]),
+          .in_valid (fifo_push[port]),
+          .in_ready (fifo_ready[port]),
+          .in_data  (beat_s1[port]),
+          .out_valid(fifo_valid[port]),
+          .out_ready(fifo_pop[port]),
+          .out_data (fifo_beat[port])
+      );
+    end
+
+    // Saturates, since every age past the stale limits acts alike
+    assign fifo_distance = cycle_count - fifo_beat[port].stamp;
+    assign fifo_age[port] = (fifo_distance >= STAMP_W'(AGE_MAX)) ? AGE_W'(AGE_MAX) :
+        AGE_W'(fifo_distance) + 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid[port] <= 1'b0;
+      end else if (ctl_all_soft_reset || !port_active[port]) begin
+        head_valid[port] <= 1'b0;
+      end else if (head_load[port]) begin
+        head_valid[port] <= fifo_valid[port] || beat_valid_s1[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_load[port]) begin
+        head_beat[port] <= fifo_valid[port] ? fifo_beat[port] : beat_s1[port];
+        head_age[port]  <= fifo_valid[port] ? fifo_age[port] : AGE_W'(2);
+      end else if (head_age[port] != AGE_W'(AGE_MAX)) begin
+        head_age[port] <= head_age[port] + 1'b1;
+      end
+    end
   end
 
-  // Port 0 positions move in step with the port 0 beats
-  cm_fifo #(
-      .DEPTH(PORT_FIFO_DEPTH),
-      .WIDTH(POSITION_W)
-  ) u_position_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (ctl_all_soft_reset),
-      .in_valid (beat_valid_s1[0] && fifo_ready[0]),
-      .in_ready (position_ready),
-      .in_data  (position_s1),
-      .out_valid(position_valid),
-      .out_ready(head_pop[0]),
-      .out_data (head_position)
-  );
+  always_ff @(posedge clk) begin
+    if (head_load[0]) head_position <= fifo_valid[0] ? fifo_position : position_s1;
+  end
 
-  assign fifo_overrun = beat_valid_s1 & ~fifo_ready & {N_PORT{!ctl_all_soft_reset}};
+  assign fifo_overrun = fifo_push & ~fifo_ready & {N_PORT{!ctl_all_soft_reset}};
 
   // ---------------------------------------------------------------------------
   // VECTOR ASSEMBLY
@@ -208,8 +293,7 @@ module cm_ingress
       head_key[port] = {head_beat[port].tag, head_beat[port].last};
       head_match[port] = !port_active[port] || (head_valid[port] && head_key[port] == head_key[0]);
       head_stale[port] = port_active[port] && head_valid[port] &&
-          ((cycle_count - head_beat[port].stamp) >=
-          STAMP_W'((port == 0) ? STALE_AGE_PORT0 : STALE_AGE_OTHER));
+          head_age[port] >= AGE_W'((port == 0) ? STALE_AGE_PORT0 : STALE_AGE_OTHER);
     end
     vector_form = head_valid[0] && (&head_match);
 
@@ -235,11 +319,15 @@ module cm_ingress
 
     // Heads that are not ahead of the reference go with it. A head ahead
     // belongs to a later vector whose own beat on the reference port is due.
+    // In another symbol only a lower subcarrier counts as ahead, so a beat
+    // whose slot or symbol field alone is corrupted leaves with its vector.
     drop_differs     = 1'b0;
     for (int unsigned port = 0; port < N_PORT; port++) begin
-      head_ahead[port] = head_beat[port].tag.slot != stale_slot ||
-          head_beat[port].tag.symbol != stale_symbol ||
-          head_beat[port].tag.subcarrier > stale_subcarrier;
+      if (head_beat[port].tag.slot == stale_slot && head_beat[port].tag.symbol == stale_symbol) begin
+        head_ahead[port] = head_beat[port].tag.subcarrier > stale_subcarrier;
+      end else begin
+        head_ahead[port] = head_beat[port].tag.subcarrier < stale_subcarrier;
+      end
       head_drop[port] = port_active[port] && head_valid[port] && !head_ahead[port];
       if (head_drop[port] && head_key[port] != stale_key) drop_differs = 1'b1;
     end
@@ -262,6 +350,20 @@ module cm_ingress
   position_t                          vector_position_s2;
   logic                               skew_tag_error_s2;
   logic                               skew_underrun_s2;
+  logic                               restart_carry;
+
+  // A marked port 0 head removed at deskew passes its mark to the next vector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_carry <= 1'b0;
+    end else if (ctl_all_soft_reset) begin
+      restart_carry <= 1'b0;
+    end else if (vector_form) begin
+      restart_carry <= 1'b0;
+    end else if (head_pop[0] && head_position.restart) begin
+      restart_carry <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,10 +387,11 @@ module cm_ingress
               head_beat[port].data[antenna*CPX_W+:CPX_W] : '0;
         end
       end
-      vector_tag_s2      <= head_beat[0].tag;
-      vector_last_s2     <= head_beat[0].last;
-      vector_stamp_s2    <= head_beat[0].stamp;
-      vector_position_s2 <= head_position;
+      vector_tag_s2              <= head_beat[0].tag;
+      vector_last_s2             <= head_beat[0].last;
+      vector_stamp_s2            <= head_beat[0].stamp;
+      vector_position_s2         <= head_position;
+      vector_position_s2.restart <= head_position.restart || restart_carry;
     end
   end
 
@@ -322,6 +425,7 @@ module cm_ingress
       .vector_valid_s2      (vector_valid_s2),
       .vector_tag_s2        (vector_tag_s2),
       .vector_last_s2       (vector_last_s2),
+      .vector_restart_s2    (vector_position_s2.restart),
       .position_valid_s2    (vector_position_s2.valid),
       .position_slot_s2     (vector_position_s2.slot),
       .position_symbol_s2   (vector_position_s2.symbol),

@@ -24,6 +24,7 @@ module cm_ingress_buffer
 );
 
   localparam int unsigned DESC_W = $bits(cm_vec_desc_t);
+  localparam int unsigned DATA_W = N_ANT * CPX_W;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -32,25 +33,23 @@ module cm_ingress_buffer
   // The vector is written while its tags are checked and committed a cycle
   // later only if it passed. The write goes to the slot after any commit that
   // is still in flight, so a failed vector leaves the buffer untouched.
-  logic         [  PTR_W-1:0] write_ptr;
-  logic         [  PTR_W-1:0] read_ptr;
-  logic         [COUNT_W-1:0] count;
-  logic                       written_s3;
-  logic                       full_s3;
-  logic                       commit_s3;
-  logic                       full_s2;
-  logic         [  PTR_W-1:0] write_addr_s2;
-  logic                       write_s2;
-  cm_vec_desc_t               desc_s3;
-  logic                       read_issue;
-  logic                       desc_valid;
-  logic                       desc_ready;
-  cm_vec_desc_t               desc_head;
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [COUNT_W-1:0] count;
+  logic               written_s3;
+  logic               full_s3;
+  logic               commit_s3;
+  logic               full_s2;
+  logic [  PTR_W-1:0] write_addr_s2;
+  logic               write_s2;
+  logic               read_issue;
 
   assign commit_s3 = written_s3 && check_pass_s3;
   assign full_s2 = (count + COUNT_W'(commit_s3)) >= COUNT_W'(DEPTH);
   assign write_addr_s2 = write_ptr + PTR_W'(commit_s3);
-  assign write_s2 = vector_valid_s2 && !full_s2 && !soft_reset;
+  // The RAM write is left ungated by soft reset to keep that wide net off the
+  // write enables. The pointers are cleared, so such a word is never read.
+  assign write_s2 = vector_valid_s2 && !full_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,10 +65,6 @@ module cm_ingress_buffer
       full_s3    <= vector_valid_s2 && full_s2;
       overrun    <= full_s3 && check_pass_s3;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (vector_valid_s2) desc_s3 <= vector_desc_s2;
   end
 
   // ---------------------------------------------------------------------------
@@ -92,42 +87,30 @@ module cm_ingress_buffer
   end
 
   // ---------------------------------------------------------------------------
-  // STORAGE
+  // STORAGE AND OUTPUT
   // ---------------------------------------------------------------------------
+  // The descriptor is stored beside the antennas. The RAM output register
+  // holds the offered vector, so a read is issued only when the offered one
+  // is gone or leaves in this cycle.
+  logic [DESC_W+DATA_W-1:0] ram_rdata;
+
+  assign read_issue = count != '0 && (!ing_mac_vec_valid || mac_ing_vec_ready) && !soft_reset;
+
   cm_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(N_ANT * CPX_W)
+      .WIDTH(DESC_W + DATA_W)
   ) u_ram (
       .clk  (clk),
       .re   (read_issue),
       .raddr(read_ptr),
-      .rdata(ing_mac_vec_data),
+      .rdata(ram_rdata),
       .we   (write_s2),
       .waddr(write_addr_s2),
-      .wdata(vector_data_s2)
+      .wdata({vector_desc_s2, vector_data_s2})
   );
 
-  cm_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(DESC_W)
-  ) u_desc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (soft_reset),
-      .in_valid (commit_s3),
-      .in_ready (desc_ready),
-      .in_data  (desc_s3),
-      .out_valid(desc_valid),
-      .out_ready(read_issue),
-      .out_data (desc_head)
-  );
-
-  // ---------------------------------------------------------------------------
-  // OUTPUT
-  // ---------------------------------------------------------------------------
-  // The RAM output register holds the offered vector, so a read is issued
-  // only when the offered one is gone or leaves in this cycle.
-  assign read_issue = desc_valid && (!ing_mac_vec_valid || mac_ing_vec_ready) && !soft_reset;
+  assign ing_mac_vec_desc = cm_vec_desc_t'(ram_rdata[DATA_W+:DESC_W]);
+  assign ing_mac_vec_data = ram_rdata[DATA_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,10 +122,6 @@ module cm_ingress_buffer
     end else if (mac_ing_vec_ready) begin
       ing_mac_vec_valid <= 1'b0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_issue) ing_mac_vec_desc <= desc_head;
   end
 
 endmodule

@@ -12,8 +12,6 @@ module cm_ingress_buffer_chk
     input logic                       mac_ing_vec_ready,
     input cm_vec_desc_t               ing_mac_vec_desc,
     input logic                       commit_s3,
-    input logic                       desc_ready,
-    input logic                       desc_valid,
     input logic                       read_issue,
     input logic         [COUNT_W-1:0] count
 );
@@ -30,10 +28,7 @@ module cm_ingress_buffer_chk
 
   // OCCUPANCY
   a_commit_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_s3 |-> desc_ready);
-
-  a_count_matches_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s3 |-> count != COUNT_W'(DEPTH));
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));

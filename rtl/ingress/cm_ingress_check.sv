@@ -16,6 +16,7 @@ module cm_ingress_check
     input logic                     vector_valid_s2,
     input cm_tag_t                  vector_tag_s2,
     input logic                     vector_last_s2,
+    input logic                     vector_restart_s2,
     input logic                     position_valid_s2,
     input logic    [    SLOT_W-1:0] position_slot_s2,
     input logic    [  SYMBOL_W-1:0] position_symbol_s2,
@@ -65,7 +66,7 @@ module cm_ingress_check
   logic                    vector_ok;
 
   always_comb begin
-    new_symbol = !have_previous || vector_tag_s2.slot != previous_slot ||
+    new_symbol = !have_previous || vector_restart_s2 || vector_tag_s2.slot != previous_slot ||
         vector_tag_s2.symbol != previous_symbol;
     expected_subcarrier = new_symbol ? '0 : next_subcarrier;
 

@@ -2,21 +2,26 @@
 module cm_ingress_chk
   import cm_pkg::*;
 #(
-    parameter int unsigned N_PORT = 4
+    parameter  int unsigned N_PORT      = 4,
+    parameter  int unsigned AGE_MAX     = 11,
+    localparam int unsigned AGE_W       = $clog2(AGE_MAX + 1),
+    localparam int unsigned PORT_BEAT_W = BEAT_W + TAG_W + 1 + STAMP_W
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   ctl_all_soft_reset,
-    input logic                   soft_reset_s1,
-    input logic      [N_PORT-1:0] s_ul_tready,
-    input logic      [N_PORT-1:0] head_valid,
-    input logic      [N_PORT-1:0] head_pop,
-    input logic      [N_PORT-1:0] fifo_ready,
-    input logic                   position_valid,
-    input logic                   position_ready,
-    input logic                   vector_form,
-    input logic                   vector_valid_s2,
-    input cm_alarm_t              ing_ctl_alarm
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     ctl_all_soft_reset,
+    input logic                                     soft_reset_s1,
+    input logic      [ N_PORT-1:0]                  s_ul_tready,
+    input logic      [ N_PORT-1:0]                  head_valid,
+    input logic      [ N_PORT-1:0][PORT_BEAT_W-1:0] head_beat,
+    input logic      [ N_PORT-1:0][      AGE_W-1:0] head_age,
+    input logic      [STAMP_W-1:0]                  cycle_count,
+    input logic      [ N_PORT-1:0]                  fifo_valid,
+    input logic      [ N_PORT-1:0]                  head_pop,
+    input logic      [ N_PORT-1:0]                  fifo_ready,
+    input logic                                     vector_form,
+    input logic                                     vector_valid_s2,
+    input cm_alarm_t                                ing_ctl_alarm
 );
 
   // PORTS
@@ -25,9 +30,20 @@ module cm_ingress_chk
     ctl_all_soft_reset && soft_reset_s1 |-> s_ul_tready == '0);
 
   // DESKEW
-  a_position_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    position_valid == head_valid[0] && position_ready == fifo_ready[0]);
+  // The carried age of every head equals its age from the stamp
+  for (genvar port = 0; port < N_PORT; port++) begin : g_age
+    logic [STAMP_W-1:0] stamp_age;
+
+    assign stamp_age = cycle_count - head_beat[port][STAMP_W-1:0];
+
+    a_head_age :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[port] |->
+      head_age[port] == ((stamp_age >= STAMP_W'(AGE_MAX)) ? AGE_W'(AGE_MAX) : AGE_W'(stamp_age)));
+  end
+
+  // A FIFO entry never waits behind an empty head register
+  a_head_refilled :
+  assert property (@(posedge clk) disable iff (!rst_n) (fifo_valid & ~head_valid) == '0);
 
   a_pop_only_heads :
   assert property (@(posedge clk) disable iff (!rst_n) (head_pop & ~head_valid) == '0);
@@ -49,4 +65,7 @@ module cm_ingress_chk
 
 endmodule
 
-bind cm_ingress cm_ingress_chk #(.N_PORT(N_PORT)) u_cm_ingress_chk (.*);
+bind cm_ingress cm_ingress_chk #(
+    .N_PORT (N_PORT),
+    .AGE_MAX(AGE_MAX)
+) u_cm_ingress_chk (.*);
