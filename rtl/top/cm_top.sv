@@ -383,6 +383,7 @@ module cm_top
       .tim_ing_ul_sym_type  (tim_ing_ul_sym_type),
       .tim_all_ul_epoch_cur (tim_all_ul_epoch_cur),
       .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+      .tim_all_realign      (tim_all_realign),
       .ing_mac_vec_valid    (ing_mac_vec_valid),
       .mac_ing_vec_ready    (mac_ing_vec_ready),
       .ing_mac_vec_desc     (ing_mac_vec_desc),
