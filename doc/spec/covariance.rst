@@ -50,7 +50,8 @@ Occasions
 ~~~~~~~~~
 
 An occasion is identified by the absolute slot of its drain beats. The store keeps the slot of the newest occasion
-it has seen.
+it has seen. It forgets that slot while the block is disabled, because the absolute slot number restarts from 0 at
+the next enable and a remembered slot would make every occasion up to it look old.
 
 * A beat of a newer slot closes the open occasion, if any, and opens a new one. The occasion takes a free bank
   (A before B) and captures the settings of its slot's epoch (``cm_epoch_cfg_t``), using the next epoch when

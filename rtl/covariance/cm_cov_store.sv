@@ -206,6 +206,9 @@ module cm_cov_store
     end else begin
       cov_ctl_alarm <= '0;
 
+      // Absolute slots restart from 0 at the next enable, so the newest occasion is forgotten while disabled
+      if (!ctl_all_enable) newest_valid <= 1'b0;
+
       if (ctl_all_soft_reset) begin
         for (int unsigned b = 0; b < BANKS; b++) bank_state[b] <= BANK_FREE;
         open_valid   <= 1'b0;
