@@ -73,7 +73,7 @@ def shuf(items, seed):
 def main():
     units = sys.argv[1:]
     if not units:
-        sys.exit("usage: draw.py UNIT_DIR=TEST [UNIT_DIR=TEST ...]  (count per unit from the total of 30)")
+        sys.exit("usage: draw.py UNIT:COUNT:TEST [UNIT:COUNT:TEST ...]")
     seed = SEED_FILE.read_text().strip()
     existing = []
     if TABLE.exists():
