@@ -15,12 +15,13 @@ PARAMS_ul16 := N_ANT=16 N_BEAM=4 TRX_EN=0
 
 include tools/sim.mk
 include dv/tests.mk
+include dv/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test clean versions
+.PHONY: all ci mutants lint lint-verilator lint-slang elab test clean versions
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -60,6 +61,10 @@ test-%:
 	@rm -f $(BUILD)/test/$*.rc
 	@$(MAKE) --no-print-directory $(BUILD)/test/$*.rc
 	@tail -n 5 $(BUILD)/test/$*.log
+
+# MUTANTS (deliberate test bugs, each applied to its own copy of the tree)
+mutants:
+	@dv/mutants/run.sh
 
 versions:
 	@$(SIM_VERSION); $(ELAB_VERSION); verilator --version; slang --version

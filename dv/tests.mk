@@ -191,3 +191,321 @@ weights_random_state_FILES := dv/weights/tb_weights.f
 weights_random_state_TOP := tb_weights
 weights_random_state_SEED := 4
 weights_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_weight_store,4)
+
+# TOP LEVEL, UPLINK PATH (UL64 unless named otherwise)
+TESTS += top_full_load
+top_full_load_FILES := dv/top/sim.f
+top_full_load_TOP := tb
+top_full_load_SEED := 1
+top_full_load_ARGS := --timescale 1ns/1ps +TEST=full_load +SEED=amber
+TESTS += top_full_load_random_ready
+top_full_load_random_ready_FILES := dv/top/sim.f
+top_full_load_random_ready_TOP := tb
+top_full_load_random_ready_SEED := 1
+top_full_load_random_ready_ARGS := --timescale 1ns/1ps +TEST=full_load_random_ready +SEED=birch
+TESTS += top_full_load_stalls
+top_full_load_stalls_FILES := dv/top/sim.f
+top_full_load_stalls_TOP := tb
+top_full_load_stalls_SEED := 1
+top_full_load_stalls_ARGS := --timescale 1ns/1ps +TEST=full_load_stalls +SEED=cedar
+TESTS += top_ant32
+top_ant32_FILES := dv/top/sim.f
+top_ant32_TOP := tb
+top_ant32_SEED := 1
+top_ant32_ARGS := --timescale 1ns/1ps +TEST=ant32 +SEED=dune
+TESTS += top_prb24
+top_prb24_FILES := dv/top/sim.f
+top_prb24_TOP := tb
+top_prb24_SEED := 1
+top_prb24_ARGS := --timescale 1ns/1ps +TEST=prb24 +SEED=elm
+TESTS += top_scs15
+top_scs15_FILES := dv/top/sim.f
+top_scs15_TOP := tb
+top_scs15_SEED := 1
+top_scs15_ARGS := --timescale 1ns/1ps +TEST=scs15 +SEED=fern
+TESTS += top_full_scale
+top_full_scale_FILES := dv/top/sim.f
+top_full_scale_TOP := tb
+top_full_scale_SEED := 1
+top_full_scale_ARGS := --timescale 1ns/1ps +TEST=full_scale +SEED=gale
+TESTS += top_random_config
+top_random_config_FILES := dv/top/sim.f
+top_random_config_TOP := tb
+top_random_config_SEED := 1
+top_random_config_ARGS := --timescale 1ns/1ps +TEST=random_config +SEED=oak
+TESTS += top_commit_before
+top_commit_before_FILES := dv/top/sim.f
+top_commit_before_TOP := tb
+top_commit_before_SEED := 1
+top_commit_before_ARGS := --timescale 1ns/1ps +TEST=commit_before +SEED=heath
+TESTS += top_commit_late
+top_commit_late_FILES := dv/top/sim.f
+top_commit_late_TOP := tb
+top_commit_late_SEED := 1
+top_commit_late_ARGS := --timescale 1ns/1ps +TEST=commit_late +SEED=heath
+TESTS += top_apb_rules
+top_apb_rules_FILES := dv/top/sim.f
+top_apb_rules_TOP := tb
+top_apb_rules_SEED := 1
+top_apb_rules_ARGS := --timescale 1ns/1ps +TEST=apb_rules +SEED=amber
+TESTS += top_err_subcarrier
+top_err_subcarrier_FILES := dv/top/sim.f
+top_err_subcarrier_TOP := tb
+top_err_subcarrier_SEED := 1
+top_err_subcarrier_ARGS := --timescale 1ns/1ps +TEST=err_subcarrier +SEED=iris
+TESTS += top_err_subband
+top_err_subband_FILES := dv/top/sim.f
+top_err_subband_TOP := tb
+top_err_subband_SEED := 1
+top_err_subband_ARGS := --timescale 1ns/1ps +TEST=err_subband +SEED=iris
+TESTS += top_err_symbol
+top_err_symbol_FILES := dv/top/sim.f
+top_err_symbol_TOP := tb
+top_err_symbol_SEED := 1
+top_err_symbol_ARGS := --timescale 1ns/1ps +TEST=err_symbol +SEED=iris
+TESTS += top_err_slot
+top_err_slot_FILES := dv/top/sim.f
+top_err_slot_TOP := tb
+top_err_slot_SEED := 1
+top_err_slot_ARGS := --timescale 1ns/1ps +TEST=err_slot +SEED=iris
+TESTS += top_err_missing_beat
+top_err_missing_beat_FILES := dv/top/sim.f
+top_err_missing_beat_TOP := tb
+top_err_missing_beat_SEED := 1
+top_err_missing_beat_ARGS := --timescale 1ns/1ps +TEST=err_missing_beat +SEED=iris
+TESTS += top_err_short_symbol
+top_err_short_symbol_FILES := dv/top/sim.f
+top_err_short_symbol_TOP := tb
+top_err_short_symbol_SEED := 1
+top_err_short_symbol_ARGS := --timescale 1ns/1ps +TEST=err_short_symbol +SEED=iris
+TESTS += top_err_overrun
+top_err_overrun_FILES := dv/top/sim.f
+top_err_overrun_TOP := tb
+top_err_overrun_SEED := 1
+top_err_overrun_ARGS := --timescale 1ns/1ps +TEST=err_overrun +SEED=iris
+TESTS += top_err_tag_mismatch
+top_err_tag_mismatch_FILES := dv/top/sim.f
+top_err_tag_mismatch_TOP := tb
+top_err_tag_mismatch_SEED := 1
+top_err_tag_mismatch_ARGS := --timescale 1ns/1ps +TEST=err_tag_mismatch +SEED=iris
+TESTS += top_pulse_late
+top_pulse_late_FILES := dv/top/sim.f
+top_pulse_late_TOP := tb
+top_pulse_late_SEED := 1
+top_pulse_late_ARGS := --timescale 1ns/1ps +TEST=pulse_late +SEED=mist
+TESTS += top_pulse_early
+top_pulse_early_FILES := dv/top/sim.f
+top_pulse_early_TOP := tb
+top_pulse_early_SEED := 1
+top_pulse_early_ARGS := --timescale 1ns/1ps +TEST=pulse_early +SEED=mist
+TESTS += top_reset_soft_idle
+top_reset_soft_idle_FILES := dv/top/sim.f
+top_reset_soft_idle_TOP := tb
+top_reset_soft_idle_SEED := 1
+top_reset_soft_idle_ARGS := --timescale 1ns/1ps +TEST=reset_soft_idle +SEED=kestrel
+TESTS += top_reset_soft_traffic
+top_reset_soft_traffic_FILES := dv/top/sim.f
+top_reset_soft_traffic_TOP := tb
+top_reset_soft_traffic_SEED := 1
+top_reset_soft_traffic_ARGS := --timescale 1ns/1ps +TEST=reset_soft_traffic +SEED=kestrel
+TESTS += top_reset_hw_idle
+top_reset_hw_idle_FILES := dv/top/sim.f
+top_reset_hw_idle_TOP := tb
+top_reset_hw_idle_SEED := 1
+top_reset_hw_idle_ARGS := --timescale 1ns/1ps +TEST=reset_hw_idle +SEED=juniper
+TESTS += top_reset_hw_traffic
+top_reset_hw_traffic_FILES := dv/top/sim.f
+top_reset_hw_traffic_TOP := tb
+top_reset_hw_traffic_SEED := 1
+top_reset_hw_traffic_ARGS := --timescale 1ns/1ps +TEST=reset_hw_traffic +SEED=juniper
+TESTS += top_egress_stall
+top_egress_stall_FILES := dv/top/sim.f
+top_egress_stall_TOP := tb
+top_egress_stall_SEED := 1
+top_egress_stall_ARGS := --timescale 1ns/1ps +TEST=egress_stall +SEED=cedar
+TESTS += top_report_axi_error
+top_report_axi_error_FILES := dv/top/sim.f
+top_report_axi_error_TOP := tb
+top_report_axi_error_SEED := 1
+top_report_axi_error_ARGS := --timescale 1ns/1ps +TEST=report_axi_error +SEED=quill
+TESTS += top_report_ring_full
+top_report_ring_full_FILES := dv/top/sim.f
+top_report_ring_full_TOP := tb
+top_report_ring_full_SEED := 1
+top_report_ring_full_ARGS := --timescale 1ns/1ps +TEST=report_ring_full +SEED=quill
+TESTS += top_full_load_random_state top_full_load_ul16
+top_full_load_random_state_FILES := dv/top/sim.f
+top_full_load_random_state_TOP := tb
+top_full_load_random_state_SEED := 7
+top_full_load_random_state_ARGS := --timescale 1ns/1ps +TEST=full_load +SEED=larch $(call SIM_RANDOM_INIT,cm_top,7)
+top_full_load_ul16_FILES := dv/top/sim.f
+top_full_load_ul16_TOP := tb
+top_full_load_ul16_SEED := 1
+top_full_load_ul16_ARGS := --timescale 1ns/1ps +define+CM_N_ANT=16 +TEST=full_load +SEED=amber
+
+# TOP LEVEL, SOUNDING TO WEIGHTS
+TESTS += sound_accuracy_ul16 \
+  sound_symbol13_ul16 \
+  sound_sweeps10_ul16 \
+  sound_d4_alternate_ul16 \
+  sound_d_lowered_ul16 \
+  sound_every_slot_ul16 \
+  sound_prb24_full_ul16 \
+  sound_no_energy_ul16 \
+  sound_keep_all_ul16 \
+  sound_repeated_ul16 \
+  sound_full_scale_ul16 \
+  sound_reset_hw_avg_ul16 \
+  sound_reset_hw_jacobi_ul16 \
+  sound_reset_soft_avg_ul16 \
+  sound_reset_soft_jacobi_ul16 \
+  sound_pulse_late_ul16 \
+  sound_pulse_early_ul16 \
+  sound_pulse_missing_ul16 \
+  sound_random_ul16_amber \
+  sound_random_ul16_damson \
+  sound_random_ul16_fig \
+  sound_accuracy_ul64 \
+  sound_symbol13_ul64 \
+  sound_sweeps10_ul64 \
+  sound_prb24_full_ul64 \
+  sound_every_slot_ul64 \
+  sound_ant_change_ul64
+sound_accuracy_ul16_FILES := dv/top_sound/tb_sound.f
+sound_accuracy_ul16_TOP := tb_sound
+sound_accuracy_ul16_SEED := 1
+sound_accuracy_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_accuracy +SEED=amber +DUMP=$(BUILD)/test/sound_accuracy_ul16.dump
+sound_accuracy_ul16_POST := python3 dv/scripts/check_top_sound.py --min-gap-db 3 $(BUILD)/test/sound_accuracy_ul16.dump
+sound_symbol13_ul16_FILES := dv/top_sound/tb_sound.f
+sound_symbol13_ul16_TOP := tb_sound
+sound_symbol13_ul16_SEED := 1
+sound_symbol13_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_symbol13 +SEED=amber
+sound_sweeps10_ul16_FILES := dv/top_sound/tb_sound.f
+sound_sweeps10_ul16_TOP := tb_sound
+sound_sweeps10_ul16_SEED := 1
+sound_sweeps10_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_sweeps10 +SEED=amber
+sound_d4_alternate_ul16_FILES := dv/top_sound/tb_sound.f
+sound_d4_alternate_ul16_TOP := tb_sound
+sound_d4_alternate_ul16_SEED := 1
+sound_d4_alternate_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_d4_alternate +SEED=amber
+sound_d_lowered_ul16_FILES := dv/top_sound/tb_sound.f
+sound_d_lowered_ul16_TOP := tb_sound
+sound_d_lowered_ul16_SEED := 1
+sound_d_lowered_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_d_lowered +SEED=amber
+sound_every_slot_ul16_FILES := dv/top_sound/tb_sound.f
+sound_every_slot_ul16_TOP := tb_sound
+sound_every_slot_ul16_SEED := 1
+sound_every_slot_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_every_slot +SEED=amber
+sound_prb24_full_ul16_FILES := dv/top_sound/tb_sound.f
+sound_prb24_full_ul16_TOP := tb_sound
+sound_prb24_full_ul16_SEED := 1
+sound_prb24_full_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_prb24_full +SEED=amber
+sound_no_energy_ul16_FILES := dv/top_sound/tb_sound.f
+sound_no_energy_ul16_TOP := tb_sound
+sound_no_energy_ul16_SEED := 1
+sound_no_energy_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_no_energy +SEED=amber +DUMP=$(BUILD)/test/sound_no_energy_ul16.dump
+sound_no_energy_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_no_energy_ul16.dump
+sound_keep_all_ul16_FILES := dv/top_sound/tb_sound.f
+sound_keep_all_ul16_TOP := tb_sound
+sound_keep_all_ul16_SEED := 1
+sound_keep_all_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_keep_all +SEED=amber
+sound_repeated_ul16_FILES := dv/top_sound/tb_sound.f
+sound_repeated_ul16_TOP := tb_sound
+sound_repeated_ul16_SEED := 1
+sound_repeated_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_repeated +SEED=amber +DUMP=$(BUILD)/test/sound_repeated_ul16.dump
+sound_repeated_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_repeated_ul16.dump
+sound_full_scale_ul16_FILES := dv/top_sound/tb_sound.f
+sound_full_scale_ul16_TOP := tb_sound
+sound_full_scale_ul16_SEED := 1
+sound_full_scale_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_full_scale +SEED=amber +DUMP=$(BUILD)/test/sound_full_scale_ul16.dump
+sound_full_scale_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_full_scale_ul16.dump
+sound_reset_hw_avg_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_hw_avg_ul16_TOP := tb_sound
+sound_reset_hw_avg_ul16_SEED := 1
+sound_reset_hw_avg_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_hw_avg +SEED=amber
+sound_reset_hw_jacobi_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_hw_jacobi_ul16_TOP := tb_sound
+sound_reset_hw_jacobi_ul16_SEED := 1
+sound_reset_hw_jacobi_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_hw_jacobi +SEED=amber
+sound_reset_soft_avg_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_soft_avg_ul16_TOP := tb_sound
+sound_reset_soft_avg_ul16_SEED := 1
+sound_reset_soft_avg_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_soft_avg +SEED=amber
+sound_reset_soft_jacobi_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_soft_jacobi_ul16_TOP := tb_sound
+sound_reset_soft_jacobi_ul16_SEED := 1
+sound_reset_soft_jacobi_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_soft_jacobi +SEED=amber
+sound_pulse_late_ul16_FILES := dv/top_sound/tb_sound.f
+sound_pulse_late_ul16_TOP := tb_sound
+sound_pulse_late_ul16_SEED := 1
+sound_pulse_late_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_late +SEED=amber
+sound_pulse_early_ul16_FILES := dv/top_sound/tb_sound.f
+sound_pulse_early_ul16_TOP := tb_sound
+sound_pulse_early_ul16_SEED := 1
+sound_pulse_early_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_early +SEED=amber
+sound_pulse_missing_ul16_FILES := dv/top_sound/tb_sound.f
+sound_pulse_missing_ul16_TOP := tb_sound
+sound_pulse_missing_ul16_SEED := 1
+sound_pulse_missing_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_missing +SEED=amber
+sound_random_ul16_amber_FILES := dv/top_sound/tb_sound.f
+sound_random_ul16_amber_TOP := tb_sound
+sound_random_ul16_amber_SEED := 1
+sound_random_ul16_amber_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_random +SEED=amber
+sound_random_ul16_damson_FILES := dv/top_sound/tb_sound.f
+sound_random_ul16_damson_TOP := tb_sound
+sound_random_ul16_damson_SEED := 1
+sound_random_ul16_damson_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_random +SEED=damson
+sound_random_ul16_fig_FILES := dv/top_sound/tb_sound.f
+sound_random_ul16_fig_TOP := tb_sound
+sound_random_ul16_fig_SEED := 1
+sound_random_ul16_fig_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_random +SEED=fig
+sound_accuracy_ul64_FILES := dv/top_sound/tb_sound.f
+sound_accuracy_ul64_TOP := tb_sound
+sound_accuracy_ul64_SEED := 1
+sound_accuracy_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_accuracy +SEED=amber +DUMP=$(BUILD)/test/sound_accuracy_ul64.dump
+sound_accuracy_ul64_POST := python3 dv/scripts/check_top_sound.py --min-gap-db 3 $(BUILD)/test/sound_accuracy_ul64.dump
+sound_symbol13_ul64_FILES := dv/top_sound/tb_sound.f
+sound_symbol13_ul64_TOP := tb_sound
+sound_symbol13_ul64_SEED := 1
+sound_symbol13_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_symbol13 +SEED=amber +PRB=273 +DUMP=$(BUILD)/test/sound_symbol13_ul64.dump
+sound_symbol13_ul64_POST := python3 dv/scripts/check_top_sound.py --min-gap-db 3 $(BUILD)/test/sound_symbol13_ul64.dump
+sound_sweeps10_ul64_FILES := dv/top_sound/tb_sound.f
+sound_sweeps10_ul64_TOP := tb_sound
+sound_sweeps10_ul64_SEED := 1
+sound_sweeps10_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_sweeps10 +SEED=amber +PRB=273
+sound_prb24_full_ul64_FILES := dv/top_sound/tb_sound.f
+sound_prb24_full_ul64_TOP := tb_sound
+sound_prb24_full_ul64_SEED := 1
+sound_prb24_full_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_prb24_full +SEED=amber
+sound_every_slot_ul64_FILES := dv/top_sound/tb_sound.f
+sound_every_slot_ul64_TOP := tb_sound
+sound_every_slot_ul64_SEED := 1
+sound_every_slot_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_every_slot +SEED=amber
+sound_ant_change_ul64_FILES := dv/top_sound/tb_sound.f
+sound_ant_change_ul64_TOP := tb_sound
+sound_ant_change_ul64_SEED := 1
+sound_ant_change_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_ant_change +SEED=amber
+
+# PROOF PROPERTIES AS BOUND SVA IN THE UNIT TESTBENCHES
+TESTS += sva_timing sva_control sva_mac_ul16 sva_mac_ul64 sva_weights
+sva_timing_FILES := dv/timing/tb_timing.f
+sva_timing_TOP := tb_timing
+sva_timing_SEED := 1
+sva_timing_ARGS := dv/formal/cm_timing_commit_sva.sv $(call SIM_PARAM,TRX_EN=1) +seed=1
+sva_control_FILES := dv/control/tb_control.f
+sva_control_TOP := tb_control
+sva_control_SEED := 1
+sva_control_ARGS := dv/formal/cm_shadow_write_sva.sv +seed=1
+sva_mac_ul16_FILES := dv/mac/tb_mac.f
+sva_mac_ul16_TOP := tb_mac
+sva_mac_ul16_SEED := 1
+sva_mac_ul16_ARGS := dv/formal/cm_mac_sched_sva.sv dv/formal/cm_weight_store_sva.sv $(call SIM_PARAM,N_ANT=16) \
+  $(call SIM_PARAM,N_BEAM=4)
+sva_mac_ul64_FILES := dv/mac/tb_mac.f
+sva_mac_ul64_TOP := tb_mac
+sva_mac_ul64_SEED := 1
+sva_mac_ul64_ARGS := dv/formal/cm_mac_sched_sva.sv dv/formal/cm_weight_store_sva.sv
+sva_weights_FILES := dv/weights/tb_weights.f
+sva_weights_TOP := tb_weights
+sva_weights_SEED := 1
+sva_weights_ARGS := dv/formal/cm_weight_store_sva.sv

@@ -1,0 +1,39 @@
+FORMAL_DIR := $(BUILD)/formal
+# file:task, with an empty task for a file that has no tasks
+FORMAL_PROOFS := \
+  cm_timing_commit:ul_cut \
+  cm_timing_commit:trx_cut \
+  cm_timing_commit:ul_full \
+  cm_timing_commit:trx_full \
+  cm_shadow_write: \
+  cm_mac_sched:order \
+  cm_mac_sched:progress \
+  cm_weight_store:
+
+.PHONY: formal
+
+# Every proof is a prove-mode task, so a pass is unbounded. The line names the method, and for
+# k-induction its depth. The proofs run side by side; each .sby has its own time-out.
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; name=$$file$${task:+_$$task}; \
+	  ( sby -f dv/formal/$$file.sby -d $(FORMAL_DIR)/$$name $$task > $(FORMAL_DIR)/$$name.log 2>&1 ) & \
+	done; wait
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; name=$$file$${task:+_$$task}; \
+	  log=$(FORMAL_DIR)/$$name.log; \
+	  if grep -q "DONE (PASS" $$log; then \
+	    if grep -q "k-induction" $$log; then \
+	      depth=$$(sed -n 's/^.*induction: starting process.* -t \([0-9]*\) .*$$/\1/p' $$log | head -1); \
+	      echo "PASS $$name unbounded (k-induction, depth $$depth)"; \
+	    else \
+	      echo "PASS $$name unbounded (pdr)"; \
+	    fi; \
+	  else \
+	    echo "FAIL $$name $$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), see $$log"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
