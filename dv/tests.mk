@@ -509,3 +509,9 @@ sva_weights_FILES := dv/weights/tb_weights.f
 sva_weights_TOP := tb_weights
 sva_weights_SEED := 1
 sva_weights_ARGS := dv/formal/cm_weight_store_sva.sv
+
+# INGRESS DIRECTED CASES (deskew classification, realignment mark)
+TESTS += ingress_cases
+ingress_cases_FILES := dv/ingress/tb_ingress_cases.f
+ingress_cases_TOP := tb_ingress_cases
+ingress_cases_SEED := 1

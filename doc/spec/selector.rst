@@ -189,14 +189,14 @@ From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a 
 
 ``C_job = C_avg + C_load + C_jac + C_sel``
 
-* ``C_avg = W + 12`` to ``seq_nrm_start``, ``W`` being the word count (142 at 64 antennas),
+* ``C_avg = W + 12`` to ``seq_nrm_start``, ``W`` being the word count (130 at 64 antennas),
 * ``C_load = B + 7`` to ``nrm_jac_start``, ``B`` being the beat count (295 at 64 antennas),
-* ``C_jac``, the Jacobi array's cycles from ``nrm_jac_start`` to ``jac_sel_done`` (28,742 at 64 antennas and
+* ``C_jac``, the Jacobi array's cycles from ``nrm_jac_start`` to ``jac_sel_done`` (31,766 at 64 antennas and
   8 sweeps, from its own section),
 * ``C_sel = S + 2 + N_BEAM * P`` to the last write, ``S`` being the sort stages (551 at 64 antennas).
 
-At 64 antennas ``C_job = 988 + C_jac``, which is 29,730 cycles at 8 sweeps and 36,912 at 10 sweeps, within the
-design budget of 40,000. The count does not depend on the matrix. At 16 antennas ``C_job = 172 + C_jac``. A
+At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps, within the design budget of 40,000,
+and 40,692 at 10 sweeps. The count does not depend on the matrix. At 16 antennas ``C_job = 172 + C_jac``. A
 job that waits for its weight bank is longer by the wait.
 
 Soft reset
