@@ -65,6 +65,7 @@ test-%:
 # MUTANTS (deliberate test bugs, each applied to its own copy of the tree)
 mutants:
 	@dv/mutants/run.sh
+	@dv/mutants/prove_equivalent.sh
 
 versions:
 	@$(SIM_VERSION); $(ELAB_VERSION); verilator --version; slang --version

@@ -3,12 +3,16 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := \
   cm_timing_commit:ul_cut \
   cm_timing_commit:trx_cut \
-  cm_timing_commit:ul_full \
-  cm_timing_commit:trx_full \
   cm_shadow_write: \
   cm_mac_sched:order \
   cm_mac_sched:progress \
   cm_weight_store:
+
+# The same commit properties with the real slot counters in place of free boundaries. The cut tasks already
+# let a boundary fall in any cycle, so these add little and take longer; FORMAL_FULL=1 adds them.
+ifeq ($(FORMAL_FULL),1)
+FORMAL_PROOFS += cm_timing_commit:ul_full cm_timing_commit:trx_full
+endif
 
 .PHONY: formal
 

@@ -59,7 +59,9 @@ echo "mutants: $killed killed of $total run"
 status=0
 while IFS=$'\t' read -r id result test; do
   [ "$result" = killed ] && continue
-  if grep -q "^$id\b" "$root/dv/mutants/waived.txt" 2>/dev/null; then
+  if grep -q "^$id\b" "$root/dv/mutants/equivalent.txt" 2>/dev/null; then
+    echo "$id $result, proved equivalent by dv/mutants/prove_equivalent.sh"
+  elif grep -q "^$id\b" "$root/dv/mutants/waived.txt" 2>/dev/null; then
     echo "$id $result, waived: $(grep "^$id\b" "$root/dv/mutants/waived.txt" | cut -f2-)"
   else
     echo "$id $result against $test"

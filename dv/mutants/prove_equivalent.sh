@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Prove with eqy that each mutant listed in equivalent.txt leaves its module's ports unchanged.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$root/build/mutants/eqy
+mkdir -p "$out"
+status=0
+grep -v '^#' "$root/dv/mutants/equivalent.txt" | while IFS=$'\t' read -r id top params files reason; do
+  row=$(grep "^$id"$'\t' "$root/dv/mutants/table.tsv")
+  file=$(echo "$row" | cut -f2)
+  line=$(echo "$row" | cut -f3)
+  new=$(echo "$row" | cut -f7)
+  dir=$out/$id
+  rm -rf "$dir" && mkdir -p "$dir"
+  cp "$root/$file" "$dir/gold.sv"
+  NEW="$new" LINE="$line" python3 - "$dir/gold.sv" "$dir/gate.sv" <<'PY'
+import os, sys
+lines = open(sys.argv[1]).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + os.environ["NEW"]
+open(sys.argv[2], "w").write("\n".join(lines))
+PY
+  sources=$(for f in $files; do printf '%s ' "$root/$f"; done)
+  parameters=""
+  [ "$params" = "-" ] || parameters="-G $params"
+  for side in gold gate; do
+    printf '[%s]\nread_slang %s %s/%s.sv --top %s %s\nprep -top %s\n\n' \
+      "$side" "$sources" "$dir" "$side" "$top" "$parameters" "$top"
+  done > "$dir/$id.eqy"
+  printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$dir/$id.eqy"
+  if (cd "$dir" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"; then
+    echo "$id equivalent (eqy)"
+  else
+    echo "$id not proved, see $dir/eqy.log"
+    status=1
+  fi
+done
+exit $status
