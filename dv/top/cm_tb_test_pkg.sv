@@ -1,0 +1,924 @@
+// Environment and tests of the top-level testbench.
+package cm_tb_test_pkg;
+  import cm_pkg::*;
+  import cm_model_pkg::*;
+  import cm_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER MAP
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATIC0 = 12'h00C;
+  localparam logic [11:0] REG_STATIC1 = 12'h010;
+  localparam logic [11:0] REG_SHADOW0 = 12'h014;
+  localparam logic [11:0] REG_SHADOW1 = 12'h018;
+  localparam logic [11:0] REG_COMMIT = 12'h01C;
+  localparam logic [11:0] REG_STATUS = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h028;
+  localparam logic [11:0] REG_POSITION = 12'h030;
+  localparam logic [11:0] REG_ABS_SLOT = 12'h034;
+  localparam logic [11:0] REG_ALARM_COUNT = 12'h040;
+  localparam logic [11:0] REG_RING_BASE = 12'h090;
+  localparam logic [11:0] REG_RING_SIZE = 12'h094;
+  localparam logic [11:0] REG_RING_WR_PTR = 12'h098;
+  localparam logic [31:0] RING_BASE = 32'h8000_0000;
+  localparam int RING_SLOTS = 16;
+  localparam logic [11:0] REG_SYMTAB = 12'h100;
+
+  localparam logic [31:0] ID_VALUE = 32'h434D_0100;
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_SOFT_RESET = 1;
+  localparam int PULSE_TO_FRAME = 5;  // frame start is pulse + offset + 5
+
+  // Alarm bits of STATUS and the counter index
+  localparam int ALARM_TAG = 0;
+  localparam int ALARM_UNDERRUN = 1;
+  localparam int ALARM_OVERRUN = 2;
+  localparam int ALARM_SCHED_DROP = 3;
+  localparam int ALARM_EGRESS_DROP = 4;
+  localparam int ALARM_PULSE_EARLY = 7;
+  localparam int ALARM_PULSE_LATE = 8;
+  localparam int ALARM_PULSE_MISSING = 9;
+
+  // ---------------------------------------------------------------------------
+  // TEST SETTINGS
+  // ---------------------------------------------------------------------------
+  class cm_tb_settings;
+    bit ant64 = 1'b1;
+    int n_prb = PRB_MAX;
+    bit scs30 = 1'b1;
+    int pulse_offset = 0;
+    int pulse_window = 64;
+    cm_epoch_cfg_t cfg;
+    cm_sym_type_e symbol_table[SLOTS_PER_FRAME_MAX][SYMBOLS_PER_SLOT];
+    bit full_scale;
+    int skew_max = MODEL_SKEW_WINDOW;
+    bit bursts = 1'b1;
+    int lead = 16;  // first vector after the symbol start
+    int overrate_vectors = 200;
+
+    function new();
+      cfg.n_beam = 5'd16;
+      cfg.n_subband = 3'd4;
+      cfg.sweeps = 4'd8;
+      cfg.k_forget = 4'd2;
+      cfg.d_delay = 3'd2;
+      cfg.out_shift = 3'd0;
+      foreach (symbol_table[s, y]) symbol_table[s][y] = SYM_UL_DATA;
+    endfunction
+  endclass
+
+  // One draw of the run-time sizes for a random test
+  class cm_tb_random_cfg;
+    rand bit ant64;
+    rand int n_prb;
+    rand bit scs30;
+    rand int n_subband;
+    rand int n_beam;
+    rand int out_shift;
+    rand int ready_mode;
+    int n_beam_max;
+
+    constraint c_sizes {
+      n_prb inside {[PRB_MIN : PRB_MAX]};
+      n_prb dist {
+        PRB_MIN := 1,
+        PRB_MAX := 1,
+        [PRB_MIN + 1 : PRB_MAX - 1] :/ 2
+      };
+      n_subband inside {[1 : 4]};
+      n_prb >= 6 * n_subband;
+      n_beam inside {[1 : n_beam_max]};
+      out_shift inside {[0 : 7]};
+      ready_mode inside {[0 : 2]};
+    }
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT
+  // ---------------------------------------------------------------------------
+  class cm_tb_env;
+    virtual cm_sys_if sys;
+    int n_ant_build;
+    cm_tb_rng rng;
+    cm_tb_settings settings;
+    cm_model_chain model;
+    cm_tb_scoreboard scoreboard;
+    cm_ul_driver ul_driver;
+    cm_ul_monitor ul_monitor;
+    cm_beam_monitor beam_monitor;
+    cm_apb_driver apb;
+    cm_axi_responder axi;
+    cm_frame_pulse_gen pulse_gen;
+    int failures;
+    int counters_checked;
+    int ring_slots = RING_SLOTS;
+    logic last_error;
+
+    // cover points
+    cm_sym_type_e cov_symbol;
+    cm_ul_error_e cov_error;
+    int cov_reset_kind;
+    int cov_commit_offset;
+    int cov_ready_mode;
+
+    covergroup cg_symbol;
+      coverpoint cov_symbol;
+    endgroup
+
+    covergroup cg_error;
+      coverpoint cov_error;
+    endgroup
+
+    covergroup cg_reset;
+      coverpoint cov_reset_kind {
+        bins hardware = {0}; bins soft_reset = {1}; bins hardware_traffic = {2}; bins soft_traffic = {3};
+      }
+    endgroup
+
+    covergroup cg_commit;
+      coverpoint cov_commit_offset {
+        bins last_taken = {-3}; bins first_missed = {-2}; bins near = {[-1 : 1]}; bins far = {[-1000 : -4]};
+      }
+    endgroup
+
+    covergroup cg_backpressure;
+      coverpoint cov_ready_mode {bins ready_always = {0}; bins ready_random = {1}; bins ready_stalls = {2};}
+    endgroup
+
+    function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
+                 virtual cm_axi_wr_if axi_if, int n_ant_build, longint unsigned seed);
+      this.sys = sys;
+      this.n_ant_build = n_ant_build;
+      rng = new(seed);
+      settings = new();
+      settings.cfg.n_beam = 5'(n_ant_build / 4);
+      model = new(n_ant_build);
+      scoreboard = new();
+      ul_driver = new(ul, sys, rng, n_ant_build / PORT_ANT);
+      ul_monitor = new(ul, sys, model, n_ant_build / PORT_ANT);
+      beam_monitor = new(beam, sys, rng, scoreboard);
+      apb = new(apb_if, sys);
+      axi = new(axi_if, rng);
+      axi.report_len = n_ant_build / 2;
+      pulse_gen = new(sys);
+      cg_symbol = new();
+      cg_error = new();
+      cg_reset = new();
+      cg_commit = new();
+      cg_backpressure = new();
+    endfunction
+
+    task start();
+      if (cm_model_combine::self_check() != 0) fail("the model's combine arithmetic fails its known answers");
+      apb.idle();
+      fork
+        ul_driver.run();
+        ul_monitor.run();
+        beam_monitor.run();
+        axi.run();
+        pulse_gen.run();
+        forward_beams();
+      join_none
+    endtask
+
+    // Predicted beats go to the scoreboard as the model makes them
+    task forward_beams();
+      forever begin
+        @(posedge sys.clk);
+        while (model.produced.size() > 0) scoreboard.expect_beat(model.produced.pop_front());
+      end
+    endtask
+
+    // Expected beats due after a reset point are lost with the reset. Beats due
+    // in (keep, lose] may or may not leave, because the reset meets the output
+    // register there.
+    function void cut(longint unsigned keep, longint unsigned lose);
+      while (model.produced.size() > 0) scoreboard.expect_beat(model.produced.pop_front());
+      scoreboard.cut(keep, lose);
+    endfunction
+
+    // Soft reset in progress: empty the model once tready has fallen, then
+    // offer a probe vector in every cycle until the first cycle that takes it
+    task wait_soft_reset_end();
+      int guard = 0;
+      while (ul_driver.vif.tready[0] !== 1'b0 && guard++ < 100) @(posedge sys.clk);
+      if (guard >= 100) fail("tready did not fall in soft reset");
+      model.reset();
+      ul_monitor.enabled = 1'b1;
+      model.debug_beats = model.debug;
+      ul_driver.probe_timing = model.timing;
+      ul_driver.probe_hold = 1'b1;
+      guard = 0;
+      while (ul_driver.probe_hold && guard++ < 2000) @(posedge sys.clk);
+      if (ul_driver.probe_hold) begin
+        ul_driver.probe_hold = 1'b0;
+        fail("no beat taken within 2000 cycles of a soft reset");
+      end else begin
+        $display("soft reset: first beat taken in cycle %0d", ul_driver.probe_taken);
+      end
+    endtask
+
+    // The beat offered in the first cycle after the hardware reset release
+    // must not be taken
+    task check_probe_refused(longint unsigned probe);
+      wait_until(probe);
+      if (ul_driver.vif.tvalid[0] !== 1'b1) fail("probe beat was not offered");
+      else if (ul_driver.vif.tready[0] !== 1'b0) fail("a UL beat was taken in the first cycle after reset");
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(posedge sys.clk);
+    endtask
+
+    task wait_until(longint unsigned cycle);
+      while (sys.cycle < cycle) @(posedge sys.clk);
+    endtask
+
+    function void fail(string text);
+      failures++;
+      $error("%s", text);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // RESET AND CONFIGURATION
+    // -------------------------------------------------------------------------
+    task hardware_reset(int cycles);
+      sys.rst_n <= 1'b0;
+      wait_cycles(cycles);
+      sys.rst_n <= 1'b1;
+      model.reset();
+      model.weights.reset();
+      model.epochs.delete();
+    endtask
+
+    task write_reg(logic [11:0] addr, logic [31:0] data);
+      logic error;
+      apb.write(addr, data, error);
+      if (error) fail($sformatf("APB write to %h refused", addr));
+    endtask
+
+    task read_reg(logic [11:0] addr, output logic [31:0] data);
+      logic error;
+      apb.read(addr, data, error);
+      if (error) fail($sformatf("APB read of %h refused", addr));
+    endtask
+
+    task write_static();
+      logic [31:0] static0 = '0;
+      logic [31:0] static1 = '0;
+      static0[8:0] = 9'(settings.n_prb);
+      static0[12] = settings.ant64;
+      static0[16] = settings.scs30;
+      static1[15:0] = 16'(settings.pulse_offset);
+      static1[27:16] = 12'(settings.pulse_window);
+      write_reg(REG_STATIC0, static0);
+      write_reg(REG_STATIC1, static1);
+      write_reg(REG_RING_BASE, RING_BASE);
+      write_reg(REG_RING_SIZE, 32'(ring_slots));
+      model.ant64 = settings.ant64;
+      model.n_prb = settings.n_prb;
+      model.timing.scs30 = settings.scs30;
+    endtask
+
+    task write_shadow();
+      logic [31:0] shadow0 = '0;
+      logic [31:0] shadow1 = '0;
+      shadow0[4:0]   = settings.cfg.n_beam;
+      shadow0[10:8]  = settings.cfg.n_subband;
+      shadow0[19:16] = settings.cfg.sweeps;
+      shadow0[27:24] = settings.cfg.k_forget;
+      shadow1[2:0]   = settings.cfg.d_delay;
+      shadow1[10:8]  = settings.cfg.out_shift;
+      write_reg(REG_SHADOW0, shadow0);
+      write_reg(REG_SHADOW1, shadow1);
+      for (int s = 0; s < SLOTS_PER_FRAME_MAX; s++) begin
+        logic [31:0] row = '0;
+        for (int y = 0; y < SYMBOLS_PER_SLOT; y++) row[2*y+:2] = settings.symbol_table[s][y];
+        write_reg(REG_SYMTAB + 12'(4 * s), row);
+      end
+    endtask
+
+    function cm_model_epoch settings_epoch();
+      cm_model_epoch epoch = new();
+      epoch.cfg = settings.cfg;
+      foreach (epoch.symbol_table[s, y]) epoch.symbol_table[s][y] = settings.symbol_table[s][y];
+      return epoch;
+    endfunction
+
+    task request_commit();
+      write_reg(REG_COMMIT, 32'h1);
+    endtask
+
+    task enable(bit on);
+      write_reg(REG_CTRL, 32'(on) << CTRL_ENABLE);
+    endtask
+
+    // Static settings, shadow values committed ahead of the first frame, enable
+    task bring_up();
+      cm_model_epoch epoch;
+      expect_read(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
+      expect_read(REG_BUILD, {15'h0, 1'b0, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
+      write_static();
+      write_shadow();
+      request_commit();
+      enable(1'b1);
+      epoch = settings_epoch();
+      epoch.first_slot = -1000000;
+      model.add_epoch(epoch);
+    endtask
+
+    // Frame pulse at the given cycle, timing aligned so that abs slot 0 starts
+    // at the frame start
+    task align_frame(longint unsigned pulse);
+      pulse_gen.schedule(pulse);
+      model.timing.align(pulse + settings.pulse_offset + PULSE_TO_FRAME, 0);
+      wait_until(pulse + 1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // TRAFFIC
+    // -------------------------------------------------------------------------
+    function logic [CPX_W-1:0] sample_value();
+      if (settings.full_scale) begin
+        logic [IQ_W-1:0] re = rng.chance(50) ? 16'sh7FFF : 16'sh8000;
+        logic [IQ_W-1:0] im = rng.chance(50) ? 16'sh7FFF : 16'sh8000;
+        return {im, re};
+      end
+      return rng.next();
+    endfunction
+
+    function int slot_in_frame(int abs_slot);
+      int n = model.timing.slots_per_frame();
+      return (((abs_slot - model.timing.abs_base) % n) + n) % n;
+    endfunction
+
+    // Plans every vector of one symbol at the contract rate. Vector i goes no
+    // earlier than start + 4i - 4B and no later than start + 4i, so any window
+    // of 4n cycles holds at most n + B vectors.
+    function void plan_symbol(int abs_slot, int symbol, cm_ul_error_e error = UL_ERR_NONE, int error_at = -1);
+      int n_sc = SUBCARRIERS_PER_PRB * settings.n_prb;
+      int slot = slot_in_frame(abs_slot);
+      int last_port = ul_driver.n_port_used - 1;
+      longint unsigned start = model.timing.symbol_start(abs_slot, symbol) + settings.lead;
+      longint unsigned previous = start - 1;
+      int credit = 0;
+      cov_symbol = settings.symbol_table[slot][symbol];
+      cg_symbol.sample();
+      if (error != UL_ERR_NONE) begin
+        cov_error = error;
+        cg_error.sample();
+      end
+
+      for (int i = 0; i < n_sc; i++) begin
+        cm_ul_vector vector = new();
+        longint unsigned when = start + 4 * i;
+        if (error == UL_ERR_SHORT_SYMBOL && i >= error_at) break;
+        if (error == UL_ERR_OVERRATE && i >= error_at && i < error_at + settings.overrate_vectors) begin
+          when = previous + 1;
+        end else if (settings.bursts) begin
+          if (credit == 0 && rng.chance(2)) credit = 4 * MODEL_BURST;
+          if (credit > 0) begin
+            longint unsigned early = start + 4 * i - longint'(credit);
+            if (early < start) early = start;
+            when = (early > previous) ? early : previous + 1;
+            if (when > start + 4 * i) when = start + 4 * i;
+            credit = (credit > 3) ? credit - 3 : 0;
+          end
+        end
+        previous = when;
+        vector.cycle = when;
+        vector.tag.slot = SLOT_W'(slot);
+        vector.tag.symbol = SYMBOL_W'(symbol);
+        vector.tag.subcarrier = SUBCARRIER_W'(i);
+        vector.tag.subband = SUBBAND_W'(model.subband_of(i, int'(settings.cfg.n_subband)));
+        vector.last = (i == n_sc - 1);
+        foreach (vector.antenna[a]) vector.antenna[a] = sample_value();
+        // every beat within W cycles of the port 0 beat, before or after it
+        for (int p = 0; p < 4; p++) begin
+          vector.port_tag[p] = vector.tag;
+          vector.skew[p] = (p == 0) ? 0 : rng.range(-settings.skew_max, settings.skew_max);
+        end
+        if (i == error_at) begin
+          vector.error = error;
+          case (error)
+            UL_ERR_TAG_MISMATCH: vector.port_tag[last_port].subband ^= 2'd1;
+            UL_ERR_SUBCARRIER: foreach (vector.port_tag[p]) vector.port_tag[p].subcarrier = SUBCARRIER_W'(i + 1);
+            UL_ERR_SUBBAND: foreach (vector.port_tag[p]) vector.port_tag[p].subband = vector.tag.subband + 2'd1;
+            UL_ERR_SYMBOL: foreach (vector.port_tag[p]) vector.port_tag[p].symbol = vector.tag.symbol ^ 4'h1;
+            UL_ERR_SLOT: foreach (vector.port_tag[p]) vector.port_tag[p].slot = vector.tag.slot ^ 5'h1;
+            UL_ERR_MISSING_BEAT: vector.port_skip[last_port] = 1'b1;
+            default: ;
+          endcase
+        end
+        ul_driver.add_vector(vector);
+      end
+    endfunction
+
+    // Consecutive symbols from a position
+    function void plan_symbols(int abs_slot, int symbol, int count);
+      for (int k = 0; k < count; k++) begin
+        plan_symbol(abs_slot, symbol);
+        symbol++;
+        if (symbol == SYMBOLS_PER_SLOT) begin
+          symbol = 0;
+          abs_slot++;
+        end
+      end
+    endfunction
+
+    task drain();
+      wait_cycles(20);
+      while (ul_driver.pending() > 0) wait_cycles(64);
+      wait_cycles(model.l_ul + 64);
+      for (int i = 0; i < 40 && scoreboard.expected.size() > 0; i++) wait_cycles(64);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // CHECKS
+    // -------------------------------------------------------------------------
+    // Alarm counters against the events the model predicts
+    task check_counters();
+      logic [31:0] value;
+      int alarm_of[EVENT_KINDS];
+      model.events[EVENT_EGRESS_DROP] = scoreboard.egress_drops;
+      alarm_of[EVENT_TAG] = ALARM_TAG;
+      alarm_of[EVENT_UNDERRUN] = ALARM_UNDERRUN;
+      alarm_of[EVENT_OVERRUN] = ALARM_OVERRUN;
+      alarm_of[EVENT_SCHED_DROP] = ALARM_SCHED_DROP;
+      alarm_of[EVENT_EGRESS_DROP] = ALARM_EGRESS_DROP;
+      alarm_of[EVENT_PULSE_EARLY] = ALARM_PULSE_EARLY;
+      alarm_of[EVENT_PULSE_LATE] = ALARM_PULSE_LATE;
+      alarm_of[EVENT_PULSE_MISSING] = ALARM_PULSE_MISSING;
+      alarm_of[EVENT_NO_BANK] = 5;
+      alarm_of[EVENT_DEADLINE] = 6;
+      alarm_of[EVENT_REPORT_DROP] = 10;
+      alarm_of[EVENT_AXI_ERROR] = 11;
+      for (int k = 0; k < EVENT_KINDS; k++) begin
+        int want = (model.events[k] > 16'hFFFF) ? 16'hFFFF : model.events[k];
+        read_reg(REG_ALARM_COUNT + 12'(4 * alarm_of[k]), value);
+        counters_checked++;
+        if (int'(value[15:0]) != want)
+          fail($sformatf("ALARM_COUNT[%0d]: expected %0d events, read %0d", alarm_of[k], want, value[15:0]));
+      end
+      read_reg(REG_STATUS, value);
+      for (int k = 0; k < EVENT_KINDS; k++) begin
+        if (value[alarm_of[k]] != (model.events[k] != 0))
+          fail($sformatf("STATUS bit %0d reads %0b, expected %0b", alarm_of[k], value[alarm_of[k]], model.events[k] != 0
+               ));
+      end
+    endtask
+
+    task expect_read(logic [11:0] addr, logic [31:0] want, logic [31:0] mask, string what);
+      logic [31:0] value;
+      read_reg(addr, value);
+      if ((value & mask) !== (want & mask))
+        fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, value, want, mask));
+    endtask
+
+    function bit report(string test_name);
+      bit pass;
+      pass = scoreboard.final_check(test_name);
+      if (failures != 0) pass = 1'b0;
+      if (beam_monitor.hold_errors != 0 || axi.protocol_errors != 0) pass = 1'b0;
+      $display("%s: UL beats taken %0d, lost %0d; vectors formed %0d, passed %0d, combined %0d, sounding %0d",
+               test_name, ul_monitor.beats, ul_monitor.beats_lost, model.formed, model.passed, model.combined,
+               model.sounding);
+      $display("%s: events tag %0d underrun %0d overrun %0d sched_drop %0d egress_drop %0d, counters checked %0d",
+               test_name, model.events[EVENT_TAG], model.events[EVENT_UNDERRUN], model.events[EVENT_OVERRUN],
+               model.events[EVENT_SCHED_DROP], model.events[EVENT_EGRESS_DROP], counters_checked);
+      $display("%s: beam stall cycles %0d, beats predicted late %0d, AXI bursts %0d, failures %0d", test_name,
+               beam_monitor.stall_cycles, model.late, axi.bursts_done, failures);
+      foreach (scoreboard.cases[i]) $display("CASE %s: %s", test_name, scoreboard.cases[i]);
+      return pass;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  class cm_tb_test;
+    cm_tb_env env;
+    string name;
+    string seed_name;
+    int n_ant_build;
+    int first_symbol;
+    int symbols;
+
+    function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
+                 virtual cm_axi_wr_if axi_if, int n_ant_build);
+      if (!$value$plusargs("TEST=%s", name)) name = "full_load";
+      if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "amber";
+      if (!$value$plusargs("FIRST_SYMBOL=%d", first_symbol)) first_symbol = 12;
+      if (!$value$plusargs("SYMBOLS=%d", symbols)) symbols = 4;
+      this.n_ant_build = n_ant_build;
+      env = new(sys, ul, beam, apb_if, axi_if, n_ant_build, cm_tb_rng::hash_name(seed_name));
+    endfunction
+
+    task run();
+      bit pass;
+      $display("test %s, seed %s, %0d-antenna build", name, seed_name, n_ant_build);
+      env.start();
+      env.hardware_reset(10);
+      env.wait_cycles(5);
+      case (name)
+        "full_load": full_load(READY_ALWAYS);
+        "full_load_stalls": full_load(READY_STALLS);
+        "full_load_random_ready": full_load(READY_RANDOM);
+        "ant32": ant32();
+        "prb24": prb24();
+        "scs15": scs15();
+        "full_scale": full_scale();
+        "commit_before": commit_boundary(3);
+        "commit_late": commit_boundary(2);
+        "err_tag_mismatch": error_case(UL_ERR_TAG_MISMATCH);
+        "err_subcarrier": error_case(UL_ERR_SUBCARRIER);
+        "err_subband": error_case(UL_ERR_SUBBAND);
+        "err_symbol": error_case(UL_ERR_SYMBOL);
+        "err_slot": error_case(UL_ERR_SLOT);
+        "err_missing_beat": error_case(UL_ERR_MISSING_BEAT);
+        "err_short_symbol": error_case(UL_ERR_SHORT_SYMBOL);
+        "err_overrun": error_case(UL_ERR_OVERRATE);
+        "egress_stall": egress_stall();
+        "report_axi_error": report_case(1'b1);
+        "report_ring_full": report_case(1'b0);
+        "apb_rules": apb_rules();
+        "random_config": random_config();
+        "pulse_late": pulse_realign(1'b0);
+        "pulse_early": pulse_realign(1'b1);
+        "reset_hw_idle": reset_hardware(1'b0);
+        "reset_hw_traffic": reset_hardware(1'b1);
+        "reset_soft_idle": reset_soft(1'b0);
+        "reset_soft_traffic": reset_soft(1'b1);
+        default: env.fail($sformatf("unknown test %s", name));
+      endcase
+      pass = env.report(name);
+      if (pass) $display("TEST PASSED %s checks=%0d", name, env.scoreboard.compared);
+      else begin
+        $display("TEST FAILED %s errors=%0d", name, env.scoreboard.mismatches + env.failures);
+        $error("FAIL %s seed %s", name, seed_name);
+      end
+    endtask
+
+    // Bring-up, alignment and a run of symbols from slot 0
+    task traffic(int first, int count);
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbols(first / SYMBOLS_PER_SLOT, first % SYMBOLS_PER_SLOT, count);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    task full_load(cm_ready_mode_e mode);
+      env.beam_monitor.mode = mode;
+      env.beam_monitor.ready_percent = 70;
+      env.beam_monitor.stall_length = 300;
+      env.beam_monitor.stall_gap = 4000;
+      env.cov_ready_mode = int'(mode);
+      env.cg_backpressure.sample();
+      traffic(first_symbol, symbols);
+    endtask
+
+    // One stall of 600 cycles in mid-symbol: 130 beats are held and the rest
+    // dropped, then the backlog leaves one beat a cycle
+    task egress_stall();
+      env.beam_monitor.stall_from = env.sys.cycle + 40 + PULSE_TO_FRAME + SYM_LONG_30K + 4000;
+      env.beam_monitor.stall_until = env.beam_monitor.stall_from + 600;
+      env.cov_ready_mode = int'(READY_STALLS);
+      env.cg_backpressure.sample();
+      traffic(0, 2);
+      if (env.scoreboard.egress_drops == 0) env.fail("the stall dropped no beat");
+    endtask
+
+    task random_config();
+      cm_tb_random_cfg draw = new();
+      draw.n_beam_max = n_ant_build / 4;
+      draw.srandom(int'(cm_tb_rng::hash_name(seed_name)));
+      if (!draw.randomize()) env.fail("random configuration has no solution");
+      env.settings.ant64 = (n_ant_build == 64) ? draw.ant64 : 1'b1;
+      env.settings.n_prb = draw.n_prb;
+      env.settings.scs30 = draw.scs30;
+      env.settings.cfg.n_subband = 3'(draw.n_subband);
+      env.settings.cfg.n_beam = 5'(draw.n_beam);
+      env.settings.cfg.out_shift = 3'(draw.out_shift);
+      if (!env.settings.ant64) begin
+        env.ul_driver.n_port_used = 2;
+        env.ul_driver.junk_unused_ports = 1'b1;
+      end
+      env.beam_monitor.mode = cm_ready_mode_e'(draw.ready_mode);
+      env.beam_monitor.stall_length = 300;
+      env.beam_monitor.stall_gap = 4000;
+      env.cov_ready_mode = draw.ready_mode;
+      env.cg_backpressure.sample();
+      $display("random_config: ant64 %0b, %0d PRBs, scs30 %0b, %0d subbands, %0d beams, out_shift %0d, ready mode %0d",
+               env.settings.ant64, draw.n_prb, draw.scs30, draw.n_subband, draw.n_beam, draw.out_shift,
+               draw.ready_mode);
+      traffic(first_symbol, symbols);
+    endtask
+
+    task ant32();
+      env.settings.ant64 = 1'b0;
+      env.settings.cfg.n_beam = 5'd8;
+      env.ul_driver.n_port_used = 2;
+      env.ul_driver.junk_unused_ports = 1'b1;
+      traffic(first_symbol, symbols);
+    endtask
+
+    task prb24();
+      env.settings.n_prb = PRB_MIN;
+      traffic(first_symbol, symbols);
+    endtask
+
+    task scs15();
+      env.settings.scs30 = 1'b0;
+      traffic(first_symbol, symbols);
+    endtask
+
+    task full_scale();
+      env.settings.full_scale = 1'b1;
+      traffic(first_symbol, symbols);
+    endtask
+
+    // A commit request whose access phase is `lead_cycles` cycles ahead of the
+    // boundary into slot 1. The new table idles symbol 0 of slot 1, so its
+    // vectors are dropped by the scheduler only when the commit was taken.
+    task commit_boundary(int lead_cycles);
+      longint unsigned boundary;
+      cm_model_epoch epoch;
+      int taken_slot;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      boundary = env.model.timing.slot_start(1);
+      env.plan_symbols(0, SYMBOLS_PER_SLOT - 2, 4);
+
+      env.settings.symbol_table[1][0] = SYM_IDLE;
+      env.write_shadow();
+      env.apb.write_at(boundary - lead_cycles, REG_COMMIT, 32'h1, env.last_error);
+      env.cov_commit_offset = -lead_cycles;
+      env.cg_commit.sample();
+      if (env.apb.last_access != boundary - lead_cycles)
+        env.fail($sformatf("commit access phase in cycle %0d, wanted %0d", env.apb.last_access, boundary - lead_cycles
+                 ));
+      epoch = env.settings_epoch();
+      taken_slot = env.model.commit(env.apb.last_access, epoch);
+      $display("commit access at boundary - %0d, model takes it at absolute slot %0d", lead_cycles, taken_slot);
+
+      env.wait_until(boundary + 2);
+      env.expect_read(REG_COMMIT, (taken_slot == 1) ? 32'h0 : 32'h1, 32'h1, "COMMIT.REQUEST after the boundary");
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // One error in symbol 1 of slot 0, clean symbols around it
+    task error_case(cm_ul_error_e error);
+      int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
+      int at = env.rng.range(100, n_sc - 300);
+      env.settings.bursts = 1'b0;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbol(0, 0);
+      env.plan_symbol(0, 1, error, at);
+      env.plan_symbol(0, 2);
+      $display("error %s at vector %0d of symbol 1", error.name(), at);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // Sounding in symbol 12 of slot 0 gives one job per subband and one report
+    // each. UL traffic stops before the set can go live, because the weights
+    // are not predicted here, so every beam is still built from zero weights.
+    // Either every write response is SLVERR, or the ring has 2 slots and
+    // takes only the first report.
+    task report_case(bit axi_error);
+      int jobs;
+      int written;
+      env.settings.symbol_table[0][12] = SYM_UL_SOUND;
+      if (axi_error) env.axi.error_percent = 100;
+      else env.ring_slots = 2;
+      env.settings.cfg.sweeps   = 4'd4;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd0;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbols(0, 12, 2);
+      env.drain();
+
+      // every job ends before the set is due at slot 2, or raises a deadline alarm
+      jobs = int'(env.settings.cfg.n_subband);
+      written = axi_error ? jobs : 1;
+      env.wait_until(env.model.timing.slot_start(2) + 64);
+      if (env.axi.bursts_done != written)
+        env.fail($sformatf("%0d report bursts completed by slot 2, expected %0d", env.axi.bursts_done, written));
+      if (axi_error) env.model.events[EVENT_AXI_ERROR] = jobs;
+      else env.model.events[EVENT_REPORT_DROP] = jobs - 1;
+      env.check_counters();
+      check_reports(0, written);
+    endtask
+
+    // Refused writes leave the register alone and raise PSLVERR
+    task apb_rules();
+      logic [31:0] value;
+      logic error;
+      env.bring_up();
+      env.apb.write(REG_STATIC0, 32'h0000_0018, error);
+      if (error !== 1'b1) env.fail("static write while enabled was not refused");
+      env.expect_read(REG_STATIC0, 32'(env.settings.n_prb), 32'h1FF, "STATIC0 after a refused write");
+      env.apb.write(REG_SHADOW0, 32'h0000_0400, error);
+      if (error !== 1'b1) env.fail("SHADOW0 with a zero beam count was not refused");
+      env.apb.write(12'h7F0, 32'h1, error);
+      if (error !== 1'b1) env.fail("write to an unmapped address was not refused");
+      env.apb.read(12'h7F0, value, error);
+      if (error !== 1'b1 || value !== 32'h0) env.fail($sformatf("unmapped read gave %h, error %b", value, error));
+      env.apb.write(REG_SHADOW1 + 12'h2, 32'h1, error);
+      if (error !== 1'b1) env.fail("unaligned write was not refused");
+      env.expect_read(REG_SHADOW0, {
+                      4'h0,
+                      4'(env.settings.cfg.k_forget),
+                      4'h0,
+                      4'(env.settings.cfg.sweeps),
+                      5'h0,
+                      3'(env.settings.cfg.n_subband),
+                      3'h0,
+                      5'(env.settings.cfg.n_beam)
+                      }, 32'h0F0F_071F, "SHADOW0 after refused writes");
+
+      // byte lanes
+      env.apb.access(1'b1, REG_SHADOW1, 32'h0000_0503, 4'b0010, value, error);
+      if (error !== 1'b0) env.fail("SHADOW1 write of lane 1 refused");
+      env.expect_read(REG_SHADOW1, {21'h0, 3'h5, 5'h0, 3'(env.settings.cfg.d_delay)}, 32'h0000_0707,
+                      "SHADOW1 after a lane 1 write");
+
+      // the block still carries traffic
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbol(0, 0);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // One report per job in ring order. Header fields only, because the
+    // eigenvalues and the exponent are not predicted here. The first occasion
+    // after a hardware reset finds every AVG invalid, so bit 49 is set.
+    task check_reports(int occasion, int jobs);
+      bit [3:0] seen = '0;
+      if (env.axi.headers.size() != jobs)
+        env.fail($sformatf("%0d reports written, expected %0d", env.axi.headers.size(), jobs));
+      foreach (env.axi.headers[i]) begin
+        logic [63:0] header = env.axi.headers[i];
+        logic [31:0] want_addr = RING_BASE + 32'(512 * (i % env.ring_slots));
+        if (env.axi.burst_addresses[i] != want_addr)
+          env.fail($sformatf("report %0d written at %h, expected %h", i, env.axi.burst_addresses[i], want_addr));
+        env.counters_checked++;
+        if (header[15:0] != 16'(occasion) || header[20:16] != 5'(env.slot_in_frame(
+                occasion
+            )) || header[31:22] != 10'h0 || header[35:34] != 2'b00 || header[39:36] != env.settings.cfg.sweeps ||
+                header[50:48] != 3'b010 || header[63:51] != '0)
+          env.fail($sformatf(
+                   "report %0d header %h: expected occasion %0d, frame 0, sweeps %0d, flags 010",
+                   i,
+                   header,
+                   occasion,
+                   env.settings.cfg.sweeps
+                   ));
+        seen[header[33:32]] = 1'b1;
+      end
+      if (jobs == int'(env.settings.cfg.n_subband) && seen != 4'((1 << jobs) - 1))
+        env.fail($sformatf("reports cover subbands %b", seen));
+      env.expect_read(REG_RING_WR_PTR, 32'(jobs % env.ring_slots), 32'hFFFF, "RING_WR_PTR after the reports");
+    endtask
+
+    // A second pulse outside the window. Late: its frame start falls in slot 0
+    // and restarts slot 0 without a boundary. Early: it falls in slot 1 and is
+    // a forced boundary that counts. Traffic follows the new alignment.
+    task pulse_realign(bit early);
+      longint unsigned first_start;
+      longint unsigned pulse;
+      longint unsigned start;
+      int abs_slot;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      first_start = env.model.timing.frame_start;
+      env.plan_symbol(0, 0);
+      start = early ? env.model.timing.slot_start(1) + 5000 : first_start + 30000;
+      pulse = start - env.settings.pulse_offset - PULSE_TO_FRAME;
+      if (env.model.timing.pulse_is_late(start) == early) env.fail("pulse case set up wrongly");
+      abs_slot = early ? env.model.timing.abs_slot_at(start) + 1 : 0;
+      env.pulse_gen.schedule(pulse);
+      env.wait_until(start);
+      env.model.timing.align(start, abs_slot);
+      env.model.realign(start);
+      if (early) env.model.events[EVENT_PULSE_EARLY]++;
+      else env.model.events[EVENT_PULSE_LATE]++;
+
+      env.plan_symbols(abs_slot, 0, 2);
+      env.wait_until(start + 20);
+      env.expect_read(REG_ABS_SLOT, 32'(abs_slot), 32'hFFFF, "ABS_SLOT after the realignment");
+      env.expect_read(REG_POSITION, 32'h8000_0000, 32'h8000_0F1F, "POSITION after the realignment");
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // Hardware reset while idle or in mid-traffic, then an APB access and a UL
+    // beat in the first cycle after it ends, then clean traffic again
+    task reset_hardware(bit in_traffic);
+      longint unsigned reset_at;
+      longint unsigned release_at;
+      logic [31:0] value;
+      logic error;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbols(0, 0, 2);
+      reset_at = env.model.timing.symbol_start(0, in_traffic ? 1 : 0) + (in_traffic ? 5000 : 0);
+      if (!in_traffic) begin
+        env.drain();
+        reset_at = env.sys.cycle + 1;
+      end
+      env.wait_until(reset_at);
+      env.cov_reset_kind = in_traffic ? 2 : 0;
+      env.cg_reset.sample();
+
+      env.sys.rst_n <= 1'b0;
+      env.ul_monitor.enabled = 1'b0;
+      env.ul_driver.flush();
+      env.cut(reset_at, reset_at);
+      env.model.reset();
+      env.model.weights.reset();
+      env.model.epochs.delete();
+      env.model.last_commit_valid = 1'b0;
+      env.model.timing.aligned = 1'b0;
+      release_at = reset_at + 8;
+      env.ul_driver.probe_timing = env.model.timing;
+      env.ul_driver.probe_at = release_at + 1;
+      env.wait_until(release_at);
+      env.sys.rst_n <= 1'b1;
+
+      // setup phase and probe beat in the first cycle after the release
+      fork
+        env.apb.access(1'b0, REG_ID, 32'h0, 4'h0, value, error, 1'b1);
+        env.check_probe_refused(release_at + 1);
+      join
+      if (value !== ID_VALUE || error !== 1'b0)
+        env.fail($sformatf("ID read right after reset gave %h, error %b", value, error));
+      env.model.clear_counts();
+      env.expect_read(REG_CTRL, 32'h0, 32'h3, "CTRL after reset");
+      env.expect_read(REG_STATIC0, 32'h0001_1111, 32'h0F01_11FF, "STATIC0 after reset");
+
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbols(0, 0, 2);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // Soft reset while idle or in mid-traffic. Beats offered on every port
+    // during the reset check that the first cycle after it takes a beat.
+    task reset_soft(bit in_traffic);
+      longint unsigned reset_at;
+      longint unsigned access;
+      logic [31:0] value;
+      logic error;
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+      env.plan_symbols(0, 0, 3);
+      reset_at = env.model.timing.symbol_start(0, 1) + (in_traffic ? 5000 : -150);
+      env.apb.write_at(reset_at, REG_CTRL, 32'h3, error);
+      access = env.apb.last_access;
+      env.ul_monitor.enabled = 1'b0;
+      env.model.reset();
+      env.cut(access, access + 2);
+      env.cov_reset_kind = in_traffic ? 3 : 1;
+      env.cg_reset.sample();
+
+      // back-to-back reads through the reset and past its end
+      fork
+        env.wait_soft_reset_end();
+        begin
+          int reads = 0;
+          env.apb.access(1'b0, REG_SHADOW0, 32'h0, 4'h0, value, error, 1'b1);
+          while (env.ul_driver.probe_hold ||
+          reads++
+          < 4) begin
+            if (error || value[10:8] != env.settings.cfg.n_subband)
+              env.fail($sformatf("SHADOW0 around the soft reset reads %h, error %b", value, error));
+            env.apb.access(1'b0, REG_SHADOW0, 32'h0, 4'h0, value, error, 1'b1);
+          end
+        end
+      join
+      env.expect_read(REG_CTRL, 32'h1, 32'h3, "CTRL after soft reset");
+      env.drain();
+      env.check_counters();
+    endtask
+  endclass
+
+endpackage
