@@ -1,0 +1,38 @@
+// ---------------------------------------------------------------------------
+// ONE JOB, AVERAGING TO WEIGHTS
+// ---------------------------------------------------------------------------
+// One subband's chain: averaging pass, normalizer, Jacobi sweeps and selector.
+class cm_jacobi_job;
+
+  int n;
+  int n_beam_max;
+  cm_jacobi_average average;  // keeps AVG and its valid flag across occasions
+  cm_jacobi_normalize normalizer;
+  cm_jacobi_model jacobi;
+  cm_jacobi_select selector;
+
+  // Report fields of the last job
+  longint trace;
+  bit restart;
+
+  function new(int n, int n_beam_max);
+    this.n = n;
+    this.n_beam_max = n_beam_max;
+    average = new(n);
+    normalizer = new();
+    jacobi = new(n);
+    selector = new();
+  endfunction
+
+  // Accumulation bank in packed upper-triangle order. The weights of a
+  // no-energy job are still computed, but the weight store keeps the old ones.
+  function void run(longint acc_re[], longint acc_im[], int k_forget, int sweeps, int beams);
+    logic [63:0] words[];
+    trace = average.average(acc_re, acc_im, k_forget, restart);
+    normalizer.normalize(n, average.avg_re, average.avg_im, trace, words);
+    jacobi.load(words);
+    jacobi.run(sweeps == 0 ? 16 : sweeps);
+    selector.select(jacobi, beams, n_beam_max);
+  endfunction
+
+endclass

@@ -1,0 +1,286 @@
+// ---------------------------------------------------------------------------
+// SOUNDING CHAIN
+// ---------------------------------------------------------------------------
+// Occasions in, weight sets out. Each subband keeps its own AVG through a
+// cm_jacobi_job. The job cycle count is the specification's, so the set
+// completion is known to a window whose width covers the hand-offs that the
+// specification leaves open, and the go-live slot and the deadline alarm
+// follow from it unless a slot boundary falls inside that window.
+class cm_sound_model;
+
+  int n_build;
+  int n_beam_build;
+  cm_model_timing timing;
+  cm_jacobi_job chain[SUBBAND_MAX];
+  cm_sound_occasion occasions[$];  // not yet run, oldest first
+  cm_sound_set sets[$];  // every set, oldest first
+  cm_sound_occasion closed[$];  // occasions taken for a job run
+  longint unsigned sequencer_free;  // end of the last job run, earliest and latest
+  longint unsigned sequencer_free_late;
+  int skipped;  // occasions skipped for want of a bank (no_bank alarms)
+  int open_window = 2000;  // first sounding vector to the bank taken at the first drain beat
+  int job_slack = 64;  // per job, sequencer and selector hand-offs
+  int deadlines;  // deadline alarms predicted
+  bit keep_samples;
+  string errors[$];
+
+  function new(int n_build, cm_model_timing timing);
+    this.n_build = n_build;
+    this.n_beam_build = n_build / 4;
+    this.timing = timing;
+    foreach (chain[s]) chain[s] = new(n_build, n_beam_build);
+    sequencer_free = 0;
+    sequencer_free_late = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RESETS
+  // ---------------------------------------------------------------------------
+  // Hardware reset: AVG invalid everywhere, nothing in flight, no set pending
+  function void hardware_reset(longint unsigned cycle);
+    foreach (chain[s]) chain[s].average.valid = 1'b0;
+    occasions.delete();
+    abandon_pending(cycle);
+    sequencer_free = 0;
+    sequencer_free_late = 0;
+  endfunction
+
+  // Antenna count change: AVG invalid, contents never used again
+  function void antenna_change();
+    foreach (chain[s]) chain[s].average.valid = 1'b0;
+  endfunction
+
+  // Soft reset: open and closed occasions and every set not yet live are
+  // dropped. The caller has already applied the AVG passes it let finish.
+  function void soft_reset(longint unsigned cycle);
+    occasions.delete();
+    abandon_pending(cycle);
+    sequencer_free = 0;
+    sequencer_free_late = 0;
+  endfunction
+
+  function void abandon_pending(longint unsigned cycle);
+    foreach (sets[i]) begin
+      if (!sets[i].injected && !sets[i].abandoned && sets[i].live_slot != -1) begin
+        sets[i].abandoned = 1'b1;
+        sets[i].abandon_cycle = cycle;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATION
+  // ---------------------------------------------------------------------------
+  function cm_sound_occasion occasion_of(int abs_slot, cm_epoch_cfg_t cfg);
+    foreach (occasions[i]) if (occasions[i].abs_slot == abs_slot) return occasions[i];
+    begin
+      cm_sound_occasion occasion = new(n_build, abs_slot, cfg);
+      occasions.push_back(occasion);
+      return occasion;
+    end
+  endfunction
+
+  function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband, logic [CPX_W-1:0] antenna[64],
+                                longint unsigned cycle);
+    cm_sound_occasion occasion = occasion_of(abs_slot, cfg);
+    if (occasion.vectors.sum() == 0) occasion.open_cycle = cycle;
+    occasion.add(subband, antenna, keep_samples);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // JOB CYCLES
+  // ---------------------------------------------------------------------------
+  static function int log2_of(int value);
+    int result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  // Averaging pass, load, Jacobi and selector, from the averaging start to the
+  // last weight write
+  function int job_cycles(int sweeps);
+    int n = n_build;
+    int words = (n * (n + 1) + 31) / 32;
+    int beats = 0;
+    int stages = log2_of(n) * (log2_of(n) + 1) / 2;
+    int beam_period = SOUND_EIG_READ + 20 + n / 8 + 3;
+    int sweep_count = (sweeps == 0) ? 16 : sweeps;
+    for (int r = 0; r < n; r++) beats += n / 8 - r / 8;
+    return (words + 12) + (beats + 7) + (sweep_count * (n - 1) * SOUND_JAC_STEP + SOUND_JAC_TAIL) +
+        (stages + 2 + n_beam_build * beam_period);
+  endfunction
+
+  // Up to the beam schedule, which is what waits for a free weight bank. The
+  // sort runs on jac_sel_done whether the bank is free or not.
+  function int job_cycles_to_bank(int sweeps);
+    int beam_period = SOUND_EIG_READ + 20 + n_build / 8 + 3;
+    return job_cycles(sweeps) - n_beam_build * beam_period;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ONE OCCASION
+  // ---------------------------------------------------------------------------
+  // Averaging pass of one subband without the rest of the job, for a soft
+  // reset that lands after that pass
+  function void average_only(cm_sound_occasion occasion, int subband);
+    bit restart;
+    void'(chain[subband].average.average(
+        occasion.acc_re[subband], occasion.acc_im[subband], int'(occasion.cfg.k_forget), restart
+    ));
+  endfunction
+
+  function cm_sound_occasion take_occasion(int abs_slot);
+    foreach (occasions[i]) begin
+      if (occasions[i].abs_slot == abs_slot) begin
+        cm_sound_occasion occasion = occasions[i];
+        occasions.delete(i);
+        closed.push_back(occasion);
+        return occasion;
+      end
+    end
+    return null;
+  endfunction
+
+  // The previous set that is still waiting to go live at a cycle
+  function cm_sound_set pending_at(longint unsigned cycle);
+    for (int i = sets.size() - 1; i >= 0; i--) begin
+      if (sets[i].live_slot >= 0 && !sets[i].abandoned && !sets[i].injected)
+        return (timing.slot_start(sets[i].live_slot) > cycle) ? sets[i] : null;
+    end
+    return null;
+  endfunction
+
+  // Runs every job of a closed occasion and schedules its set. close_cycle is
+  // the cycle in which the occasion closes (the next slot start plus the guard).
+  function cm_sound_set run_occasion(cm_sound_occasion occasion, longint unsigned close_cycle);
+    cm_sound_set set = new();
+    longint unsigned early;
+    longint unsigned late;
+    int n_subband = int'(occasion.cfg.n_subband);
+    int sweeps = int'(occasion.cfg.sweeps);
+    int go_live;
+    int live_early;
+    int live_late;
+    cm_sound_set previous = pending_at(close_cycle);
+
+    set.occasion = occasion.abs_slot;
+    set.source = occasion;
+    set.d_delay = int'(occasion.cfg.d_delay);
+    set.close_cycle = close_cycle;
+    set.mask = '0;
+    set.keep = '0;
+    early = (sequencer_free > close_cycle) ? sequencer_free : close_cycle;
+    late = ((sequencer_free_late > close_cycle) ? sequencer_free_late : close_cycle) + SOUND_TRANSFER_SLACK;
+
+    // a bank is taken at the first drain beat, and both may still be held
+    begin
+      int busy_early = 0;
+      int busy_late = 0;
+      foreach (sets[i]) begin
+        busy_early += sets[i].holds_bank(occasion.open_cycle + open_window, 1'b0);
+        busy_late += sets[i].holds_bank(occasion.open_cycle, 1'b1);
+      end
+      if ((busy_early >= 2) != (busy_late >= 2))
+        errors.push_back($sformatf(
+                         "occasion %0d: a bank release falls inside the occasion's opening window", occasion.abs_slot));
+      if (busy_late >= 2) begin
+        set.skipped   = 1'b1;
+        set.live_slot = -1;
+        skipped++;
+        sets.push_back(set);
+        return set;
+      end
+    end
+
+    for (int s = 0; s < n_subband; s++) begin
+      cm_sound_job_result job = new();
+      cm_sound_set waiting;
+      chain[s].run(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget), sweeps,
+                   int'(occasion.cfg.n_beam));
+      job.subband = s;
+      job.abs_slot = occasion.abs_slot;
+      job.sweeps = sweeps;
+      job.shift = chain[s].normalizer.shift;
+      job.no_energy = chain[s].normalizer.no_energy;
+      job.restart = chain[s].restart;
+      job.trace = chain[s].trace;
+      job.eigenvalues = chain[s].selector.eigenvalues;
+      job.weights = new[n_beam_build];
+      foreach (job.weights[b]) begin
+        job.weights[b] = new[64];
+        foreach (job.weights[b][a]) job.weights[b][a] = (a < n_build) ? chain[s].selector.weights[b][a] : '0;
+      end
+      job.avg_re = chain[s].average.avg_re;
+      job.avg_im = chain[s].average.avg_im;
+      set.jobs.push_back(job);
+      set.mask[s] = 1'b1;
+      set.keep[s] = job.no_energy;
+
+      // the last averaging pass releases the accumulation bank
+      if (s == n_subband - 1) begin
+        set.bank_free_early = early + (n_build * (n_build + 1) + 31) / 32 + 12;
+        set.bank_free_late  = late + (n_build * (n_build + 1) + 31) / 32 + 12 + job_slack;
+      end
+
+      // the beam schedule waits for a weight bank that no pending set owns
+      early += job_cycles_to_bank(sweeps);
+      late += job_cycles_to_bank(sweeps) + job_slack;
+      if (!job.no_energy) begin
+        waiting = pending_at(early);
+        if (waiting != null && timing.slot_start(waiting.live_slot) + 1 > early)
+          early = timing.slot_start(waiting.live_slot) + 1;
+        waiting = pending_at(late);
+        if (waiting != null && timing.slot_start(waiting.live_slot) + 150 > late)
+          late = timing.slot_start(waiting.live_slot) + 150;
+      end
+      early += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
+      late += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
+    end
+    set.done_early = early;
+    set.done_late = late;
+    sequencer_free = early;
+    sequencer_free_late = late;
+
+    // go-live slot: at or after occasion + D, and the first boundary after completion
+    go_live = occasion.abs_slot + set.d_delay;
+    live_early = go_live;
+    while (timing.slot_start(live_early) <= early) live_early++;
+    live_late = go_live;
+    while (timing.slot_start(live_late) <= late) live_late++;
+    set.deadline  = (timing.slot_start(go_live) <= late);
+    set.ambiguous = (live_early != live_late) || ((timing.slot_start(go_live) <= early) != set.deadline);
+    set.live_slot = (set.switched() == 0) ? -1 : live_late;
+    if (set.deadline) deadlines++;
+    if (set.ambiguous)
+      errors.push_back(
+          $sformatf(
+          "occasion %0d: a slot boundary falls inside the completion window [%0d, %0d]", occasion.abs_slot, early, late
+          ));
+    sets.push_back(set);
+    if (previous != null && previous.live_slot >= 0 && set.live_slot >= 0 && set.live_slot < previous.live_slot)
+      errors.push_back($sformatf("occasion %0d would go live before the previous set", occasion.abs_slot));
+    return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ACTIVATION
+  // ---------------------------------------------------------------------------
+  // Writes the switched subbands into the inactive banks of the chain model
+  // and makes them live from the set's slot. Call it after every vector of an
+  // older slot has been formed and before the first of the live slot.
+  function void inject(cm_model_weights weights, cm_sound_set set);
+    logic [CPX_W-1:0] beam[64];
+    logic [3:0] switched = set.switched();
+    foreach (set.jobs[j]) begin
+      int s = set.jobs[j].subband;
+      if (!switched[s]) continue;
+      for (int b = 0; b < n_beam_build; b++) begin
+        foreach (beam[a]) beam[a] = set.jobs[j].weights[b][a];
+        weights.write(s, !weights.active[s], b, beam);
+      end
+    end
+    weights.go_live(set.live_slot, set.mask, set.keep);
+    set.injected = 1'b1;
+  endfunction
+
+endclass

@@ -1,0 +1,79 @@
+// ---------------------------------------------------------------------------
+// JOB RESULT AND WEIGHT SET
+// ---------------------------------------------------------------------------
+class cm_sound_job_result;
+  int subband;
+  int abs_slot;
+  int sweeps;
+  int shift;  // normalizer exponent e
+  bit no_energy;
+  bit restart;
+  longint trace;
+  logic [31:0] eigenvalues[];  // sorted, largest first
+  logic [CPX_W-1:0] weights[][];  // [beam][antenna]
+  longint avg_re[];  // AVG after the pass, for the NumPy check
+  longint avg_im[];
+endclass
+
+// The jobs of one occasion and when the set goes live. Cycles are those of
+// the testbench cycle count, the same as the timing model's.
+class cm_sound_set;
+  int occasion;
+  int d_delay;
+  logic [3:0] mask;
+  logic [3:0] keep;
+  cm_sound_job_result jobs[$];
+  longint unsigned close_cycle;
+  longint unsigned done_early;  // completion window
+  longint unsigned done_late;
+  int live_slot;  // first slot on the new set, -1 if it switches nothing
+  bit deadline;  // not complete at its go-live boundary
+  bit ambiguous;  // a boundary falls inside the completion window
+  bit injected;
+  bit skipped;  // no free accumulation bank, no job ran
+  longint unsigned bank_free_early;  // accumulation bank released after the last averaging pass
+  longint unsigned bank_free_late;
+  bit abandoned;  // dropped by a reset before it went live
+  longint unsigned abandon_cycle;
+  int partial_reports;  // jobs of an abandoned set that reported before the reset
+  bit reported;  // reports already checked
+  cm_sound_occasion source;
+
+  // Sets that pulse their completion on the sequencer port
+  function bit completes();
+    if (skipped) return 1'b0;
+    return !abandoned || done_late < abandon_cycle;
+  endfunction
+
+  // Holds its accumulation bank at a cycle (a reset frees it)
+  function bit holds_bank(longint unsigned cycle, bit late_bound);
+    longint unsigned free = late_bound ? bank_free_late : bank_free_early;
+    if (skipped) return 1'b0;
+    if (abandoned && abandon_cycle < free) free = abandon_cycle;
+    return free > cycle;
+  endfunction
+
+  // Jobs whose report reaches the ring
+  function int reports();
+    if (reported) return 0;
+    return completes() ? jobs.size() : partial_reports;
+  endfunction
+
+  function logic [3:0] switched();
+    return mask & ~keep;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "occasion %0d, D %0d, mask %b keep %b, done in [%0d, %0d], live at slot %0d, deadline %0b",
+        occasion,
+        d_delay,
+        mask,
+        keep,
+        done_early,
+        done_late,
+        live_slot,
+        deadline
+    );
+  endfunction
+endclass

@@ -1,0 +1,1059 @@
+// Sounding-to-weights tests of the top level.
+package cm_sound_test_pkg;
+  import cm_pkg::*;
+  import cm_jacobi_model_pkg::*;
+  import cm_model_pkg::*;
+  import cm_tb_pkg::*;
+  import cm_tb_test_pkg::*;
+  import cm_sound_pkg::*;
+
+  // Observed on the sequencer ports, for the job timing check and as reset triggers
+  longint unsigned observed_set_done[$];
+  longint unsigned observed_avg_start[$];
+  int observed_drain_waits;  // cycles with a drain beat offered and not taken
+
+  localparam int FULL_SCALE = 32767;
+  localparam real TWO_PI = 6.283185307179586;
+
+  typedef enum int {
+    CHANNEL_LOW_RANK,
+    CHANNEL_REPEATED,
+    CHANNEL_FULL_SCALE
+  } cm_sound_channel_e;
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT
+  // ---------------------------------------------------------------------------
+  class cm_sound_env extends cm_tb_env;
+    cm_sound_model sound;
+    cm_sound_channel_e channel = CHANNEL_LOW_RANK;
+    int users;
+    real user_step_db = 2.0;  // power step between users
+    real noise_margin_db;  // weakest user above the noise, per antenna
+    real level = 0.12;  // rms of an antenna sample against full scale
+    real h_re[SUBBAND_MAX][][];  // [subband][user][antenna]
+    real h_im[SUBBAND_MAX][][];
+    bit silent[SUBBAND_MAX];  // subbands that sound with zero samples
+    int run_index[SUBBAND_MAX];  // vector count inside the occasion, for the repeated channel
+    int generation;  // bumped by every reset, ends stale activation processes
+    bit data_slot[int];  // slots with a planned data symbol 0
+    bit realigned;
+    longint unsigned soft_reset_access;  // access phase of the last soft-reset write
+    int checks;
+    string dump_path;
+
+    function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
+                 virtual cm_axi_wr_if axi_if, int n_ant_build, longint unsigned seed);
+      super.new(sys, ul, beam, apb_if, axi_if, n_ant_build, seed);
+      sound = new(n_ant_build, model.timing);
+      users = n_ant_build / 4;
+      // array gain lifts the weakest user about 10 log10(N) dB over the noise
+      // eigenvalues, so this leaves a gap of a few dB at eigenvalue L
+      noise_margin_db = 8.0 - 10.0 * $log10(real'(n_ant_build));
+      ring_slots = 64;
+      settings.n_prb = PRB_MIN;
+      settings.cfg.k_forget = 4'd0;
+      // random data through unit-norm weights: this shift keeps most beams out of saturation
+      settings.cfg.out_shift = (n_ant_build == 64) ? 3'd7 : 3'd6;
+      foreach (silent[s]) silent[s] = 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // CHANNEL
+    // -------------------------------------------------------------------------
+    function real gauss();
+      real u1 = (real'(rng.next()) + 1.0) / 4294967297.0;
+      real u2 = real'(rng.next()) / 4294967296.0;
+      return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+    endfunction
+
+    // Low-rank channel: users of falling power, complex Gaussian columns
+    function void new_channel();
+      for (int s = 0; s < SUBBAND_MAX; s++) begin
+        h_re[s] = new[users];
+        h_im[s] = new[users];
+        for (int u = 0; u < users; u++) begin
+          real gain = $pow(10.0, -user_step_db * u / 20.0) / $sqrt(2.0 * users);
+          h_re[s][u] = new[n_ant_build];
+          h_im[s][u] = new[n_ant_build];
+          for (int a = 0; a < n_ant_build; a++) begin
+            h_re[s][u][a] = gauss() * gain;
+            h_im[s][u][a] = gauss() * gain;
+          end
+        end
+      end
+    endfunction
+
+    static function logic [IQ_W-1:0] quantize(real value);
+      longint rounded = longint'($floor(value + 0.5));
+      if (rounded > FULL_SCALE) rounded = FULL_SCALE;
+      if (rounded < -FULL_SCALE - 1) rounded = -FULL_SCALE - 1;
+      return IQ_W'(rounded);
+    endfunction
+
+    // Two equal eigenvalues from orthogonal integer patterns, and a third 6 dB
+    // below them, so only the projector onto the pair is defined
+    function void repeated_sample(int subband, output logic [CPX_W-1:0] antenna[64]);
+      int t = run_index[subband];
+      int s2 = (t % 2 == 0) ? 1 : -1;
+      int s3 = ((t / 2) % 2 == 0) ? 1 : -1;
+      int amplitude = 8192;
+      foreach (antenna[a]) begin
+        int value = 0;
+        if (a < 8) value = amplitude * (1 + (((a % 2) == 0) ? s2 : -s2));
+        else if (a < 16) value = amplitude / 2 * s3;
+        antenna[a] = (a < model.n_ant()) ? {IQ_W'(value), IQ_W'(value)} : '0;
+      end
+    endfunction
+
+    function void channel_sample(int subband, output logic [CPX_W-1:0] antenna[64]);
+      real x_re[];
+      real x_im[];
+      real noise_db = -user_step_db * (users - 1) - noise_margin_db;
+      real noise = level * FULL_SCALE * $pow(10.0, noise_db / 20.0) / $sqrt(2.0 * users);
+      foreach (antenna[a]) antenna[a] = '0;
+      if (silent[subband]) return;
+      if (channel == CHANNEL_REPEATED) begin
+        repeated_sample(subband, antenna);
+        return;
+      end
+      x_re = new[users];
+      x_im = new[users];
+      foreach (x_re[u]) begin
+        x_re[u] = rng.chance(50) ? 1.0 : -1.0;
+        x_im[u] = rng.chance(50) ? 1.0 : -1.0;
+      end
+      for (int a = 0; a < model.n_ant(); a++) begin
+        real y_re = noise * gauss();
+        real y_im = noise * gauss();
+        for (int u = 0; u < users; u++) begin
+          y_re += level * FULL_SCALE * (h_re[subband][u][a] * x_re[u] - h_im[subband][u][a] * x_im[u]);
+          y_im += level * FULL_SCALE * (h_re[subband][u][a] * x_im[u] + h_im[subband][u][a] * x_re[u]);
+        end
+        if (channel == CHANNEL_FULL_SCALE) begin
+          y_re = (y_re >= 0.0) ? 1.0e6 : -1.0e6;
+          y_im = (y_im >= 0.0) ? 1.0e6 : -1.0e6;
+        end
+        antenna[a] = {quantize(y_im), quantize(y_re)};
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // SOUNDING STIMULUS
+    // -------------------------------------------------------------------------
+    // One sounding symbol at the contract rate, with the bursts of the plain
+    // symbols. Every vector also goes into the model's occasion.
+    function void plan_sound_symbol(int abs_slot, int symbol);
+      int n_sc = SUBCARRIERS_PER_PRB * settings.n_prb;
+      int slot = slot_in_frame(abs_slot);
+      cm_model_epoch epoch = model.epoch_of(abs_slot);
+      longint unsigned start = model.timing.symbol_start(abs_slot, symbol) + settings.lead;
+      longint unsigned previous = start - 1;
+      int credit = 0;
+      int skew_low;
+      if (epoch.symbol_table[slot][symbol] != SYM_UL_SOUND)
+        fail($sformatf("slot %0d symbol %0d is not a sounding symbol in its epoch", abs_slot, symbol));
+      foreach (run_index[s]) run_index[s] = 0;
+      for (int i = 0; i < n_sc; i++) begin
+        cm_ul_vector vector = new();
+        longint unsigned when = start + 4 * i;
+        int subband = model.subband_of(i, int'(epoch.cfg.n_subband));
+        if (settings.bursts) begin
+          if (credit == 0 && rng.chance(2)) credit = 4 * MODEL_BURST;
+          if (credit > 0) begin
+            longint unsigned early = start + 4 * i - longint'(credit);
+            if (early < start) early = start;
+            when = (early > previous) ? early : previous + 1;
+            if (when > start + 4 * i) when = start + 4 * i;
+            credit = (credit > 3) ? credit - 3 : 0;
+          end
+        end
+        previous = when;
+        vector.cycle = when;
+        vector.tag.slot = SLOT_W'(slot);
+        vector.tag.symbol = SYMBOL_W'(symbol);
+        vector.tag.subcarrier = SUBCARRIER_W'(i);
+        vector.tag.subband = SUBBAND_W'(subband);
+        vector.last = (i == n_sc - 1);
+        channel_sample(subband, vector.antenna);
+        run_index[subband]++;
+        skew_low = -rng.range(0, settings.skew_max);
+        for (int p = 0; p < 4; p++) begin
+          vector.port_tag[p] = vector.tag;
+          vector.skew[p] = (p == 0) ? 0 : skew_low + rng.range(0, settings.skew_max);
+        end
+        ul_driver.add_vector(vector);
+        sound.sounding_vector(abs_slot, epoch.cfg, subband, vector.antenna, when);
+      end
+    endfunction
+
+    function void plan_data(int abs_slot, int symbol);
+      plan_symbol(abs_slot, symbol);
+      if (symbol == 0) data_slot[abs_slot] = 1'b1;
+    endfunction
+
+    // Marks the symbols as sounding in the table written at bring-up
+    function void sounding_at(int slot, int symbol);
+      settings.symbol_table[slot][symbol] = SYM_UL_SOUND;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // ACTIVATION
+    // -------------------------------------------------------------------------
+    task wait_for_slot(int abs_slot);
+      while (sys.cycle < model.timing.slot_start(abs_slot)) @(posedge sys.clk);
+    endtask
+
+    // Runs the occasion once it has closed and makes its set live in the
+    // chain model at the first cycle of its go-live slot
+    task activate(int abs_slot);
+      int my_generation = generation;
+      cm_sound_occasion occasion;
+      cm_sound_set set;
+      longint unsigned close;
+      wait_for_slot(abs_slot + 1);
+      close = sys.cycle + SOUND_CLOSE_GUARD;
+      wait_until(close + 16);
+      if (generation != my_generation) return;
+      occasion = sound.take_occasion(abs_slot);
+      if (occasion == null) begin
+        fail($sformatf("the model has no occasion in slot %0d", abs_slot));
+        return;
+      end
+      set = sound.run_occasion(occasion, close);
+      $display("model: %s", set.describe());
+      if (set.live_slot < 0) return;
+      wait_for_slot(set.live_slot);
+      if (generation != my_generation || set.abandoned) return;
+      sound.inject(model.weights, set);
+      $display("model: set of occasion %0d live from slot %0d, cycle %0d", set.occasion, set.live_slot,
+               model.timing.slot_start(set.live_slot));
+      if (data_slot.exists(set.live_slot)) check_first_beam(set);
+    endtask
+
+    // The first beam beat built from the new set is subcarrier 0 of symbol 0
+    // of the go-live slot. Its port 0 beat is planned at the symbol start
+    // plus the lead, so it must be presented exactly L_UL later. The
+    // scoreboard compares its data with the new weights.
+    task check_first_beam(cm_sound_set set);
+      cm_tag_t tag = '0;
+      longint unsigned due = model.timing.symbol_start(set.live_slot, 0) + settings.lead + model.l_ul;
+      tag.slot = SLOT_W'(slot_in_frame(set.live_slot));
+      wait_until(due);
+      checks++;
+      if (beam_monitor.vif.tvalid !== 1'b1 || beam_monitor.vif.tuser !== tag)
+        fail($sformatf(
+             "first beam of occasion %0d: expected slot %0d symbol 0 subcarrier 0 presented in cycle %0d, seen tvalid %b tuser %h",
+             set.occasion,
+             tag.slot,
+             due,
+             beam_monitor.vif.tvalid,
+             beam_monitor.vif.tuser
+             ));
+      else $display("first beam of occasion %0d presented in cycle %0d as the model predicts", set.occasion, due);
+    endtask
+
+    function void start_activation(int abs_slot);
+      fork
+        activate(abs_slot);
+      join_none
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // RESETS
+    // -------------------------------------------------------------------------
+    // Soft reset with its access phase in the next cycles, then wait for the bit to clear
+    task soft_reset();
+      logic [31:0] value;
+      write_reg(REG_CTRL, 32'h3);
+      soft_reset_access = apb.last_access;
+      generation++;
+      sound.soft_reset(sys.cycle);
+      do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET]);
+      $display("soft reset done at cycle %0d", sys.cycle);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // CHECKS
+    // -------------------------------------------------------------------------
+    // Set completions seen on the sequencer port against the model's windows
+    function void check_set_timing();
+      cm_sound_set expected[$];
+      foreach (sound.sets[i]) if (sound.sets[i].completes()) expected.push_back(sound.sets[i]);
+      if (observed_set_done.size() != expected.size()) begin
+        fail($sformatf("%0d weight sets completed, the model expects %0d", observed_set_done.size(), expected.size()));
+        return;
+      end
+      foreach (expected[i]) begin
+        longint unsigned seen = observed_set_done[i];
+        checks++;
+        $display("set of occasion %0d complete at cycle %0d, model window [%0d, %0d]", expected[i].occasion, seen,
+                 expected[i].done_early, expected[i].done_late);
+        if (seen < expected[i].done_early || seen > expected[i].done_late)
+          fail($sformatf(
+               "set of occasion %0d complete at cycle %0d, outside the model's window [%0d, %0d]",
+               expected[i].occasion,
+               seen,
+               expected[i].done_early,
+               expected[i].done_late
+               ));
+      end
+      foreach (sound.errors[i]) fail($sformatf("model: %s", sound.errors[i]));
+    endfunction
+
+    function logic [63:0] memory_beat(longint unsigned addr);
+      logic [63:0] beat;
+      beat[31:0]  = axi.read_word(addr);
+      beat[63:32] = axi.read_word(addr + 4);
+      return beat;
+    endfunction
+
+    // Jobs in report order, with the set each belongs to
+    function void expected_reports(output cm_sound_job_result jobs[$], output cm_sound_set owners[$]);
+      jobs.delete();
+      owners.delete();
+      foreach (sound.sets[i]) begin
+        for (int j = 0; j < sound.sets[i].reports(); j++) begin
+          jobs.push_back(sound.sets[i].jobs[j]);
+          owners.push_back(sound.sets[i]);
+        end
+      end
+    endfunction
+
+    // Every report header and eigenvalue against the model
+    function void check_reports();
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      int half = n_ant_build / 2;
+      expected_reports(jobs, owners);
+      if (axi.headers.size() != jobs.size())
+        fail($sformatf("%0d reports written, the model expects %0d", axi.headers.size(), jobs.size()));
+      for (int i = 0; i < jobs.size() && i < axi.headers.size(); i++) begin
+        logic [63:0] header = axi.headers[i];
+        logic [63:0] want = '0;
+        int frame = 0;
+        int eig_errors = 0;
+        int abs_offset = jobs[i].abs_slot - model.timing.abs_base;
+        want[15:0] = 16'(jobs[i].abs_slot);
+        want[20:16] = 5'(slot_in_frame(jobs[i].abs_slot));
+        frame = (abs_offset >= 0) ? abs_offset / model.timing.slots_per_frame() : 0;
+        want[31:22] = 10'(frame);
+        want[33:32] = 2'(jobs[i].subband);
+        want[39:36] = 4'(jobs[i].sweeps);
+        want[47:40] = 8'(jobs[i].shift);
+        want[48] = jobs[i].no_energy;
+        want[49] = jobs[i].restart;
+        checks++;
+        // frame and slot fields are not predicted across a realignment
+        if (realigned ? ({header[63:32], header[15:0]} != {want[63:32], want[15:0]}) : (header != want))
+          fail($sformatf(
+               "report %0d (occasion %0d subband %0d): header %h, expected %h (no_energy %0b restart %0b shift %0d)",
+               i,
+               jobs[i].abs_slot,
+               jobs[i].subband,
+               header,
+               want,
+               jobs[i].no_energy,
+               jobs[i].restart,
+               jobs[i].shift
+               ));
+        for (int k = 1; k <= half; k++) begin
+          logic [63:0] beat = memory_beat(longint'(axi.burst_addresses[i]) + 8 * k);
+          logic [63:0] expected_beat = {jobs[i].eigenvalues[2*k-1], jobs[i].eigenvalues[2*k-2]};
+          checks++;
+          if (beat !== expected_beat) begin
+            eig_errors++;
+            if (eig_errors <= 2)
+              fail($sformatf(
+                   "report %0d (occasion %0d subband %0d) eigenvalues %0d and %0d: %h, expected %h",
+                   i,
+                   jobs[i].abs_slot,
+                   jobs[i].subband,
+                   2 * k - 2,
+                   2 * k - 1,
+                   beat,
+                   expected_beat
+                   ));
+          end
+        end
+      end
+    endfunction
+
+    // Samples, AVG, reported eigenvalues and weights of every job for the NumPy check
+    function void write_dump();
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      int fd;
+      int n = n_ant_build;
+      if (dump_path == "") return;
+      fd = $fopen(dump_path, "w");
+      if (fd == 0) begin
+        fail($sformatf("cannot write %s", dump_path));
+        return;
+      end
+      expected_reports(jobs, owners);
+      foreach (jobs[i]) begin
+        cm_sound_job_result job = jobs[i];
+        cm_sound_occasion occasion = owners[i].source;
+        int beams = int'(occasion.cfg.n_beam);
+        $fdisplay(fd, "job %0d %0d", job.abs_slot, job.subband);
+        $fdisplay(fd, "n %0d", n);
+        $fdisplay(fd, "l %0d", beams);
+        $fdisplay(fd, "k %0d", int'(occasion.cfg.k_forget));
+        $fdisplay(fd, "restart %0d", job.restart);
+        $fdisplay(fd, "no_energy %0d", job.no_energy);
+        $fdisplay(fd, "shift %0d", job.shift);
+        $fdisplay(fd, "samples %0d", occasion.samples[job.subband].size());
+        foreach (occasion.samples[job.subband][v]) begin
+          string line = "";
+          for (int a = 0; a < n; a++) line = {line, $sformatf("%08x ", occasion.samples[job.subband][v][a])};
+          $fdisplay(fd, "%s", line);
+        end
+        $fdisplay(fd, "avg");
+        foreach (job.avg_re[e]) $fdisplay(fd, "%0d %0d", job.avg_re[e], job.avg_im[e]);
+        $fdisplay(fd, "eig");
+        for (int k = 0; k < n; k++) begin
+          logic [63:0] beat = (i < axi.burst_addresses.size()) ? memory_beat(
+              longint'(axi.burst_addresses[i]) + 8 * (k / 2 + 1)
+          ) : '0;
+          $fdisplay(fd, "%08x", (k % 2 == 0) ? beat[31:0] : beat[63:32]);
+        end
+        $fdisplay(fd, "weights");
+        for (int b = 0; b < beams; b++) begin
+          string line = "";
+          for (int a = 0; a < n; a++) line = {line, $sformatf("%08x ", job.weights[b][a])};
+          $fdisplay(fd, "%s", line);
+        end
+        $fdisplay(fd, "end");
+      end
+      $fclose(fd);
+      $display("dump of %0d jobs written to %s", jobs.size(), dump_path);
+    endfunction
+
+    // Alarm predictions of the sounding path join the chain model's
+    task check_sound_counters();
+      // the stimulus keeps the upstream contract, so nothing may be dropped
+      if (model.events[EVENT_TAG] != 0 || model.events[EVENT_UNDERRUN] != 0 ||
+          model.events[EVENT_OVERRUN] != 0 || model.events[EVENT_SCHED_DROP] != 0)
+        fail($sformatf(
+             "the stimulus lost vectors: tag %0d underrun %0d overrun %0d sched_drop %0d",
+             model.events[EVENT_TAG],
+             model.events[EVENT_UNDERRUN],
+             model.events[EVENT_OVERRUN],
+             model.events[EVENT_SCHED_DROP]
+             ));
+      model.events[EVENT_DEADLINE] = 0;
+      model.events[EVENT_NO_BANK]  = sound.skipped;
+      foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
+      check_counters();
+      checks += counters_checked;
+    endtask
+
+    // Every set that the model has run must have completed and reported
+    task wait_sets();
+      longint unsigned last = 0;
+      foreach (sound.sets[i])
+        if (sound.sets[i].completes() && sound.sets[i].done_late > last) last = sound.sets[i].done_late;
+      if (last != 0) wait_until(last + 1000);
+    endtask
+
+    task finish(string test_name, output bit pass);
+      wait_sets();
+      check_set_timing();
+      check_reports();
+      write_dump();
+      pass = report(test_name);
+      checks += scoreboard.compared;
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  class cm_sound_test;
+    cm_sound_env env;
+    string name;
+    string seed_name;
+    int n_ant_build;
+
+    function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
+                 virtual cm_axi_wr_if axi_if, int n_ant_build);
+      string dump_path;
+      int n_prb;
+      if (!$value$plusargs("TEST=%s", name)) name = "sound_accuracy";
+      if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "amber";
+      this.n_ant_build = n_ant_build;
+      env = new(sys, ul, beam, apb_if, axi_if, n_ant_build, cm_tb_rng::hash_name(seed_name));
+      if ($value$plusargs("PRB=%d", n_prb)) env.settings.n_prb = n_prb;
+      if ($value$plusargs("DUMP=%s", dump_path)) begin
+        env.dump_path = dump_path;
+        env.sound.keep_samples = 1'b1;
+      end
+    endfunction
+
+    task run();
+      bit pass;
+      $display("test %s, seed %s, %0d-antenna build", name, seed_name, n_ant_build);
+      env.start();
+      env.hardware_reset(10);
+      env.wait_cycles(5);
+      case (name)
+        "sound_accuracy": accuracy(3);
+        "sound_symbol13": accuracy(13);
+        "sound_sweeps10": sweeps10();
+        "sound_d4_alternate": d4_alternate();
+        "sound_d_lowered": d_lowered();
+        "sound_every_slot": every_slot();
+        "sound_prb24_full": prb24_full();
+        "sound_no_energy": no_energy();
+        "sound_repeated": repeated();
+        "sound_full_scale": full_scale();
+        "sound_reset_hw_avg": reset_hardware(1'b0);
+        "sound_reset_hw_jacobi": reset_hardware(1'b1);
+        "sound_reset_soft_avg": reset_soft(1'b0);
+        "sound_reset_soft_jacobi": reset_soft(1'b1);
+        "sound_pulse_late": pulse_case(0);
+        "sound_pulse_early": pulse_case(1);
+        "sound_pulse_missing": pulse_case(2);
+        "sound_ant_change": ant_change();
+        "sound_keep_all": keep_all();
+        "sound_random": random_slots();
+        default: env.fail($sformatf("unknown test %s", name));
+      endcase
+      env.finish(name, pass);
+      if (env.checks == 0) pass = 1'b0;
+      if (pass) $display("TEST PASSED %s checks=%0d", name, env.checks);
+      else begin
+        $display("TEST FAILED %s errors=%0d", name,
+                 env.failures + env.scoreboard.mismatches + env.beam_monitor.hold_errors);
+        $fatal(1, "%s failed", name);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // BUILDING BLOCKS
+    // -------------------------------------------------------------------------
+    task start_traffic();
+      env.bring_up();
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
+    endtask
+
+    // Data symbols of one slot
+    function void data_symbols(int abs_slot, int first, int count);
+      for (int y = first; y < first + count; y++) env.plan_data(abs_slot, y);
+    endfunction
+
+    // Sounding in the listed symbols of a slot, then the activation process
+    function void occasion(int abs_slot, int first, int count);
+      for (int y = first; y < first + count; y++) env.plan_sound_symbol(abs_slot, y);
+      env.start_activation(abs_slot);
+    endfunction
+
+    function cm_sound_set set_of(int abs_slot);
+      foreach (env.sound.sets[i]) if (env.sound.sets[i].occasion == abs_slot) return env.sound.sets[i];
+      return null;
+    endfunction
+
+    // Data around a go-live slot: the last symbol before it on the old
+    // weights and the first two symbols on the new ones
+    function void data_around(int live_slot);
+      env.plan_data(live_slot - 1, SYMBOLS_PER_SLOT - 1);
+      data_symbols(live_slot, 0, 2);
+    endfunction
+
+    task wait_done(int abs_slot);
+      env.wait_for_slot(abs_slot);
+      env.drain();
+    endtask
+
+    function void expect_live(int occasion_slot, int live_slot);
+      cm_sound_set set = set_of(occasion_slot);
+      env.checks++;
+      if (set == null) env.fail($sformatf("no set of occasion %0d", occasion_slot));
+      else if (set.live_slot != live_slot)
+        env.fail($sformatf(
+                 "model puts occasion %0d live at slot %0d, the rules give %0d", occasion_slot, set.live_slot, live_slot
+                 ));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // ONE OCCASION
+    // -------------------------------------------------------------------------
+    // Sounding in one symbol of slot 0, D = 2, data on both sides of slot 2
+    task accuracy(int symbol);
+      env.sounding_at(0, symbol);
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.sweeps  = 4'd8;
+      env.new_channel();
+      start_traffic();
+      occasion(0, symbol, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      env.check_sound_counters();
+    endtask
+
+    // Ten sweeps with sounding in symbol 13: the model decides the deadline
+    task sweeps10();
+      cm_sound_set set;
+      env.sounding_at(0, 13);
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.sweeps  = 4'd10;
+      env.new_channel();
+      start_traffic();
+      occasion(0, 13, 1);
+      data_around(2);
+      data_symbols(3, 0, 1);
+      wait_done(4);
+      set = set_of(0);
+      if (set != null) $display("sweeps10: model predicts deadline %0b, live at slot %0d", set.deadline, set.live_slot);
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SEVERAL OCCASIONS
+    // -------------------------------------------------------------------------
+    // D = 4 with an occasion every two slots: occasion n + 2 waits for set n
+    task d4_alternate();
+      env.settings.cfg.d_delay  = 3'd4;
+      env.settings.cfg.k_forget = 4'd1;
+      for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 6);
+      env.new_channel();
+      start_traffic();
+      // planned in time order, because the driver queues beats in that order
+      for (int s = 0; s <= 9; s++) begin
+        if (s >= 3) data_symbols(s, 0, 1);
+        if (s <= 4 && s % 2 == 0) begin
+          occasion(s, 6, 1);
+          env.new_channel();
+        end
+      end
+      wait_done(10);
+      expect_live(0, 4);
+      expect_live(2, 6);
+      expect_live(4, 8);
+      env.check_sound_counters();
+    endtask
+
+    // D = 4 for the occasion in slot 9, then D = 2 committed from slot 10 for
+    // the occasion in slot 10. Its go-live slot 12 comes before set 9 is live
+    // at 13, so it waits for the bank, misses its deadline and goes live after.
+    task d_lowered();
+      cm_model_epoch epoch;
+      env.settings.cfg.d_delay = 3'd4;
+      env.sounding_at(9, 6);
+      env.sounding_at(10, 6);
+      env.new_channel();
+      start_traffic();
+      env.wait_for_slot(9);
+      occasion(9, 6, 1);
+      env.settings.cfg.d_delay = 3'd2;
+      env.write_shadow();
+      env.request_commit();
+      epoch = env.settings_epoch();
+      void'(env.model.commit(env.apb.last_access, epoch));
+      $display("d_lowered: D = 2 from slot %0d", epoch.first_slot);
+      env.new_channel();
+      occasion(10, 6, 1);
+      for (int s = 11; s <= 15; s++) data_symbols(s, 0, 1);
+      wait_done(16);
+      expect_live(9, 13);
+      expect_live(10, 14);
+      env.check_sound_counters();
+    endtask
+
+    // Sounding in every slot at D = 2
+    task every_slot();
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      for (int s = 0; s < 4; s++) env.sounding_at(s, 13);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 6; s++) begin
+        if (s >= 2) data_symbols(s, 0, 1);
+        if (s < 4) begin
+          occasion(s, 13, 1);
+          env.new_channel();
+        end
+      end
+      wait_done(7);
+      for (int s = 0; s < 4; s++) expect_live(s, s + 2);
+      env.check_sound_counters();
+    endtask
+
+    // Design review R10: 24 PRBs in 4 subbands, every symbol of slot 0 sounding
+    task prb24_full();
+      env.settings.cfg.d_delay = 3'd2;
+      for (int y = 0; y < SYMBOLS_PER_SLOT; y++) env.sounding_at(0, y);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 0, SYMBOLS_PER_SLOT);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      // consecutive drain words alternate parity, so the store never holds a beat
+      env.checks++;
+      if (observed_drain_waits != 0)
+        env.fail($sformatf("the covariance store held drain beats for %0d cycles", observed_drain_waits));
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // CORNER CASES
+    // -------------------------------------------------------------------------
+    // Subband 2 has no sounding energy in the second occasion and keeps the
+    // weights of the first one
+    task no_energy();
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 5);
+      env.sounding_at(2, 5);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 5, 1);
+      data_around(2);
+      env.wait_for_slot(1);
+      env.silent[2] = 1'b1;
+      env.new_channel();
+      occasion(2, 5, 1);
+      data_around(4);
+      wait_done(5);
+      expect_live(0, 2);
+      expect_live(2, 4);
+      begin
+        cm_sound_set set = set_of(2);
+        env.checks++;
+        if (set == null || set.keep != 4'b0100) env.fail("the model does not keep subband 2 in the second occasion");
+      end
+      env.check_sound_counters();
+    endtask
+
+    task repeated();
+      env.channel = CHANNEL_REPEATED;
+      env.settings.cfg.n_beam = 5'd2;
+      accuracy(4);
+    endtask
+
+    task full_scale();
+      env.channel = CHANNEL_FULL_SCALE;
+      env.users = 1;
+      env.settings.cfg.n_beam = 5'd1;
+      accuracy(7);
+    endtask
+
+    // Hardware reset in the averaging pass of subband 0 or in its
+    // decomposition, then a new bring-up and an occasion that replaces AVG.
+    // Subband 0 is chosen so that no report burst is cut by the reset.
+    task reset_hardware(bit in_jacobi);
+      longint unsigned trigger;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd2;
+      env.sounding_at(0, 3);
+      env.new_channel();
+      start_traffic();
+      env.plan_sound_symbol(0, 3);
+      wait_avg_start(0, trigger);
+      env.wait_until(trigger + (in_jacobi ? 2000 : 4));
+      $display("hardware reset at cycle %0d, averaging pass of subband 0 began in %0d", env.sys.cycle, trigger);
+      check_landing(env.sys.cycle, trigger, in_jacobi);
+      env.generation++;
+      env.ul_monitor.enabled = 1'b0;
+      env.sys.rst_n <= 1'b0;
+      env.wait_cycles(8);
+      env.sys.rst_n <= 1'b1;
+      env.model.reset();
+      env.model.weights.reset();
+      env.model.epochs.delete();
+      env.model.last_commit_valid = 1'b0;
+      env.model.timing.aligned = 1'b0;
+      env.sound.hardware_reset(env.sys.cycle);
+      env.axi.headers.delete();
+      env.axi.burst_addresses.delete();
+      env.model.clear_counts();
+      observed_set_done.delete();
+      env.wait_cycles(4);
+
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      env.check_sound_counters();
+    endtask
+
+    // Occasion 0 goes live normally. Occasion 3 (k = 2) is cut by a soft reset
+    // in subband 1's averaging pass or decomposition. Occasion 5 must then
+    // average against the AVG that the reset left.
+    task reset_soft(bit in_jacobi);
+      longint unsigned  trigger;
+      cm_sound_occasion cut;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(3, 3);
+      env.sounding_at(5, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      env.wait_for_slot(3);
+      observed_avg_start.delete();
+      env.new_channel();
+      env.plan_sound_symbol(3, 3);
+      wait_avg_start(1, trigger);
+      env.wait_until(trigger + (in_jacobi ? 2000 : 2));
+      cut = env.sound.take_occasion(3);
+      // subband 0 finished its job and reported, subband 1 averaged only in the decomposition case
+      begin
+        cm_sound_job_result job = new();
+        cm_sound_set partial = new();
+        env.sound.chain[0].run(cut.acc_re[0], cut.acc_im[0], int'(cut.cfg.k_forget), int'(cut.cfg.sweeps),
+                               int'(cut.cfg.n_beam));
+        job.subband = 0;
+        job.abs_slot = 3;
+        job.sweeps = int'(cut.cfg.sweeps);
+        job.shift = env.sound.chain[0].normalizer.shift;
+        job.no_energy = env.sound.chain[0].normalizer.no_energy;
+        job.restart = env.sound.chain[0].restart;
+        job.eigenvalues = env.sound.chain[0].selector.eigenvalues;
+        partial.occasion = 3;
+        partial.source = cut;
+        partial.jobs.push_back(job);
+        partial.abandoned = 1'b1;
+        partial.partial_reports = 1;
+        partial.live_slot = -2;
+        env.sound.sets.push_back(partial);
+      end
+      if (in_jacobi) env.sound.average_only(cut, 1);
+      else env.sound.chain[1].average.valid = 1'b0;
+      env.soft_reset();
+      $display("soft reset from cycle %0d, averaging pass of subband 1 began in %0d", env.soft_reset_access + 1,
+               trigger);
+      check_landing(env.soft_reset_access + 1, trigger, in_jacobi);
+
+      env.new_channel();
+      occasion(5, 3, 1);
+      data_around(7);
+      wait_done(8);
+      expect_live(0, 2);
+      expect_live(5, 7);
+      env.check_sound_counters();
+    endtask
+
+    // The reset must fall inside the averaging pass (W + 12 cycles from its
+    // start) or inside the decomposition that follows the load
+    function void check_landing(longint unsigned reset_cycle, longint unsigned trigger, bit in_jacobi);
+      int words = (n_ant_build * (n_ant_build + 1) + 31) / 32;
+      longint unsigned offset = reset_cycle - trigger;
+      bit landed = in_jacobi ? (offset > words + 12 + 400 && offset < env.sound.job_cycles_to_bank(
+          8
+      )) : (offset < words + 12);
+      env.checks++;
+      if (!landed)
+        env.fail($sformatf(
+                 "reset %0d cycles after the averaging start misses the %s",
+                 offset,
+                 in_jacobi ? "decomposition" : "averaging pass"
+                 ));
+    endfunction
+
+    // The n-th averaging pass start after the call (n from 0)
+    task wait_avg_start(int index, output longint unsigned cycle);
+      int guard = 0;
+      observed_avg_start.delete();
+      while (observed_avg_start.size() <= index && guard++ < 400000) @(posedge env.sys.clk);
+      if (observed_avg_start.size() <= index) begin
+        env.fail("no averaging pass started");
+        cycle = env.sys.cycle;
+      end else cycle = observed_avg_start[index];
+    endtask
+
+    // -------------------------------------------------------------------------
+    // FRAME PULSES
+    // -------------------------------------------------------------------------
+    // D = 4, occasion in slot 18, so its set waits for slot 22 across the
+    // second frame start. The second pulse comes late (restart of slot 0 with
+    // no boundary), early (forced boundary in slot 19) or not at all.
+    task pulse_case(int kind);
+      longint unsigned second;
+      longint unsigned start;
+      int abs_slot;
+      env.settings.cfg.d_delay = 3'd4;
+      env.sounding_at(18, 6);
+      env.new_channel();
+      start_traffic();
+      env.wait_for_slot(18);
+      occasion(18, 6, 1);
+      second = env.model.timing.slot_start(20);
+      if (kind == 0) start = second + 30000;
+      else start = second - 30000;
+      if (kind != 2) begin
+        env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+        env.wait_until(start);
+        abs_slot = (kind == 0) ? 20 : env.model.timing.abs_slot_at(start) + 1;
+        env.model.timing.align(start, abs_slot);
+        env.realigned = 1'b1;
+        if (kind == 0) env.model.events[EVENT_PULSE_LATE]++;
+        else env.model.events[EVENT_PULSE_EARLY]++;
+      end else begin
+        env.wait_until(env.model.timing.slot_start(21));
+        env.model.events[EVENT_PULSE_MISSING]++;
+      end
+      for (int s = 21; s <= 23; s++) data_symbols(s, 0, 1);
+      wait_done(24);
+      expect_live(18, 22);
+      env.check_sound_counters();
+    endtask
+
+    // D = 4: set 0 waits for slot 4 while occasion 1 sounds with zero samples
+    // on every subband (k = 0, so every AVG is zero). That set keeps every
+    // subband, switches nothing, and must not disturb set 0.
+    task keep_all();
+      env.settings.cfg.d_delay = 3'd4;
+      env.sounding_at(0, 5);
+      env.sounding_at(1, 5);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 5, 1);
+      env.wait_for_slot(1);
+      foreach (env.silent[s]) env.silent[s] = 1'b1;
+      occasion(1, 5, 1);
+      for (int s = 3; s <= 6; s++) data_symbols(s, 0, 1);
+      wait_done(7);
+      expect_live(0, 4);
+      expect_live(1, -1);
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // RANDOM SLOTS
+    // -------------------------------------------------------------------------
+    // One sounding symbol in a random half of the frame's slots, data symbol 0
+    // in every slot, and new shadow settings (D, k, sweeps, beams, output
+    // shift) committed now and then from slot 8 on. The model decides every
+    // go-live slot, deadline and skipped occasion, and every switch is checked
+    // on its first beam. +SLOTS=N sets the length (24 by default).
+    function void random_shadow();
+      env.settings.cfg.d_delay = 3'(env.rng.range(2, 4));
+      env.settings.cfg.k_forget = 4'(env.rng.range(0, 3));
+      env.settings.cfg.sweeps = 4'(env.rng.range(4, 10));
+      env.settings.cfg.n_beam = 5'(env.rng.range(1, n_ant_build / 4));
+      env.settings.cfg.out_shift = 3'(env.rng.range(5, 7));
+    endfunction
+
+    task random_slots();
+      int slots = 24;
+      int sounding_symbol[20];
+      int committed = 0;  // first slot of the last commit, which must be taken before the next request
+      void'($value$plusargs("SLOTS=%d", slots));
+      env.ring_slots = 1024;
+      env.settings.cfg.n_subband = 3'(env.rng.range(1, 4));
+      random_shadow();
+      foreach (sounding_symbol[s]) begin
+        sounding_symbol[s] = env.rng.chance(50) ? env.rng.range(1, SYMBOLS_PER_SLOT - 1) : 0;
+        if (sounding_symbol[s] != 0) env.sounding_at(s, sounding_symbol[s]);
+      end
+      env.new_channel();
+      start_traffic();
+      // an on-time pulse at every later frame start
+      for (int f = 1; f <= slots / 20 + 1; f++)
+        env.pulse_gen.schedule(env.model.timing.slot_start(20 * f) - env.settings.pulse_offset - PULSE_TO_FRAME);
+      for (int s = 0; s < slots; s++) begin
+        int frame_slot = env.slot_in_frame(s);
+        if (s > 0) env.wait_for_slot(s - 1);
+        // one request at a time: COMMIT.REQUEST is a single bit and a later
+        // shadow write would change the pending epoch
+        if (s >= 8 && s - 1 >= committed && env.rng.chance(30)) begin
+          cm_model_epoch epoch;
+          random_shadow();
+          env.write_shadow();
+          env.request_commit();
+          epoch = env.settings_epoch();
+          committed = env.model.commit(env.apb.last_access, epoch);
+          $display("random: commit D %0d k %0d sweeps %0d beams %0d shift %0d from slot %0d", epoch.cfg.d_delay,
+                   epoch.cfg.k_forget, epoch.cfg.sweeps, epoch.cfg.n_beam, epoch.cfg.out_shift, epoch.first_slot);
+        end
+        data_symbols(s, 0, 1);
+        if (sounding_symbol[frame_slot] != 0) begin
+          occasion(s, sounding_symbol[frame_slot], 1);
+          env.new_channel();
+        end
+      end
+      wait_done(slots + 1);
+      begin
+        int live = 0;
+        foreach (env.sound.sets[i]) live += env.sound.sets[i].injected;
+        $display("random: %0d occasions, %0d sets live, %0d deadline alarms, %0d skipped", env.sound.sets.size(), live,
+                 env.sound.deadlines, env.sound.skipped);
+        env.checks++;
+        if (live == 0) env.fail("no set went live");
+      end
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // ANTENNA COUNT CHANGE
+    // -------------------------------------------------------------------------
+    // A 32-antenna occasion goes live, the block is disabled, ant64 set and
+    // enabled again. The first 64-antenna occasion must replace AVG. Slot
+    // numbers restart at 0 with the enable, and the covariance store drops a
+    // beat of a slot that is not newer than the newest occasion it has seen,
+    // so the 64-antenna occasion is placed in slot 3 (+SECOND_SLOT=N moves it).
+    task ant_change();
+      int second = 3;
+      void'($value$plusargs("SECOND_SLOT=%d", second));
+      env.settings.ant64 = 1'b0;
+      env.settings.cfg.k_forget = 4'd2;
+      env.settings.cfg.n_subband = 3'd2;
+      env.settings.cfg.d_delay = 3'd2;
+      env.ul_driver.n_port_used = 2;
+      env.ul_driver.junk_unused_ports = 1'b1;
+      env.sounding_at(0, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+
+      // the ring pointers restart with the new static settings, so phase one is checked now
+      env.check_reports();
+      foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
+      env.axi.headers.delete();
+      env.axi.burst_addresses.delete();
+      env.ul_monitor.enabled = 1'b0;
+      env.enable(1'b0);
+      env.wait_cycles(20);
+      env.settings.ant64 = 1'b1;
+      env.ul_driver.n_port_used = 4;
+      env.ul_driver.junk_unused_ports = 1'b0;
+      env.sound.antenna_change();
+      // slot numbers restart with the new alignment, and the active banks stay live
+      for (int s = 0; s < SUBBAND_MAX; s++) begin
+        env.model.weights.live_slot[s].delete();
+        env.model.weights.live_bank[s].delete();
+        env.model.weights.live_slot[s].push_back(-1000000);
+        env.model.weights.live_bank[s].push_back(env.model.weights.active[s]);
+      end
+      env.model.epochs.delete();
+      env.model.last_commit_valid = 1'b0;
+      env.model.reset();
+      env.sound.sequencer_free = 0;
+      env.sound.sequencer_free_late = 0;
+      env.realigned = 1'b1;
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      env.sounding_at(second, 3);
+      env.new_channel();
+      start_traffic();
+      if (second > 0) env.wait_for_slot(second - 1);
+      data_around(second);
+      occasion(second, 3, 1);
+      data_around(second + 2);
+      wait_done(second + 3);
+      expect_live(second, second + 2);
+      env.check_sound_counters();
+    endtask
+  endclass
+
+endpackage
