@@ -1,0 +1,61 @@
+# ARGUMENTS
+# output folder, design file list, top module, NAME=VALUE parameters of the top
+set out_dir [lindex $argv 0]
+set file_list [lindex $argv 1]
+set top [lindex $argv 2]
+set params [lrange $argv 3 end]
+file mkdir $out_dir
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set threads [expr {[info exists ::env(SYN_THREADS)] ? $::env(SYN_THREADS) : 8}]
+
+# LIBRARIES
+# The first file sets the time unit, so the standard cells go ahead of the macros.
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+set macro_libs [lsort [concat [glob $lib_dir/fakeram*.lib] [glob $lib_dir/fakeregfile*.lib]]]
+read_liberty {*}$cell_libs {*}$macro_libs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+set_port_buffer BUFx2_ASAP7_75t_R
+set_thread_count $threads
+set_design_rules -same_polarity
+
+# DESIGN
+set sources {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "//*" $line] && ![string match "#*" $line]} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set read_args [list -top $top -ignore_assertions]
+foreach param $params {
+  lappend read_args -parameter $param
+}
+read_rtl {*}$read_args {*}$sources
+link_design $top
+read_sdc syn/cm_top.sdc
+
+synthesize -stages $out_dir/stages
+
+# REPORTS
+write_netlist $out_dir/netlist.v
+report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_memories > $out_dir/memories.rpt
+report_wns -max > $out_dir/slack.rpt
+report_tns -max >> $out_dir/slack.rpt
+report_worst_slack -max >> $out_dir/slack.rpt
+report_worst_slack -min >> $out_dir/slack.rpt
+report_checks -path_delay max -group_path_count 2000 -format end > $out_dir/endpoints.rpt
+report_checks -path_delay max -path_count 20 > $out_dir/paths.rpt
+report_estimate -path_count 20 > $out_dir/estimate.rpt
+report_check_types -max_slew -max_capacitance -violators > $out_dir/drv.rpt
