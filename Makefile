@@ -16,6 +16,7 @@ PARAMS_ul16 := N_ANT=16 N_BEAM=4 TRX_EN=0
 include tools/sim.mk
 include dv/tests.mk
 include dv/formal/formal.mk
+include tools/synth.mk
 
 .PHONY: all ci mutants lint lint-verilator lint-slang elab test clean versions
 

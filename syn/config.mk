@@ -1,0 +1,37 @@
+CM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CM_PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+export DESIGN_NAME = cm_top
+export DESIGN_NICKNAME = cm_top_ul16
+
+# DESIGN
+export VERILOG_FILES = $(addprefix $(CM_ROOT)/,$(shell grep -v '^ *$$' $(CM_ROOT)/rtl/cm_top.f))
+export VERILOG_TOP_PARAMS = N_ANT 16 N_BEAM 4 TRX_EN 0
+export SDC_FILE = $(CM_ROOT)/syn/cm_top.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# The RAM wrappers pick these for the UL16 build (elastic buffer, egress
+# buffer, covariance banks). The macros have one Liberty corner only.
+CM_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+# HOOKS
+export PRE_FLOORPLAN_TCL = $(CM_ROOT)/syn/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(CM_ROOT)/syn/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(CM_ROOT)/syn/report_corners.tcl
