@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/mutants/eqy
 mkdir -p "$out"
 status=0
-grep -v '^#' "$root/dv/mutants/equivalent.txt" | while IFS=$'\t' read -r id top params files reason; do
+while IFS=$'\t' read -r id top params files reason; do
   row=$(grep "^$id"$'\t' "$root/dv/mutants/table.tsv")
   file=$(echo "$row" | cut -f2)
   line=$(echo "$row" | cut -f3)
@@ -35,5 +35,5 @@ PY
     echo "$id not proved, see $dir/eqy.log"
     status=1
   fi
-done
+done < <(grep -v '^#' "$root/dv/mutants/equivalent.txt")
 exit $status
