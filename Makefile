@@ -17,6 +17,7 @@ include tools/sim.mk
 include dv/tests.mk
 include dv/formal/formal.mk
 include tools/synth.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all ci mutants lint lint-verilator lint-slang elab test clean versions
 
