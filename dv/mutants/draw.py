@@ -80,7 +80,7 @@ def main():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(row["id"][1:]) for row in existing], default=0) + 1
     new_rows = []
     for spec in units:
         unit, count, test = spec.split(":")

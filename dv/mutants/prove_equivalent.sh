@@ -6,6 +6,7 @@ out=$root/build/mutants/eqy
 mkdir -p "$out"
 status=0
 while IFS=$'\t' read -r id top params files reason; do
+  [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
   row=$(grep "^$id"$'\t' "$root/dv/mutants/table.tsv")
   file=$(echo "$row" | cut -f2)
   line=$(echo "$row" | cut -f3)

@@ -32,7 +32,8 @@ PY
   (cd "$copy" && make --no-print-directory test-"$test" BUILD=build > "$copy/run.log" 2>&1)
   local log=$copy/build/test/$test.log rc
   rc=$(cat "$copy/build/test/$test.rc" 2>/dev/null || echo missing)
-  if grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)" "$log" 2>/dev/null && ! grep -q "^TEST" "$log"; then
+  if [ "$rc" = "missing" ] || { grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)" "$log" 2>/dev/null &&
+    ! grep -q "^TEST" "$log"; }; then
     printf '%s\tno-build\t%s\n' "$id" "$test"
   elif [ "$rc" = "0" ] && grep -q "^TEST PASSED" "$log"; then
     printf '%s\tsurvived\t%s\n' "$id" "$test"
