@@ -19,7 +19,7 @@ include dv/formal/formal.mk
 include tools/synth.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci mutants lint lint-verilator lint-slang elab test clean versions
+.PHONY: all ci mutants mutants-equivalence lint lint-verilator lint-slang elab test clean versions
 
 all: lint elab test
 
@@ -67,6 +67,9 @@ test-%:
 # MUTANTS (deliberate test bugs, each applied to its own copy of the tree)
 mutants:
 	@dv/mutants/run.sh
+
+# Equivalence proofs of the surviving mutants listed in dv/mutants/equivalent.txt (minutes each, outside CI)
+mutants-equivalence:
 	@dv/mutants/prove_equivalent.sh
 
 versions:
