@@ -5,6 +5,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/mutants/eqy
 mkdir -p "$out"
 status=0
+
+# The SRAM macros are the same on both sides, so they are read as empty boxes with their ports
+python3 - "$root/rtl/macros" "$out/macro_boxes.sv" <<'PY'
+import pathlib, re, sys
+boxes = []
+for path in sorted(pathlib.Path(sys.argv[1]).glob("*.sv")):
+    header = re.search(r"module\s+\w+.*?\);", path.read_text(), re.S).group(0)
+    boxes.append("(* blackbox *)\n" + header + "\nendmodule\n")
+pathlib.Path(sys.argv[2]).write_text("\n".join(boxes))
+PY
 while IFS=$'\t' read -r id top params files reason; do
   [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
   row=$(grep "^$id"$'\t' "$root/dv/mutants/table.tsv")
@@ -22,7 +32,7 @@ indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["NEW"]
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
-  sources=$(for f in $files; do printf '%s ' "$root/$f"; done)
+  sources="$out/macro_boxes.sv $(for f in $files; do printf '%s ' "$root/$f"; done)"
   parameters=""
   [ "$params" = "-" ] || parameters="-G $params"
   for side in gold gate; do
