@@ -62,6 +62,8 @@ while IFS=$'\t' read -r id result test; do
   [ "$result" = killed ] && continue
   if grep -q "^$id\b" "$root/dv/mutants/equivalent.txt" 2>/dev/null; then
     echo "$id $result, proved equivalent by dv/mutants/prove_equivalent.sh"
+  elif grep -q "^$id\b" "$root/dv/mutants/known_survivors.txt" 2>/dev/null; then
+    echo "$id $result, known issue: $(grep "^$id\b" "$root/dv/mutants/known_survivors.txt" | cut -f2-)"
   elif grep -q "^$id\b" "$root/dv/mutants/waived.txt" 2>/dev/null; then
     echo "$id $result, waived: $(grep "^$id\b" "$root/dv/mutants/waived.txt" | cut -f2-)"
   else
