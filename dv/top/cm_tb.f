@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/model/cm_model_pkg.sv
 dv/top/cm_tb_pkg.sv
 dv/top/cm_tb_test_pkg.sv
