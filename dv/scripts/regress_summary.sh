@@ -8,7 +8,6 @@ known=${2:-/dev/null}
 passed=0
 failed=0
 known_failed=0
-unexpected=()
 for rc_file in "$dir"/*.rc; do
   [ -e "$rc_file" ] || { echo "no test results in $dir"; exit 1; }
   name=$(basename "$rc_file" .rc)
@@ -22,7 +21,6 @@ for rc_file in "$dir"/*.rc; do
     printf 'KNOWN %s (rc=%s, listed in the known issues)\n' "$name" "$rc"
   else
     failed=$((failed + 1))
-    unexpected+=("$name")
     printf 'FAIL  %s (rc=%s, log %s)\n' "$name" "$rc" "$log"
   fi
 done
