@@ -25,4 +25,5 @@ rtl/common/cm_fifo_chk.sv
 rtl/common/cm_reset_sync.sv
 dv/common/tb_ram_1p_case.sv
 dv/common/tb_ram_1r1w_case.sv
+dv/common/tb_fifo_case.sv
 dv/common/tb_common.sv

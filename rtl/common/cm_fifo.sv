@@ -2,7 +2,6 @@
 module cm_fifo #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
@@ -19,35 +18,49 @@ module cm_fifo #(
   // Packed storage keeps synthesis from inferring a memory for wide entries
   logic [  DEPTH-1:0][WIDTH-1:0] storage;
   logic [COUNT_W-1:0]            count;
-  logic [  PTR_W-1:0]            write_ptr;
-  logic [  PTR_W-1:0]            read_ptr;
+  logic [  DEPTH-1:0]            write_ptr;  // one-hot
+  logic [  DEPTH-1:0]            read_ptr;  // one-hot
   logic                          push;
   logic                          pop;
+
+  // The pointers are one-hot rings of DEPTH bits, so no depth can index past the last entry.
+  function automatic logic [DEPTH-1:0] advance(input logic [DEPTH-1:0] ptr);
+    return (ptr << 1) | (ptr >> (DEPTH - 1));
+  endfunction
 
   assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
   assign push      = in_valid && in_ready && !flush;
   assign pop       = out_valid && out_ready && !flush;
-  assign out_data  = storage[read_ptr];
+
+  // READ MUX
+  always_comb begin
+    out_data = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      out_data |= storage[entry] & {WIDTH{read_ptr[entry]}};
+    end
+  end
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (push) storage[write_ptr] <= in_data;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && write_ptr[entry]) storage[entry] <= in_data;
+    end
   end
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
+      write_ptr <= DEPTH'(1);
+      read_ptr  <= DEPTH'(1);
       count     <= '0;
     end else if (flush) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
+      write_ptr <= DEPTH'(1);
+      read_ptr  <= DEPTH'(1);
       count     <= '0;
     end else begin
-      if (push) write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
-      if (pop) read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      if (push) write_ptr <= advance(write_ptr);
+      if (pop) read_ptr <= advance(read_ptr);
       if (push != pop) count <= push ? count + 1'b1 : count - 1'b1;
     end
   end

@@ -2,7 +2,6 @@
 module cm_fifo_chk #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -14,8 +13,8 @@ module cm_fifo_chk #(
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
     input logic [COUNT_W-1:0] count,
-    input logic [  PTR_W-1:0] write_ptr,
-    input logic [  PTR_W-1:0] read_ptr
+    input logic [  DEPTH-1:0] write_ptr,
+    input logic [  DEPTH-1:0] read_ptr
 );
 
   // OCCUPANCY
@@ -25,6 +24,9 @@ module cm_fifo_chk #(
   a_pointers_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
     (count == '0 || count == COUNT_W'(DEPTH)) |-> write_ptr == read_ptr);
+
+  a_pointers_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(write_ptr) && $onehot(read_ptr));
 
   // OVERFLOW AND UNDERFLOW
   a_no_push_when_full :
