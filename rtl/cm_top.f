@@ -1,4 +1,5 @@
 rtl/common/cm_pkg.sv
+rtl/common/cm_add_select.sv
 rtl/common/cm_cordic_stage.sv
 rtl/common/cm_fifo.sv
 rtl/common/cm_ram_1p.sv

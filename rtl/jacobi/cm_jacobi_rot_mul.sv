@@ -57,14 +57,50 @@ module cm_jacobi_rot_mul
 
   // RECOMBINE
   // The unsigned low product fits below the high one, so the two are joined
-  // rather than added and only two adds remain.
-  assign outer_d = {hh_s2[X_HALF+K_HALF-1:0], ll_s2[X_HALF+K_HALF-1:0]};
+  // rather than added. The cross products start at bit K_HALF, so the bits
+  // below it pass straight through, and the three upper parts are reduced to
+  // two by one carry-save level ahead of a carry-select adder.
+  localparam int unsigned TOP_W = PROD_W - K_HALF;
+
+  logic [PROD_W-1:0] high_cross;
+  logic [PROD_W-1:0] low_cross;
+  logic [ TOP_W-1:0] save_sum;
+  logic [ TOP_W-1:0] save_carry;
+  logic [ TOP_W-1:0] top_d;
+
+  assign outer_d    = {hh_s2[X_HALF+K_HALF-1:0], ll_s2[X_HALF+K_HALF-1:0]};
+  assign high_cross = PROD_W'(hl_s2) <<< X_HALF;
+  assign low_cross  = PROD_W'(lh_s2) <<< K_HALF;
+
+  always_comb begin
+    logic [TOP_W-1:0] first;
+    logic [TOP_W-1:0] second;
+    logic [TOP_W-1:0] third;
+    first      = outer_d[PROD_W-1:K_HALF];
+    second     = high_cross[PROD_W-1:K_HALF];
+    third      = low_cross[PROD_W-1:K_HALF];
+    save_sum   = first ^ second ^ third;
+    save_carry = ((first & second) | (first & third) | (second & third)) << 1;
+  end
+
+  cm_add_select #(
+      .WIDTH(TOP_W)
+  ) u_top_add (
+      .a       (save_sum),
+      .b       (save_carry),
+      .carry_in(1'b0),
+      .sum     (top_d)
+  );
 
   always_ff @(posedge clk) begin
     if (en_s2) begin
-      p_s3 <= outer_d + (PROD_W'(hl_s2) <<< X_HALF) + (PROD_W'(lh_s2) <<< K_HALF);
+      p_s3 <= {top_d, outer_d[K_HALF-1:0]};
     end
   end
+
+  // Bits below K_HALF of the cross products are zero by the shifts.
+  logic unused_cross;
+  assign unused_cross = ^{high_cross[K_HALF-1:0], low_cross[K_HALF-1:0]};
 
   // The partial products carry two guard bits, which are signs or zeros here.
   logic unused_guard;
