@@ -314,13 +314,35 @@ module cm_jacobi_diag #(
                          theta_z[TRIG_STAGES], phi_z[TRIG_STAGES]};
 
   // ---------------------------------------------------------------------------
-  // STAGE 31: ROUNDING AND PARTIAL PRODUCTS
+  // STAGE 31: ROUNDING AND QUARTER PRODUCTS
   // ---------------------------------------------------------------------------
-  // The 26x26 products are split on the cos(phi) and sin(phi) side so that each
-  // multiplier is no wider than 26x14 and fits one cycle. The sine and cosine
-  // are truncated to 2^-24, so no adder sits in front of the multipliers.
-  localparam int unsigned PART_W = ROUND_W + PRODUCT_SPLIT + 1;
+  // Both factors of the 26x26 products are split at bit 13, so every multiplier
+  // is at most 14x14 and its carry chain fits one cycle. The low halves are
+  // zero-extended. The sine and cosine are truncated to 2^-24, so no adder sits
+  // in front of the multipliers.
+  localparam int unsigned QUARTER_W = 2 * PRODUCT_SPLIT + 2;
   localparam logic signed [TRIG_W-1:0] HALF_C = TRIG_W'(8);  // half a unit of 2^-22
+
+  typedef struct packed {
+    logic signed [QUARTER_W-1:0] hh;
+    logic signed [QUARTER_W-1:0] hl;  // high half of sin(theta), low half of the other
+    logic signed [QUARTER_W-1:0] lh;
+    logic signed [QUARTER_W-1:0] ll;
+  } quarters_t;
+
+  function automatic quarters_t quarter_products(input logic signed [ROUND_W-1:0] left,
+                                                 input logic signed [ROUND_W-1:0] right);
+    quarters_t result;
+    result.hh = QUARTER_W
+        '($signed(left[ROUND_W-1:PRODUCT_SPLIT]) * $signed(right[ROUND_W-1:PRODUCT_SPLIT]));
+    result.hl = QUARTER_W
+        '($signed(left[ROUND_W-1:PRODUCT_SPLIT]) * $signed({1'b0, right[PRODUCT_SPLIT-1:0]}));
+    result.lh = QUARTER_W
+        '($signed({1'b0, left[PRODUCT_SPLIT-1:0]}) * $signed(right[ROUND_W-1:PRODUCT_SPLIT]));
+    result.ll = QUARTER_W
+        '($signed({1'b0, left[PRODUCT_SPLIT-1:0]}) * $signed({1'b0, right[PRODUCT_SPLIT-1:0]}));
+    return result;
+  endfunction
 
   logic                      trig_done_valid;
   side_flags_t               trig_done_flags;
@@ -336,28 +358,12 @@ module cm_jacobi_diag #(
   assign sin_phi_trunc   = ROUND_W'(phi_y[TRIG_STAGES] >>> 2);
   assign cos_theta_round = JAC_C_W'((theta_x[TRIG_STAGES] + HALF_C) >>> 4);
 
-  logic signed [PART_W-1:0] re_low_next;
-  logic signed [PART_W-1:0] re_high_next;
-  logic signed [PART_W-1:0] im_low_next;
-  logic signed [PART_W-1:0] im_high_next;
-
-  assign re_low_next = PART_W'(sin_theta_trunc) * $signed({1'b0, cos_phi_trunc[PRODUCT_SPLIT-1:0]});
-  assign re_high_next = PART_W'(sin_theta_trunc) * PART_W'($signed(
-      cos_phi_trunc[ROUND_W-1:PRODUCT_SPLIT]
-  ));
-  assign im_low_next = PART_W'(sin_theta_trunc) * $signed({1'b0, sin_phi_trunc[PRODUCT_SPLIT-1:0]});
-  assign im_high_next = PART_W'(sin_theta_trunc) * PART_W'($signed(
-      sin_phi_trunc[ROUND_W-1:PRODUCT_SPLIT]
-  ));
-
   logic                      valid_s31;
   logic                      b_zero_s31;
   logic                      negate_s31;  // a < d or b folded, not both
   logic signed [JAC_C_W-1:0] cos_theta_s31;
-  logic signed [ PART_W-1:0] re_low_s31;
-  logic signed [ PART_W-1:0] re_high_s31;
-  logic signed [ PART_W-1:0] im_low_s31;
-  logic signed [ PART_W-1:0] im_high_s31;
+  quarters_t                 re_s31;
+  quarters_t                 im_s31;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s31 <= 1'b0;
@@ -369,38 +375,66 @@ module cm_jacobi_diag #(
       b_zero_s31 <= trig_done_flags.b_zero;
       negate_s31 <= trig_done_flags.e_neg ^ trig_done_flags.fold;
       cos_theta_s31 <= cos_theta_round;
-      re_low_s31 <= re_low_next;
-      re_high_s31 <= re_high_next;
-      im_low_s31 <= im_low_next;
-      im_high_s31 <= im_high_next;
+      re_s31 <= quarter_products(sin_theta_trunc, cos_phi_trunc);
+      im_s31 <= quarter_products(sin_theta_trunc, sin_phi_trunc);
     end
   end
 
   // ---------------------------------------------------------------------------
   // STAGE 32: PRODUCT SUMS AND OUTPUT
   // ---------------------------------------------------------------------------
-  // A negated product is summed as -(high + low) = ~high + ~low + 2, so the
-  // sign costs inverters and a constant rather than a second carry chain.
+  // The low quarter is unsigned and fits below the high one, so the two are
+  // joined rather than added. A negated product is summed as
+  // -(outer + hl + lh) = ~outer + ~hl + ~lh + 3, so the sign costs inverters and
+  // a constant. Two carry-save levels leave one carry-select adder.
   localparam int unsigned SUM_W = ROUND_W * 2;
   localparam int unsigned SUM_SHIFT = 2 * (ROUND_W - 2) - JAC_C_FRAC;
   localparam logic signed [SUM_W-1:0] HALF_G = SUM_W'(1) <<< (SUM_SHIFT - 1);
-  localparam logic signed [SUM_W-1:0] HALF_G_NEGATED = HALF_G + SUM_W'(2);
+  localparam logic signed [SUM_W-1:0] HALF_G_NEGATED = HALF_G + SUM_W'(3);
 
-  logic signed [  SUM_W-1:0] re_high_term;
-  logic signed [  SUM_W-1:0] re_low_term;
-  logic signed [  SUM_W-1:0] im_high_term;
-  logic signed [  SUM_W-1:0] im_low_term;
   logic signed [  SUM_W-1:0] sum_constant;
-  logic signed [JAC_C_W-1:0] g_re_round;
-  logic signed [JAC_C_W-1:0] g_im_round;
+  logic signed [JAC_C_W-1:0] g_round      [2];
 
-  assign re_high_term = {SUM_W{negate_s31}} ^ (SUM_W'(re_high_s31) <<< PRODUCT_SPLIT);
-  assign re_low_term  = {SUM_W{negate_s31}} ^ SUM_W'(re_low_s31);
-  assign im_high_term = {SUM_W{negate_s31}} ^ (SUM_W'(im_high_s31) <<< PRODUCT_SPLIT);
-  assign im_low_term  = {SUM_W{negate_s31}} ^ SUM_W'(im_low_s31);
   assign sum_constant = negate_s31 ? HALF_G_NEGATED : HALF_G;
-  assign g_re_round   = JAC_C_W'((re_high_term + re_low_term + sum_constant) >>> SUM_SHIFT);
-  assign g_im_round   = JAC_C_W'((im_high_term + im_low_term + sum_constant) >>> SUM_SHIFT);
+
+  for (genvar part = 0; part < 2; part++) begin : g_sum
+    quarters_t             quarters;
+    logic      [SUM_W-1:0] outer_term;
+    logic      [SUM_W-1:0] hl_term;
+    logic      [SUM_W-1:0] lh_term;
+    logic      [SUM_W-1:0] first_sum;
+    logic      [SUM_W-1:0] first_carry;
+    logic      [SUM_W-1:0] second_sum;
+    logic      [SUM_W-1:0] second_carry;
+    logic      [SUM_W-1:0] total;
+
+    assign quarters = (part == 0) ? re_s31 : im_s31;
+    assign outer_term = {SUM_W{negate_s31}} ^ {quarters.hh[SUM_W-2*PRODUCT_SPLIT-1:0],
+                                               quarters.ll[2*PRODUCT_SPLIT-1:0]};
+    assign hl_term = {SUM_W{negate_s31}} ^ (SUM_W'(quarters.hl) <<< PRODUCT_SPLIT);
+    assign lh_term = {SUM_W{negate_s31}} ^ (SUM_W'(quarters.lh) <<< PRODUCT_SPLIT);
+    assign first_sum = outer_term ^ hl_term ^ lh_term;
+    assign first_carry = ((outer_term & hl_term) | (outer_term & lh_term) | (hl_term & lh_term)) << 1;
+    assign second_sum = first_sum ^ first_carry ^ sum_constant;
+    assign second_carry = ((first_sum & first_carry) | (first_sum & sum_constant) |
+                           (first_carry & sum_constant)) << 1;
+
+    cm_add_select #(
+        .WIDTH(SUM_W)
+    ) u_add (
+        .a       (second_sum),
+        .b       (second_carry),
+        .carry_in(1'b0),
+        .sum     (total)
+    );
+
+    assign g_round[part] = JAC_C_W'($signed(total) >>> SUM_SHIFT);
+  end
+
+  // The top bits of the high quarter and of the low quarter are sign or zero copies.
+  logic unused_quarters;
+  assign unused_quarters = ^{re_s31.hh[QUARTER_W-1-:2], re_s31.ll[QUARTER_W-1-:2],
+                             im_s31.hh[QUARTER_W-1-:2], im_s31.ll[QUARTER_W-1-:2]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) diag_jac_rot_valid <= 1'b0;
@@ -415,8 +449,8 @@ module cm_jacobi_diag #(
         diag_jac_rot.g_im <= '0;
       end else begin
         diag_jac_rot.c <= cos_theta_s31;
-        diag_jac_rot.g_re <= g_re_round;
-        diag_jac_rot.g_im <= g_im_round;
+        diag_jac_rot.g_re <= g_round[0];
+        diag_jac_rot.g_im <= g_round[1];
       end
     end
   end
