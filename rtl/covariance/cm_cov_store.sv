@@ -332,16 +332,16 @@ module cm_cov_store
   logic                    queue_pop;
   drain_tag_t              push_tag;
 
-  assign push_tag.bank    = beat_newer ? take_bank : open_bank;
+  assign push_tag.bank = beat_newer ? take_bank : open_bank;
   assign push_tag.subband = mac_cov_drain_subband;
-  assign push_tag.word    = WORD_IDX_W'(mac_cov_drain_entry_base >> 4);
+  assign push_tag.word = WORD_IDX_W'(mac_cov_drain_entry_base >> 4);
 
   // A word of even address is issued only on an even phase, so its write three cycles
   // later meets a read of the other parity.
-  assign queue_pop   = queue_valid[0] && (queue_tag[0].word[0] == phase) && !bank_kill[queue_tag[0].bank];
+  assign queue_pop = queue_valid[0] && (queue_tag[0].word[0] == phase) && !bank_kill[queue_tag[0].bank];
   assign drain_issue = queue_pop;
   assign drain_issue_tag = queue_tag[0];
-  assign queue_room  = !queue_valid[1] || queue_pop;
+  assign queue_room = !queue_valid[1] || queue_pop;
   assign cov_mac_drain_ready = ctl_all_soft_reset || !ctl_all_enable || queue_room;
 
   logic queue_keep[2];
@@ -601,14 +601,15 @@ module cm_cov_store
       end
     end
 
+    // A killed write keeps its address, because no read can meet it on the same RAM (drain parity, and a pass
+    // reads another bank). The soft reset then reaches only the enables, not the address fanout of the macros.
     for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        if (drain_valid_s3 && !bank_kill[drain_tag_s3.bank] && drain_tag_s3.bank == b[0] &&
-            drain_tag_s3.word[0] == h[0]) begin
-          ram_en[b][h]    = 1'b1;
-          ram_we[b][h]    = 1'b1;
-          ram_addr[b][h]  = ram_address(drain_tag_s3.subband, drain_tag_s3.word);
-          ram_wdata[b][h] = drain_sum_s3;
+        ram_wdata[b][h] = drain_sum_s3;
+        if (drain_valid_s3 && drain_tag_s3.bank == b[0] && drain_tag_s3.word[0] == h[0]) begin
+          ram_en[b][h]   = !bank_kill[drain_tag_s3.bank];
+          ram_we[b][h]   = !bank_kill[drain_tag_s3.bank];
+          ram_addr[b][h] = ram_address(drain_tag_s3.subband, drain_tag_s3.word);
         end else if (drain_issue && drain_issue_tag.bank == b[0] && drain_issue_tag.word[0] == h[0]) begin
           ram_en[b][h]   = 1'b1;
           ram_addr[b][h] = ram_address(drain_issue_tag.subband, drain_issue_tag.word);

@@ -35,20 +35,29 @@ module cm_cov_store_avg
   localparam int unsigned DIFF_W = MAC_ACC_W + 2;
 
   logic        [PASS_LAT+TREE_LAT-1:0]             valid_pipe;
-  logic        [       WORD_IDX_W-1:0]             word_pipe  [PASS_LAT];
-  logic        [            LANES-1:0]             diag_pipe  [PASS_LAT];
+  logic        [       WORD_IDX_W-1:0]             word_pipe    [PASS_LAT];
+  logic        [            LANES-1:0]             diag_pipe    [PASS_LAT];
   logic                                            written_s1;
   logic                                            written_s2;
   logic        [            LANES-1:0][LANE_W-1:0] acc_s2;
   logic        [            LANES-1:0][LANE_W-1:0] avg_s2;
-  logic signed [           DIFF_W-1:0]             diff_s3    [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             base_s3    [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             step_s4    [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             base_s4    [   LANES] [2];
-  logic signed [          TRACE_W-1:0]             tree_s6    [       8];
-  logic signed [          TRACE_W-1:0]             tree_s7    [       4];
-  logic signed [          TRACE_W-1:0]             tree_s8    [       2];
+  logic signed [           DIFF_W-1:0]             diff_s3      [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             base_s3      [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             step_s4      [   LANES] [2];
+  logic signed [        MAC_ACC_W-1:0]             base_s4      [   LANES] [2];
+  logic signed [          TRACE_W-1:0]             tree_s6      [       8];
+  logic signed [          TRACE_W-1:0]             tree_s7      [       4];
+  logic signed [          TRACE_W-1:0]             tree_s8      [       2];
   logic signed [          TRACE_W-1:0]             tree_s9;
+  logic signed [        MAC_ACC_W-1:0]             avg_operand  [   LANES] [2];
+  logic signed [           DIFF_W-1:0]             diff_next    [   LANES] [2];
+  logic signed [           DIFF_W-1:0]             rounded_next [   LANES] [2];
+  logic        [            LANES-1:0][LANE_W-1:0] write_next;
+  logic signed [          TRACE_W-1:0]             tree_s6_next [       8];
+  logic signed [          TRACE_W-1:0]             tree_s7_next [       4];
+  logic signed [          TRACE_W-1:0]             tree_s8_next [       2];
+  logic signed [          TRACE_W-1:0]             tree_s9_next;
+  logic signed [          TRACE_W-1:0]             trace_next;
 
   assign write_valid = valid_pipe[PASS_LAT-1];
   assign write_word  = word_pipe[PASS_LAT-1];
@@ -67,7 +76,7 @@ module cm_cov_store_avg
     end else begin
       valid_pipe <= {valid_pipe[PASS_LAT+TREE_LAT-2:0], issue};
       if (done) trace <= '0;
-      else if (valid_pipe[PASS_LAT+TREE_LAT-2]) trace <= trace + tree_s9;
+      else if (valid_pipe[PASS_LAT+TREE_LAT-2]) trace <= trace_next;
     end
   end
 
@@ -97,12 +106,8 @@ module cm_cov_store_avg
     if (valid_pipe[1]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned part = 0; part < 2; part++) begin
-          logic signed [MAC_ACC_W-1:0] acc;
-          logic signed [MAC_ACC_W-1:0] avg;
-          acc = written_s2 ? acc_s2[lane][part*MAC_ACC_W+:MAC_ACC_W] : '0;
-          avg = replace ? '0 : avg_s2[lane][part*MAC_ACC_W+:MAC_ACC_W];
-          diff_s3[lane][part] <= DIFF_W'(acc) - DIFF_W'(avg);
-          base_s3[lane][part] <= avg;
+          diff_s3[lane][part] <= diff_next[lane][part];
+          base_s3[lane][part] <= avg_operand[lane][part];
         end
       end
     end
@@ -110,41 +115,130 @@ module cm_cov_store_avg
     if (valid_pipe[2]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned part = 0; part < 2; part++) begin
-          logic signed [DIFF_W-1:0] rounded;
-          rounded = diff_s3[lane][part];
-          if (!replace && k != '0) rounded = rounded + (DIFF_W'(1) << (k - 1'b1));
-          step_s4[lane][part] <= MAC_ACC_W'(replace ? rounded : (rounded >>> k));
+          step_s4[lane][part] <= MAC_ACC_W'(replace ? rounded_next[lane][part] : (rounded_next[lane][part] >>> k));
           base_s4[lane][part] <= base_s3[lane][part];
         end
       end
     end
 
-    if (valid_pipe[3]) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        // The result lies between AVG and ACC, so the 48-bit sum cannot wrap
-        write_data[lane] <= {base_s4[lane][1] + step_s4[lane][1], base_s4[lane][0] + step_s4[lane][0]};
-      end
-    end
+    if (valid_pipe[3]) write_data <= write_next;
 
     // ---------------------------------------------------------------------------
     // TRACE
     // ---------------------------------------------------------------------------
-    if (valid_pipe[4]) begin
-      for (int unsigned i = 0; i < 8; i++) begin
-        logic signed [MAC_ACC_W-1:0] left;
-        logic signed [MAC_ACC_W-1:0] right;
-        left  = diag_pipe[4][2*i] ? write_data[2*i][MAC_ACC_W-1:0] : '0;
-        right = diag_pipe[4][2*i+1] ? write_data[2*i+1][MAC_ACC_W-1:0] : '0;
-        tree_s6[i] <= TRACE_W'(left) + TRACE_W'(right);
-      end
-    end
-    if (valid_pipe[5]) begin
-      for (int unsigned i = 0; i < 4; i++) tree_s7[i] <= tree_s6[2*i] + tree_s6[2*i+1];
-    end
-    if (valid_pipe[6]) begin
-      for (int unsigned i = 0; i < 2; i++) tree_s8[i] <= tree_s7[2*i] + tree_s7[2*i+1];
-    end
-    if (valid_pipe[7]) tree_s9 <= tree_s8[0] + tree_s8[1];
+    if (valid_pipe[4]) tree_s6 <= tree_s6_next;
+    if (valid_pipe[5]) tree_s7 <= tree_s7_next;
+    if (valid_pipe[6]) tree_s8 <= tree_s8_next;
+    if (valid_pipe[7]) tree_s9 <= tree_s9_next;
   end
+
+  // ---------------------------------------------------------------------------
+  // ADDERS
+  // ---------------------------------------------------------------------------
+  // The averaging and trace sums are 48 to 55 bits wide. Ripple adders of that width missed the slow-corner
+  // period, so every one of them is a carry-select adder.
+
+  // An invalid average is replaced, which is the formula with AVG = 0 and k = 0
+  logic [DIFF_W-1:0] round_constant;
+
+  assign round_constant = (!replace && k != '0) ? DIFF_W'(1) << (k - 1'b1) : '0;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_step_add
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      logic signed [MAC_ACC_W-1:0] acc;
+
+      assign acc = written_s2 ? acc_s2[lane][part*MAC_ACC_W+:MAC_ACC_W] : '0;
+      assign avg_operand[lane][part] = replace ? '0 : avg_s2[lane][part*MAC_ACC_W+:MAC_ACC_W];
+
+      cm_add_select #(
+          .WIDTH(DIFF_W)
+      ) u_diff_add (
+          .a       (DIFF_W'(acc)),
+          .b       (~DIFF_W'(avg_operand[lane][part])),
+          .carry_in(1'b1),
+          .sum     (diff_next[lane][part])
+      );
+
+      cm_add_select #(
+          .WIDTH(DIFF_W)
+      ) u_round_add (
+          .a       (diff_s3[lane][part]),
+          .b       (round_constant),
+          .carry_in(1'b0),
+          .sum     (rounded_next[lane][part])
+      );
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_write_add
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      // The result lies between AVG and ACC, so the 48-bit sum cannot wrap
+      cm_add_select #(
+          .WIDTH(MAC_ACC_W)
+      ) u_add (
+          .a       (base_s4[lane][part]),
+          .b       (step_s4[lane][part]),
+          .carry_in(1'b0),
+          .sum     (write_next[lane][part*MAC_ACC_W+:MAC_ACC_W])
+      );
+    end
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_tree_s6
+    logic signed [MAC_ACC_W-1:0] left;
+    logic signed [MAC_ACC_W-1:0] right;
+
+    assign left  = diag_pipe[4][2*i] ? write_data[2*i][MAC_ACC_W-1:0] : '0;
+    assign right = diag_pipe[4][2*i+1] ? write_data[2*i+1][MAC_ACC_W-1:0] : '0;
+
+    cm_add_select #(
+        .WIDTH(TRACE_W)
+    ) u_add (
+        .a       (TRACE_W'(left)),
+        .b       (TRACE_W'(right)),
+        .carry_in(1'b0),
+        .sum     (tree_s6_next[i])
+    );
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_tree_s7
+    cm_add_select #(
+        .WIDTH(TRACE_W)
+    ) u_add (
+        .a       (tree_s6[2*i]),
+        .b       (tree_s6[2*i+1]),
+        .carry_in(1'b0),
+        .sum     (tree_s7_next[i])
+    );
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_tree_s8
+    cm_add_select #(
+        .WIDTH(TRACE_W)
+    ) u_add (
+        .a       (tree_s7[2*i]),
+        .b       (tree_s7[2*i+1]),
+        .carry_in(1'b0),
+        .sum     (tree_s8_next[i])
+    );
+  end
+
+  cm_add_select #(
+      .WIDTH(TRACE_W)
+  ) u_tree_s9_add (
+      .a       (tree_s8[0]),
+      .b       (tree_s8[1]),
+      .carry_in(1'b0),
+      .sum     (tree_s9_next)
+  );
+
+  cm_add_select #(
+      .WIDTH(TRACE_W)
+  ) u_trace_add (
+      .a       (trace),
+      .b       (tree_s9),
+      .carry_in(1'b0),
+      .sum     (trace_next)
+  );
 
 endmodule
