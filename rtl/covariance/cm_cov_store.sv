@@ -397,6 +397,7 @@ module cm_cov_store
   logic                                drain_valid_s3;
   drain_tag_t                          drain_tag_s3;
   logic       [ LANES-1:0][LANE_W-1:0] drain_sum_s3;
+  logic       [ LANES-1:0][LANE_W-1:0] drain_sum_next;
   logic       [WORD_W-1:0]             ram_rdata        [3][2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -429,18 +430,28 @@ module cm_cov_store
       drain_new_s2     <= drain_new_s1;
       drain_old_s2     <= ram_rdata[{1'b0, drain_tag_s1.bank}][drain_tag_s1.word[0]];
     end
-    if (drain_valid_s2) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        logic signed [MAC_ACC_W-1:0] old_re;
-        logic signed [MAC_ACC_W-1:0] old_im;
-        logic signed [MAC_ACC_W-1:0] new_re;
-        logic signed [MAC_ACC_W-1:0] new_im;
-        old_re = drain_written_s2 ? drain_old_s2[lane][MAC_ACC_W-1:0] : '0;
-        old_im = drain_written_s2 ? drain_old_s2[lane][LANE_W-1:MAC_ACC_W] : '0;
-        new_re = drain_new_s2[lane][MAC_ACC_W-1:0];
-        new_im = drain_diag_s2[lane] ? '0 : drain_new_s2[lane][LANE_W-1:MAC_ACC_W];
-        drain_sum_s3[lane] <= {old_im + new_im, old_re + new_re};
-      end
+    if (drain_valid_s2) drain_sum_s3 <= drain_sum_next;
+  end
+
+  // Read-modify-write sums, carry-select for the same reason as the averaging sums
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_drain_add
+    logic [MAC_ACC_W-1:0] old_part[2];
+    logic [MAC_ACC_W-1:0] new_part[2];
+
+    assign old_part[0] = drain_written_s2 ? drain_old_s2[lane][MAC_ACC_W-1:0] : '0;
+    assign old_part[1] = drain_written_s2 ? drain_old_s2[lane][LANE_W-1:MAC_ACC_W] : '0;
+    assign new_part[0] = drain_new_s2[lane][MAC_ACC_W-1:0];
+    assign new_part[1] = drain_diag_s2[lane] ? '0 : drain_new_s2[lane][LANE_W-1:MAC_ACC_W];
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      cm_add_select #(
+          .WIDTH(MAC_ACC_W)
+      ) u_add (
+          .a       (old_part[part]),
+          .b       (new_part[part]),
+          .carry_in(1'b0),
+          .sum     (drain_sum_next[lane][part*MAC_ACC_W+:MAC_ACC_W])
+      );
     end
   end
 
@@ -557,12 +568,20 @@ module cm_cov_store
   logic                  nrm_valid_s1;
   logic                  nrm_odd_s1;
 
+  // The other half reads the next word, or the one before the last word. Its address is one of three sums
+  // formed side by side, so no increment of the word sits in front of the address adder on this port path.
   always_comb begin
-    logic [WORD_IDX_W-1:0] next_word;
-    next_word = (32'(nrm_cov_rd_word) + 1 < WORDS) ? nrm_cov_rd_word + 1'b1 : nrm_cov_rd_word - 1'b1;
+    logic [RAM_ADDR_W-1:0] same_half;
+    logic [RAM_ADDR_W-1:0] half_after;
+    logic [RAM_ADDR_W-1:0] half_before;
+    logic [RAM_ADDR_W-1:0] other_half;
+    same_half   = ram_address(nrm_cov_rd_subband, nrm_cov_rd_word);
+    half_after  = RAM_ADDR_W'(32'(nrm_cov_rd_subband) * HALF + 32'(nrm_cov_rd_word >> 1) + 1);
+    half_before = RAM_ADDR_W'(32'(nrm_cov_rd_subband) * HALF + 32'(nrm_cov_rd_word >> 1) - 1);
+    if (32'(nrm_cov_rd_word) + 1 < WORDS) other_half = nrm_cov_rd_word[0] ? half_after : same_half;
+    else other_half = nrm_cov_rd_word[0] ? same_half : half_before;
     for (int unsigned h = 0; h < 2; h++) begin
-      nrm_address[h] = (nrm_cov_rd_word[0] == h[0]) ? ram_address(nrm_cov_rd_subband, nrm_cov_rd_word) :
-          ram_address(nrm_cov_rd_subband, next_word);
+      nrm_address[h] = (nrm_cov_rd_word[0] == h[0]) ? same_half : other_half;
     end
   end
 
@@ -601,8 +620,9 @@ module cm_cov_store
       end
     end
 
-    // A killed write keeps its address, because no read can meet it on the same RAM (drain parity, and a pass
-    // reads another bank). The soft reset then reaches only the enables, not the address fanout of the macros.
+    // A killed write or read keeps its address, because no other access can meet it on the same RAM (drain
+    // parity, and a pass reads a bank that no queued or written beat belongs to). The soft reset and the
+    // realignment then reach only the enables, not the address fanout of the macros.
     for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned h = 0; h < 2; h++) begin
         ram_wdata[b][h] = drain_sum_s3;
@@ -610,9 +630,10 @@ module cm_cov_store
           ram_en[b][h]   = !bank_kill[drain_tag_s3.bank];
           ram_we[b][h]   = !bank_kill[drain_tag_s3.bank];
           ram_addr[b][h] = ram_address(drain_tag_s3.subband, drain_tag_s3.word);
-        end else if (drain_issue && drain_issue_tag.bank == b[0] && drain_issue_tag.word[0] == h[0]) begin
-          ram_en[b][h]   = 1'b1;
-          ram_addr[b][h] = ram_address(drain_issue_tag.subband, drain_issue_tag.word);
+        end else if (queue_valid[0] && queue_tag[0].word[0] == phase && queue_tag[0].bank == b[0] &&
+                     queue_tag[0].word[0] == h[0]) begin
+          ram_en[b][h]   = !bank_kill[queue_tag[0].bank];
+          ram_addr[b][h] = ram_address(queue_tag[0].subband, queue_tag[0].word);
         end else if (pass_issue && pass_bank == b[0] && pass_word[0] == h[0]) begin
           ram_en[b][h]   = 1'b1;
           ram_addr[b][h] = ram_address(pass_subband, pass_word);

@@ -51,7 +51,7 @@ module cm_cov_store_avg
   logic signed [          TRACE_W-1:0]             tree_s9;
   logic signed [        MAC_ACC_W-1:0]             avg_operand  [   LANES] [2];
   logic signed [           DIFF_W-1:0]             diff_next    [   LANES] [2];
-  logic signed [           DIFF_W-1:0]             rounded_next [   LANES] [2];
+  logic                                            round_s4     [   LANES] [2];  // rounding bit d[k-1]
   logic        [            LANES-1:0][LANE_W-1:0] write_next;
   logic signed [          TRACE_W-1:0]             tree_s6_next [       8];
   logic signed [          TRACE_W-1:0]             tree_s7_next [       4];
@@ -115,8 +115,9 @@ module cm_cov_store_avg
     if (valid_pipe[2]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned part = 0; part < 2; part++) begin
-          step_s4[lane][part] <= MAC_ACC_W'(replace ? rounded_next[lane][part] : (rounded_next[lane][part] >>> k));
-          base_s4[lane][part] <= base_s3[lane][part];
+          step_s4[lane][part]  <= MAC_ACC_W'(diff_s3[lane][part] >>> shift_copy[lane]);
+          round_s4[lane][part] <= (shift_copy[lane] != '0) && diff_s3[lane][part][6'(shift_copy[lane])-6'd1];
+          base_s4[lane][part]  <= base_s3[lane][part];
         end
       end
     end
@@ -138,10 +139,17 @@ module cm_cov_store_avg
   // The averaging and trace sums are 48 to 55 bits wide. Ripple adders of that width missed the slow-corner
   // period, so every one of them is a carry-select adder.
 
-  // An invalid average is replaced, which is the formula with AVG = 0 and k = 0
-  logic [DIFF_W-1:0] round_constant;
+  // An invalid average is replaced, which is the formula with AVG = 0 and k = 0. Rounding is taken as
+  // (d + 2^(k-1)) >>> k = (d >>> k) + d[k-1], and the bit goes in as the carry of the write-back sum, so no
+  // rounding adder is needed. The shift is registered while the pass issues, one copy for each lane, so that
+  // the fanout of its bits stays out of the shifters.
+  (* keep *) logic [3:0] shift_copy[LANES];
 
-  assign round_constant = (!replace && k != '0) ? DIFF_W'(1) << (k - 1'b1) : '0;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) shift_copy[lane] <= replace ? '0 : k;
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_step_add
     for (genvar part = 0; part < 2; part++) begin : g_part
@@ -158,15 +166,6 @@ module cm_cov_store_avg
           .carry_in(1'b1),
           .sum     (diff_next[lane][part])
       );
-
-      cm_add_select #(
-          .WIDTH(DIFF_W)
-      ) u_round_add (
-          .a       (diff_s3[lane][part]),
-          .b       (round_constant),
-          .carry_in(1'b0),
-          .sum     (rounded_next[lane][part])
-      );
     end
   end
 
@@ -178,7 +177,7 @@ module cm_cov_store_avg
       ) u_add (
           .a       (base_s4[lane][part]),
           .b       (step_s4[lane][part]),
-          .carry_in(1'b0),
+          .carry_in(round_s4[lane][part]),
           .sum     (write_next[lane][part*MAC_ACC_W+:MAC_ACC_W])
       );
     end

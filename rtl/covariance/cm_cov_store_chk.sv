@@ -17,6 +17,7 @@ module cm_cov_store_chk
     input logic [ 7:0] avg_write_word,
     input logic        nrm_cov_rd_valid,
     input logic        queue_valid        [2],
+    input logic [10:0] queue_tag          [2],
     input logic        mac_cov_drain_valid,
     input logic        cov_mac_drain_ready,
     input logic        seq_cov_avg_start,
@@ -63,6 +64,10 @@ module cm_cov_store_chk
 
   a_pass_other_bank_read :
   assert property (@(posedge clk) disable iff (!rst_n) pass_issue && drain_issue |-> pass_bank != drain_issue_bank);
+
+  // The queue head keeps its RAM address even when a kill stops its read
+  a_pass_other_bank_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_issue && queue_valid[0] |-> pass_bank != queue_tag[0][10]);
 
   a_pass_other_bank_write :
   assert property (@(posedge clk) disable iff (!rst_n) pass_issue && drain_valid_s3 |-> pass_bank != drain_write_bank);
