@@ -9,7 +9,6 @@ rtl/timing/cm_timing.sv
 rtl/timing/cm_timing_line.sv
 rtl/control/cm_control.sv
 rtl/control/cm_report_axi.sv
-rtl/control/cm_report_hold.sv
 rtl/ingress/cm_ingress.sv
 rtl/ingress/cm_ingress_alarm.sv
 rtl/ingress/cm_ingress_buffer.sv

@@ -348,8 +348,11 @@ four bits of the absolute slot, the frame and slot that the UL position showed w
 It fills header bits [31:16] and [50] itself when it decides to write the report, and a report whose absolute
 slot is not the one kept there has bit 50 set.
 
-Records reach the manager over a valid/ready handshake. The source (a holding register behind the selector)
-keeps a record and its valid stable until ready.
+Records reach the manager over a valid/ready handshake, straight from the selector, which holds the record of its
+last job until the manager has taken it. The selector raises valid in the cycle after the last weight write of a
+job and keeps the record and valid stable until ready. The beam schedule of the next job starts only in a cycle
+in which no record is held, so its weights and its record wait for the manager. A long stall of the AXI4 port
+therefore delays the next job but never drops, overwrites or tears a report.
 
 .. list-table::
    :header-rows: 1

@@ -57,8 +57,11 @@ start. When the job has no energy, the schedule runs with the write strobes held
 Report
 ~~~~~~
 
-With the pulse ``sel_ctl_report_valid`` on the cycle after the last beam, the selector presents the report record,
-held until the next report:
+In the cycle after the last beam the selector raises ``sel_ctl_rpt_valid`` and presents the report record. It
+holds the record until the report writer takes it with ``ctl_sel_rpt_ready`` (register section, Report ring), and
+valid falls in the cycle after ready. While a record is held, the selector sorts and accepts the next start, but
+does not begin its beam schedule. The header is ``cm_report_header_t`` with the frame and slot fields left 0, and
+the record carries:
 
 .. list-table::
    :header-rows: 1
@@ -121,15 +124,19 @@ Selector ports
    * - ``sel_seq_done``
      - out
      - 1
-     - pulse with the report
+     - pulse in the cycle in which the record is first offered
    * - ``sel_ws_wr_valid``, ``sel_ws_wr_subband``, ``sel_ws_wr_bank``, ``sel_ws_wr_beam``, ``sel_ws_wr_weights``
      - out
      - 1, 2, 1, 4, ``N_ANT`` x 32
      - one beam a write
-   * - ``sel_ctl_report_valid`` and ``sel_ctl_report_*``
+   * - ``sel_ctl_rpt_valid``, ``ctl_sel_rpt_ready``
+     - out, in
+     - 1, 1
+     - report record offered, and taken in this cycle
+   * - ``sel_ctl_rpt_header``, ``sel_ctl_rpt_eigen``
      - out
-     - see Report
-     - report record
+     - 64, ``N_ANT`` x 32
+     - report record, see Report
    * - ``sel_ctl_quiet``
      - out
      - 1
@@ -197,10 +204,13 @@ From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a 
 
 At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps, within the design budget of 40,000,
 and 40,692 at 10 sweeps. The count does not depend on the matrix. At 16 antennas ``C_job = 172 + C_jac``. A
-job that waits for its weight bank is longer by the wait.
+job that waits for its weight bank, or for the report writer to take the previous job's record, is longer by the
+wait.
 
 Soft reset
 ~~~~~~~~~~
 
-The selector and the sequencer drop their job at once. The write and report strobes fall, and the weight store
-abandons the pending set. ``sel_ctl_quiet`` and ``seq_ctl_quiet`` follow the soft reset one cycle later.
+The selector and the sequencer drop their job at once. The write strobe falls, and the weight store abandons
+the pending set. A report record that is already held stays offered, and the report writer takes and discards
+it. ``seq_ctl_quiet`` follows the soft reset one cycle later, and ``sel_ctl_quiet`` one cycle later and once no
+record is held.

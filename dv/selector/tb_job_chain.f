@@ -1,4 +1,5 @@
 rtl/common/cm_pkg.sv
+rtl/common/cm_add_select.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv

@@ -99,14 +99,10 @@ module tb_job_chain;
   logic sel_ws_wr_bank;
   logic [3:0] sel_ws_wr_beam;
   logic [N_ANT-1:0][CPX_W-1:0] sel_ws_wr_weights;
-  logic sel_ctl_report_valid;
-  logic [ABS_SLOT_W-1:0] sel_ctl_report_abs_slot;
-  logic [SUBBAND_W-1:0] sel_ctl_report_subband;
-  logic signed [6:0] sel_ctl_report_shift;
-  logic [3:0] sel_ctl_report_sweeps;
-  logic sel_ctl_report_no_energy;
-  logic sel_ctl_report_restart;
-  logic [N_ANT-1:0][JAC_A_W-1:0] sel_ctl_report_eigenvalues;
+  logic sel_ctl_rpt_valid;
+  logic ctl_sel_rpt_ready;
+  cm_report_header_t sel_ctl_rpt_header;
+  logic [N_ANT-1:0][JAC_A_W-1:0] sel_ctl_rpt_eigen;
   logic sel_ctl_quiet;
 
   cm_cov_store #(
@@ -231,7 +227,7 @@ module tb_job_chain;
     exponent = 0;
     for (int b = 0; b < 64; b++) if (trace[b]) exponent = b;
 
-    while (!sel_ctl_report_valid) begin
+    while (!sel_ctl_rpt_valid) begin
       if (sel_ws_wr_valid) begin
         if (sel_ws_wr_subband != SUBBAND_W'(subband) || trace == 0 || !ws_seq_bank_free[subband] ||
             sel_ws_wr_bank != ws_seq_bank[subband]) begin
@@ -269,7 +265,7 @@ module tb_job_chain;
       end
       order[k]   = best;
       used[best] = 1'b1;
-      if (sel_ctl_report_eigenvalues[k] != loaded_re[best][best]) begin
+      if (sel_ctl_rpt_eigen[k] != loaded_re[best][best]) begin
         $error("subband %0d: report eigenvalue %0d wrong", subband, k);
         errors++;
       end
@@ -283,12 +279,17 @@ module tb_job_chain;
         end
       end
     end
-    if (sel_ctl_report_shift != 7'(29 - exponent) || sel_ctl_report_no_energy != (trace == 0) ||
-        sel_ctl_report_subband != SUBBAND_W'(subband) || sel_ctl_report_abs_slot != 16'(slot) ||
-        sel_ctl_report_restart != restart) begin
+    if (sel_ctl_rpt_header.exponent != 8'(29 - exponent) || sel_ctl_rpt_header.no_energy != (trace == 0) ||
+        sel_ctl_rpt_header.subband != SUBBAND_W'(subband) || sel_ctl_rpt_header.abs_slot != 16'(slot) ||
+        sel_ctl_rpt_header.avg_replaced != restart) begin
       $error("subband %0d: report header wrong", subband);
       errors++;
     end
+
+    // Take the record, as the report writer does after its burst
+    ctl_sel_rpt_ready = 1'b1;
+    @(negedge clk);
+    ctl_sel_rpt_ready = 1'b0;
     if (writes != ((trace == 0) ? 0 : N_BEAM)) begin
       $error("subband %0d: %0d beam writes", subband, writes);
       errors++;
@@ -357,6 +358,7 @@ module tb_job_chain;
     rst_n = 1'b0;
     ctl_all_enable = 1'b1;
     ctl_all_soft_reset = 1'b0;
+    ctl_sel_rpt_ready = 1'b0;
     ctl_all_static = '0;
     ctl_all_static.ant64 = 1'b1;
     tim_all_ul_epoch_cur = '0;

@@ -36,14 +36,10 @@ module tb_subspace_sel;
   logic                                      sel_ws_wr_bank;
   logic        [           3:0]              sel_ws_wr_beam;
   logic        [     N_ANT-1:0][  CPX_W-1:0] sel_ws_wr_weights;
-  logic                                      sel_ctl_report_valid;
-  logic        [ABS_SLOT_W-1:0]              sel_ctl_report_abs_slot;
-  logic        [ SUBBAND_W-1:0]              sel_ctl_report_subband;
-  logic signed [           6:0]              sel_ctl_report_shift;
-  logic        [           3:0]              sel_ctl_report_sweeps;
-  logic                                      sel_ctl_report_no_energy;
-  logic                                      sel_ctl_report_restart;
-  logic        [     N_ANT-1:0][JAC_A_W-1:0] sel_ctl_report_eigenvalues;
+  logic                                      sel_ctl_rpt_valid;
+  logic                                      ctl_sel_rpt_ready;
+  cm_report_header_t                         sel_ctl_rpt_header;
+  logic        [     N_ANT-1:0][JAC_A_W-1:0] sel_ctl_rpt_eigen;
   logic                                      sel_ctl_quiet;
 
   cm_subspace_sel #(
@@ -81,9 +77,30 @@ module tb_subspace_sel;
   end
 
   // ---------------------------------------------------------------------------
+  // REPORT WRITER, TAKES A RECORD A FEW CYCLES AFTER IT IS OFFERED
+  // ---------------------------------------------------------------------------
+  bit ready_hold;  // withhold ready, as a writer stalled on its AXI4 port does
+  int ready_wait;
+  int reports_taken;
+
+  always @(negedge clk) begin
+    ctl_sel_rpt_ready <= 1'b0;
+    if (rst_n && sel_ctl_rpt_valid && !ctl_sel_rpt_ready && !ready_hold) begin
+      if (ready_wait >= 3) begin
+        ctl_sel_rpt_ready <= 1'b1;
+        ready_wait = 0;
+        reports_taken++;
+      end else begin
+        ready_wait++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REFERENCE
   // ---------------------------------------------------------------------------
   int     beams_checked;
+  int     jobs_run;
   longint diag_value    [N_ANT];
   int     order         [N_ANT];
   int     cycle;
@@ -203,7 +220,26 @@ module tb_subspace_sel;
   // ---------------------------------------------------------------------------
   // ONE JOB
   // ---------------------------------------------------------------------------
-  task automatic run_job(int n_beam, bit write, int start_delay, string label);
+  // Header and eigenvalues of the offered record against the job and the reference order
+  task automatic check_record(int subband, string label);
+    if (sel_ctl_rpt_header.subband != SUBBAND_W'(subband) || sel_ctl_rpt_header.abs_slot != seq_sel_abs_slot ||
+        $signed(sel_ctl_rpt_header.exponent) != seq_sel_shift || sel_ctl_rpt_header.sweeps != seq_sel_sweeps ||
+        sel_ctl_rpt_header.no_energy != seq_sel_no_energy || sel_ctl_rpt_header.avg_replaced != seq_sel_restart ||
+        sel_ctl_rpt_header.position != '0 || sel_ctl_rpt_header.position_unknown || sel_ctl_rpt_header.reserved_top != '0 ||
+        sel_ctl_rpt_header.reserved_sweeps != '0) begin
+      $error("%s: report header wrong", label);
+      errors++;
+    end
+    for (int k = 0; k < N_ANT; k++) begin
+      if (sel_ctl_rpt_eigen[k] != 32'(diag_value[order[k]])) begin
+        $error("%s: report eigenvalue %0d is %0d, expected %0d", label, k, $signed(sel_ctl_rpt_eigen[k]),
+               diag_value[order[k]]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run_job(int n_beam, bit write, int start_delay, string label, bit stalled = 1'b0);
     int     done_cycle;
     int     last_write_cycle;
     int     writes;
@@ -270,21 +306,10 @@ module tb_subspace_sel;
         writes++;
         beams_checked++;
       end
-      if (sel_ctl_report_valid) begin
-        reported = 1'b1;
-        if (sel_ctl_report_subband != SUBBAND_W'(subband) || sel_ctl_report_abs_slot != seq_sel_abs_slot ||
-            sel_ctl_report_shift != seq_sel_shift || sel_ctl_report_sweeps != seq_sel_sweeps ||
-            sel_ctl_report_no_energy != seq_sel_no_energy || sel_ctl_report_restart != seq_sel_restart) begin
-          $error("%s: report header wrong", label);
-          errors++;
-        end
-        for (int k = 0; k < N_ANT; k++) begin
-          if (sel_ctl_report_eigenvalues[k] != 32'(diag_value[order[k]])) begin
-            $error("%s: report eigenvalue %0d is %0d, expected %0d", label, k,
-                   $signed(sel_ctl_report_eigenvalues[k]), diag_value[order[k]]);
-            errors++;
-          end
-        end
+      // The new record is offered with the done pulse
+      if (sel_seq_done) begin
+        reported = sel_ctl_rpt_valid;
+        check_record(subband, label);
       end
       if (sel_seq_done) finished = 1'b1;
       @(negedge clk);
@@ -302,7 +327,8 @@ module tb_subspace_sel;
       $error("%s: %0d beam writes, expected %0d", label, writes, write ? N_BEAM : 0);
       errors++;
     end
-    if (write && start_delay < SORT_STAGES && last_write_cycle - done_cycle != SELECT_CYCLES) begin
+    jobs_run++;
+    if (write && !stalled && start_delay < SORT_STAGES && last_write_cycle - done_cycle != SELECT_CYCLES) begin
       $error("%s: last write %0d cycles after done, expected %0d", label,
              last_write_cycle - done_cycle, SELECT_CYCLES);
       errors++;
@@ -357,6 +383,10 @@ module tb_subspace_sel;
   initial begin
     errors = 0;
     beams_checked = 0;
+    jobs_run = 0;
+    reports_taken = 0;
+    ready_wait = 0;
+    ready_hold = 1'b0;
     cycle = 0;
     rst_n = 1'b1;
     #1;
@@ -402,6 +432,70 @@ module tb_subspace_sel;
     run_job(N_BEAM, 1'b0, 1, "no energy");
     run_job(0, 1'b1, 1, "no beams");
 
+    $display("case report_held");
+    begin
+      logic [JAC_A_W-1:0] held_eigen[N_ANT];
+      logic [ABS_SLOT_W-1:0] held_slot;
+      wait (!sel_ctl_rpt_valid);
+      @(negedge clk);
+      ready_hold = 1'b1;
+      random_vectors();
+      random_diagonal();
+      run_job(N_BEAM, 1'b1, 1, "held first");
+      for (int k = 0; k < N_ANT; k++) held_eigen[k] = 32'(diag_value[order[k]]);
+      held_slot = seq_sel_abs_slot;
+      random_vectors();
+      random_diagonal();
+      fork
+        run_job(N_BEAM, 1'b1, 1, "held second", 1'b1);
+        begin
+          // The second job is sorted and started, but writes nothing while the first record is held
+          repeat (SORT_STAGES + 4 * PERIOD) begin
+            @(negedge clk);
+            if (sel_ws_wr_valid || sel_seq_done || !sel_ctl_rpt_valid) begin
+              $error("report held: write %0b done %0b record %0b", sel_ws_wr_valid, sel_seq_done,
+                     sel_ctl_rpt_valid);
+              errors++;
+            end
+            if (sel_ctl_rpt_header.abs_slot != held_slot) begin
+              $error("report held: header changed");
+              errors++;
+            end
+            for (int k = 0; k < N_ANT; k++) begin
+              if (sel_ctl_rpt_eigen[k] != held_eigen[k]) begin
+                $error("report held: eigenvalue %0d changed", k);
+                errors++;
+              end
+            end
+          end
+          ready_hold = 1'b0;
+        end
+      join
+    end
+
+    $display("case soft_reset_with_record");
+    wait (!sel_ctl_rpt_valid);
+    @(negedge clk);
+    ready_hold = 1'b1;
+    random_diagonal();
+    run_job(N_BEAM, 1'b1, 1, "record before soft reset");
+    ctl_all_soft_reset = 1'b1;
+    repeat (8) begin
+      @(negedge clk);
+      if (sel_ctl_quiet || !sel_ctl_rpt_valid) begin
+        $error("soft reset with record: quiet %0b record %0b", sel_ctl_quiet, sel_ctl_rpt_valid);
+        errors++;
+      end
+    end
+    ready_hold = 1'b0;
+    repeat (8) @(negedge clk);
+    if (!sel_ctl_quiet || sel_ctl_rpt_valid) begin
+      $error("soft reset with record: not quiet after the record was taken");
+      errors++;
+    end
+    ctl_all_soft_reset = 1'b0;
+    repeat (2) @(negedge clk);
+
     $display("case soft_reset");
     random_diagonal();
     jac_sel_diag = '0;
@@ -429,6 +523,11 @@ module tb_subspace_sel;
     random_diagonal();
     run_job(N_BEAM, 1'b1, 1, "after soft reset");
 
+    repeat (8) @(negedge clk);
+    if (reports_taken != jobs_run) begin
+      $error("%0d records taken for %0d jobs", reports_taken, jobs_run);
+      errors++;
+    end
     if (errors != 0) $display("TEST FAILED tb_subspace_sel errors=%0d", errors);
     if (errors != 0) $fatal(1, "tb_subspace_sel FAILED: %0d errors", errors);
     $display("tb_subspace_sel PASSED: %0d beams checked, N_ANT %0d", beams_checked, N_ANT);

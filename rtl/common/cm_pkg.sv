@@ -154,6 +154,20 @@ package cm_pkg;
     logic signed [JAC_C_W-1:0] g_im;
   } cm_jac_rot_t;
 
+  // Header beat of an eigenvalue report, whose frame, slot and their flag the report writer fills
+  typedef struct packed {
+    logic [12:0]           reserved_top;
+    logic                  position_unknown;
+    logic                  avg_replaced;
+    logic                  no_energy;
+    logic signed [7:0]     exponent;
+    logic [3:0]            sweeps;
+    logic [1:0]            reserved_sweeps;
+    logic [SUBBAND_W-1:0]  subband;
+    logic [15:0]           position;
+    logic [ABS_SLOT_W-1:0] abs_slot;
+  } cm_report_header_t;
+
   // Load beat: eight consecutive entries of one matrix row
   typedef struct packed {
     logic [5:0]                           row;

@@ -86,7 +86,6 @@ module cm_top
     SRC_EGRESS,
     SRC_COVARIANCE,
     SRC_REPORT,
-    SRC_REPORT_HOLD,
     SRC_COUNT
   } alarm_source_e;
 
@@ -252,17 +251,9 @@ module cm_top
   logic           [                N_ANT-1:0][           CPX_W-1:0]    sel_ws_wr_weights;
 
   logic                                                                sel_rpt_valid;
-  logic           [           ABS_SLOT_W-1:0]                          sel_rpt_abs_slot;
-  logic           [            SUBBAND_W-1:0]                          sel_rpt_subband;
-  logic signed    [                      6:0]                          sel_rpt_shift;
-  logic           [                      3:0]                          sel_rpt_sweeps;
-  logic                                                                sel_rpt_no_energy;
-  logic                                                                sel_rpt_restart;
+  logic                                                                rpt_sel_ready;
+  cm_report_header_t                                                   sel_rpt_header;
   logic           [                N_ANT-1:0][         JAC_A_W-1:0]    sel_rpt_eigenvalues;
-  logic                                                                hold_rpt_valid;
-  logic                                                                rpt_hold_ready;
-  logic           [                     63:0]                          hold_rpt_header;
-  logic           [                N_ANT-1:0][         JAC_A_W-1:0]    hold_rpt_eigen;
 
   // ---------------------------------------------------------------------------
   // CONTROL
@@ -681,40 +672,16 @@ module cm_top
       .sel_ws_wr_bank            (sel_ws_wr_bank),
       .sel_ws_wr_beam            (sel_ws_wr_beam),
       .sel_ws_wr_weights         (sel_ws_wr_weights),
-      .sel_ctl_report_valid      (sel_rpt_valid),
-      .sel_ctl_report_abs_slot   (sel_rpt_abs_slot),
-      .sel_ctl_report_subband    (sel_rpt_subband),
-      .sel_ctl_report_shift      (sel_rpt_shift),
-      .sel_ctl_report_sweeps     (sel_rpt_sweeps),
-      .sel_ctl_report_no_energy  (sel_rpt_no_energy),
-      .sel_ctl_report_restart    (sel_rpt_restart),
-      .sel_ctl_report_eigenvalues(sel_rpt_eigenvalues),
+      .sel_ctl_rpt_valid         (sel_rpt_valid),
+      .ctl_sel_rpt_ready         (rpt_sel_ready),
+      .sel_ctl_rpt_header        (sel_rpt_header),
+      .sel_ctl_rpt_eigen         (sel_rpt_eigenvalues),
       .sel_ctl_quiet             (all_ctl_quiet[QUIET_SELECTOR])
   );
 
   // ---------------------------------------------------------------------------
   // REPORT WRITER
   // ---------------------------------------------------------------------------
-  cm_report_hold #(
-      .N_ANT(N_ANT)
-  ) u_report_hold (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .sel_rpt_valid      (sel_rpt_valid),
-      .sel_rpt_abs_slot   (sel_rpt_abs_slot),
-      .sel_rpt_subband    (sel_rpt_subband),
-      .sel_rpt_shift      (sel_rpt_shift),
-      .sel_rpt_sweeps     (sel_rpt_sweeps),
-      .sel_rpt_no_energy  (sel_rpt_no_energy),
-      .sel_rpt_restart    (sel_rpt_restart),
-      .sel_rpt_eigenvalues(sel_rpt_eigenvalues),
-      .hold_rpt_valid     (hold_rpt_valid),
-      .rpt_hold_ready     (rpt_hold_ready),
-      .hold_rpt_header    (hold_rpt_header),
-      .hold_rpt_eigen     (hold_rpt_eigen),
-      .hold_ctl_alarm     (all_ctl_alarm[SRC_REPORT_HOLD])
-  );
-
   cm_report_axi #(
       .N_ANT(N_ANT)
   ) u_report_axi (
@@ -732,10 +699,10 @@ module cm_top
       .tim_ctl_ul_slot   (tim_ctl_ul_slot),
       .tim_ctl_ul_frame  (tim_ctl_ul_frame),
       .tim_ctl_ul_abs_slot(tim_ctl_ul_abs_slot),
-      .sel_ctl_rpt_valid (hold_rpt_valid),
-      .ctl_sel_rpt_ready (rpt_hold_ready),
-      .sel_ctl_rpt_header(hold_rpt_header),
-      .sel_ctl_rpt_eigen (hold_rpt_eigen),
+      .sel_ctl_rpt_valid (sel_rpt_valid),
+      .ctl_sel_rpt_ready (rpt_sel_ready),
+      .sel_ctl_rpt_header(sel_rpt_header),
+      .sel_ctl_rpt_eigen (sel_rpt_eigenvalues),
       .m_axi_awvalid     (m_axi_awvalid),
       .m_axi_awready     (m_axi_awready),
       .m_axi_awid        (m_axi_awid),
