@@ -17,6 +17,10 @@ class cm_sound_model;
   cm_sound_occasion closed[$];  // occasions taken for a job run
   longint unsigned sequencer_free;  // end of the last job run, earliest and latest
   longint unsigned sequencer_free_late;
+  longint unsigned report_closed_until;  // the report writer's AXI4 port takes nothing before this cycle
+  longint unsigned report_taken;  // the last report record taken by the writer, earliest and latest
+  longint unsigned report_taken_late;
+  int report_slack;  // record offered to record taken, with the port open
   int skipped;  // occasions skipped for want of a bank (no_bank alarms)
   int open_window = 2000;  // first sounding vector to the bank taken at the first drain beat
   int job_slack = 64;  // per job, sequencer and selector hand-offs
@@ -31,6 +35,10 @@ class cm_sound_model;
     foreach (chain[s]) chain[s] = new(n_build, n_beam_build);
     sequencer_free = 0;
     sequencer_free_late = 0;
+    report_closed_until = 0;
+    report_taken = 0;
+    report_taken_late = 0;
+    report_slack = 8 * (n_build / 2 + 1) + 100;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -43,6 +51,8 @@ class cm_sound_model;
     abandon_pending(cycle);
     sequencer_free = 0;
     sequencer_free_late = 0;
+    report_taken = 0;
+    report_taken_late = 0;
   endfunction
 
   // Antenna count change: AVG invalid, contents never used again
@@ -57,6 +67,8 @@ class cm_sound_model;
     abandon_pending(cycle);
     sequencer_free = 0;
     sequencer_free_late = 0;
+    report_taken = 0;
+    report_taken_late = 0;
   endfunction
 
   function void abandon_pending(longint unsigned cycle);
@@ -233,8 +245,15 @@ class cm_sound_model;
         if (waiting != null && timing.slot_start(waiting.live_slot) + 150 > late)
           late = timing.slot_start(waiting.live_slot) + 150;
       end
+      // and for the writer to take the previous job's report record
+      if (early < report_taken + 1) early = report_taken + 1;
+      if (late < report_taken_late + 2) late = report_taken_late + 2;
       early += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
       late += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
+
+      // the record is offered in the cycle after the last weight write
+      report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
+      report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
     end
     set.done_early = early;
     set.done_late = late;

@@ -599,6 +599,8 @@ package cm_tb_pkg;
     int protocol_errors;
     logic [63:0] headers[$];  // first beat of every burst
     logic [31:0] burst_addresses[$];
+    bit stalled;  // awready, wready and bvalid held low
+    longint unsigned stall_cycles;  // cycles with awvalid or wvalid high while stalled
 
     function new(virtual cm_axi_wr_if vif, cm_tb_rng rng);
       this.vif = vif;
@@ -678,14 +680,15 @@ package cm_tb_pkg;
           vif.bvalid <= 1'b0;
           presenting = 1'b0;
         end
-        if (!presenting && responses.size() > 0 && rng.chance(ready_percent)) begin
+        if (stalled && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1)) stall_cycles++;
+        if (!presenting && !stalled && responses.size() > 0 && rng.chance(ready_percent)) begin
           vif.bvalid <= 1'b1;
           vif.bid <= responses[0];
           vif.bresp <= rng.chance(error_percent) ? 2'b10 : 2'b00;
           presenting = 1'b1;
         end
-        vif.awready <= rng.chance(ready_percent);
-        vif.wready  <= rng.chance(ready_percent);
+        vif.awready <= !stalled && rng.chance(ready_percent);
+        vif.wready  <= !stalled && rng.chance(ready_percent);
       end
     endtask
 

@@ -11,6 +11,7 @@ package cm_sound_test_pkg;
   longint unsigned observed_set_done[$];
   longint unsigned observed_avg_start[$];
   int observed_drain_waits;  // cycles with a drain beat offered and not taken
+  int observed_report_waits;  // cycles with the selector's beams held back by an untaken report record
 
   localparam int FULL_SCALE = 32767;
   localparam real TWO_PI = 6.283185307179586;
@@ -517,6 +518,7 @@ package cm_sound_test_pkg;
         "sound_pulse_missing": pulse_case(2);
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
+        "sound_report_stall": report_stall();
         "sound_random": random_slots();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
@@ -923,6 +925,42 @@ package cm_sound_test_pkg;
       wait_done(7);
       expect_live(0, 4);
       expect_live(1, -1);
+      env.check_sound_counters();
+    endtask
+
+    // The report port stalls (awready, wready and bvalid low) from the middle
+    // of job 0 to the middle of job 2 of one occasion, so record 0 waits in the
+    // selector and job 1 holds its weights back until the writer has taken it.
+    // The model moves the job timing by the same rule, and the reports, the
+    // weights on air and the set timing are all checked against it.
+    task report_stall();
+      longint unsigned close;
+      longint unsigned job;
+      env.sounding_at(0, 3);
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.sweeps  = 4'd8;
+      env.new_channel();
+      close = env.model.timing.slot_start(1) + SOUND_CLOSE_GUARD;
+      job = longint'(env.sound.job_cycles(8));
+      env.sound.report_closed_until = close + 2 * job + job / 2;
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      fork
+        begin
+          while (env.sys.cycle < close + job / 2) @(posedge env.sys.clk);
+          env.axi.stalled = 1'b1;
+          while (env.sys.cycle + 1 < env.sound.report_closed_until) @(posedge env.sys.clk);
+          env.axi.stalled = 1'b0;
+        end
+      join_none
+      wait_done(3);
+      expect_live(0, 2);
+      env.checks++;
+      $display("report_stall: port stalled from %0d to %0d, %0d cycles offered into it, beams held %0d cycles",
+               close + job / 2, env.sound.report_closed_until, env.axi.stall_cycles, observed_report_waits);
+      if (observed_report_waits == 0) env.fail("no job waited for an untaken report record");
+      if (env.axi.stall_cycles == 0) env.fail("no report was offered during the stall");
       env.check_sound_counters();
     endtask
 

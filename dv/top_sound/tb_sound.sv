@@ -20,6 +20,9 @@ module tb_sound #(
     if (sys.rst_n === 1'b1 && dut.seq_cov_avg_start === 1'b1) observed_avg_start.push_back(sys.cycle);
     if (sys.rst_n === 1'b1 && dut.mac_cov_drain_valid === 1'b1 && dut.cov_mac_drain_ready !== 1'b1)
       observed_drain_waits++;
+    if (sys.rst_n === 1'b1 && dut.u_subspace_sel.start_pending === 1'b1 && dut.u_subspace_sel.sorted_ready === 1'b1 &&
+        dut.u_subspace_sel.running === 1'b0 && dut.sel_rpt_valid === 1'b1)
+      observed_report_waits++;
   end
 
   // ---------------------------------------------------------------------------
