@@ -34,30 +34,31 @@ module cm_cov_store_avg
   localparam int unsigned TREE_LAT = 5;  // write-back to trace
   localparam int unsigned DIFF_W = MAC_ACC_W + 2;
 
-  logic        [PASS_LAT+TREE_LAT-1:0]             valid_pipe;
-  logic        [       WORD_IDX_W-1:0]             word_pipe    [PASS_LAT];
-  logic        [            LANES-1:0]             diag_pipe    [PASS_LAT];
-  logic                                            written_s1;
-  logic                                            written_s2;
-  logic        [            LANES-1:0][LANE_W-1:0] acc_s2;
-  logic        [            LANES-1:0][LANE_W-1:0] avg_s2;
-  logic signed [           DIFF_W-1:0]             diff_s3      [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             base_s3      [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             step_s4      [   LANES] [2];
-  logic signed [        MAC_ACC_W-1:0]             base_s4      [   LANES] [2];
-  logic signed [          TRACE_W-1:0]             tree_s6      [       8];
-  logic signed [          TRACE_W-1:0]             tree_s7      [       4];
-  logic signed [          TRACE_W-1:0]             tree_s8      [       2];
-  logic signed [          TRACE_W-1:0]             tree_s9;
-  logic signed [        MAC_ACC_W-1:0]             avg_operand  [   LANES] [2];
-  logic signed [           DIFF_W-1:0]             diff_next    [   LANES] [2];
-  logic                                            round_s4     [   LANES] [2];  // rounding bit d[k-1]
-  logic        [            LANES-1:0][LANE_W-1:0] write_next;
-  logic signed [          TRACE_W-1:0]             tree_s6_next [       8];
-  logic signed [          TRACE_W-1:0]             tree_s7_next [       4];
-  logic signed [          TRACE_W-1:0]             tree_s8_next [       2];
-  logic signed [          TRACE_W-1:0]             tree_s9_next;
-  logic signed [          TRACE_W-1:0]             trace_next;
+  logic [PASS_LAT+TREE_LAT-1:0] valid_pipe;
+  logic [WORD_IDX_W-1:0] word_pipe[PASS_LAT];
+  logic [LANES-1:0] diag_pipe[PASS_LAT];
+  logic written_s1;
+  logic written_s2;
+  logic [LANES-1:0][LANE_W-1:0] acc_s2;
+  logic [LANES-1:0][LANE_W-1:0] avg_s2;
+  logic signed [DIFF_W-1:0] diff_s3[LANES][2];
+  logic signed [MAC_ACC_W-1:0] base_s3[LANES][2];
+  logic signed [MAC_ACC_W-1:0] step_s4[LANES][2];
+  logic signed [MAC_ACC_W-1:0] base_s4[LANES][2];
+  logic signed [TRACE_W-1:0] tree_s6[8];
+  logic signed [TRACE_W-1:0] tree_s7[4];
+  logic signed [TRACE_W-1:0] tree_s8[2];
+  logic signed [TRACE_W-1:0] tree_s9;
+  logic signed [MAC_ACC_W-1:0] avg_operand[LANES][2];
+  logic signed [DIFF_W-1:0] diff_next[LANES][2];
+  (* keep *) logic [3:0] shift_copy[LANES];  // k, or 0 when AVG is replaced
+  logic round_s4[LANES][2];  // rounding bit d[k-1]
+  logic [LANES-1:0][LANE_W-1:0] write_next;
+  logic signed [TRACE_W-1:0] tree_s6_next[8];
+  logic signed [TRACE_W-1:0] tree_s7_next[4];
+  logic signed [TRACE_W-1:0] tree_s8_next[2];
+  logic signed [TRACE_W-1:0] tree_s9_next;
+  logic signed [TRACE_W-1:0] trace_next;
 
   assign write_valid = valid_pipe[PASS_LAT-1];
   assign write_word  = word_pipe[PASS_LAT-1];
@@ -116,7 +117,7 @@ module cm_cov_store_avg
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned part = 0; part < 2; part++) begin
           step_s4[lane][part]  <= MAC_ACC_W'(diff_s3[lane][part] >>> shift_copy[lane]);
-          round_s4[lane][part] <= (shift_copy[lane] != '0) && diff_s3[lane][part][6'(shift_copy[lane])-6'd1];
+          round_s4[lane][part] <= (shift_copy[lane] != '0) && diff_s3[lane][part][{2'b00, shift_copy[lane]-4'd1}];
           base_s4[lane][part]  <= base_s3[lane][part];
         end
       end
@@ -143,8 +144,6 @@ module cm_cov_store_avg
   // (d + 2^(k-1)) >>> k = (d >>> k) + d[k-1], and the bit goes in as the carry of the write-back sum, so no
   // rounding adder is needed. The shift is registered while the pass issues, one copy for each lane, so that
   // the fanout of its bits stays out of the shifters.
-  (* keep *) logic [3:0] shift_copy[LANES];
-
   always_ff @(posedge clk) begin
     if (issue) begin
       for (int unsigned lane = 0; lane < LANES; lane++) shift_copy[lane] <= replace ? '0 : k;
