@@ -184,9 +184,9 @@ Live weights, their activation cycle and the reports in full are checked in the 
   every later beam bit for bit, with the eigenvalues of every report.
 * ``sound_every_slot``, ``sound_d4_alternate`` and ``sound_d_lowered`` check activation order and bank ownership.
 * ``sound_random`` commits random output shifts, beam counts and delays while sets are live.
-* ``sound_report_stall`` holds ``awready``, ``wready`` and ``bvalid`` low from the middle of the first job of an
-  occasion to the middle of the third. The first record waits in the selector, the second job holds its weights
-  back until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
+* ``sound_report_stall`` holds ``awready``, ``wready`` and ``bvalid`` low for two job lengths from the middle of
+  the first job of an occasion. The first record waits in the selector, the second job holds its weights back
+  until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no job waited.
 
 No test commits a new output shift and beam count 3 cycles before a slot boundary with the last vectors of the

@@ -928,8 +928,8 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // The report port stalls (awready, wready and bvalid low) from the middle
-    // of job 0 to the middle of job 2 of one occasion, so record 0 waits in the
+    // The report port stalls (awready, wready and bvalid low) for two job
+    // lengths from the middle of job 0 of one occasion, so record 0 waits in the
     // selector and job 1 holds its weights back until the writer has taken it.
     // The model moves the job timing by the same rule, and the reports, the
     // weights on air and the set timing are all checked against it.
