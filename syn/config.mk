@@ -1,13 +1,16 @@
 CM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 CM_PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 
+# The UL16 build is laid out one unit at a time, with the unit named by PNR_UNIT.
+PNR_UNIT ?= cm_top
+
 export PLATFORM = asap7
-export DESIGN_NAME = cm_top
-export DESIGN_NICKNAME = cm_top_ul16
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)_ul16
 
 # DESIGN
+# The netlist comes from synthesis at UL16 sizes. The sources are named for completeness only.
 export VERILOG_FILES = $(addprefix $(CM_ROOT)/,$(shell grep -v '^ *$$' $(CM_ROOT)/rtl/cm_top.f))
-export VERILOG_TOP_PARAMS = N_ANT 16 N_BEAM 4 TRX_EN 0
 export SDC_FILE = $(CM_ROOT)/syn/cm_top.sdc
 
 # CORNERS
@@ -17,8 +20,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
-# The RAM wrappers pick these for the UL16 build (elastic buffer, egress
-# buffer, covariance banks). The macros have one Liberty corner only.
+# The RAM wrappers pick these for the UL16 build (elastic buffer, egress buffer, covariance
+# banks). The macros have one Liberty corner only.
 CM_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -30,6 +33,10 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# TIMING REPAIR
+# A small hold margin keeps the fast corner positive after routing changes the wires.
+export HOLD_SLACK_MARGIN = 20
 
 # HOOKS
 export PRE_FLOORPLAN_TCL = $(CM_ROOT)/syn/reset_untimed.tcl
