@@ -1,9 +1,18 @@
 # ARGUMENTS
-# output folder, design file list, top module, NAME=VALUE parameters of the top
+# output folder, design file list, top module, then NAME=VALUE parameters of the top and the
+# names of modules that are kept as black boxes
 set out_dir [lindex $argv 0]
 set file_list [lindex $argv 1]
 set top [lindex $argv 2]
-set params [lrange $argv 3 end]
+set params {}
+set boxes {}
+foreach word [lrange $argv 3 end] {
+  if {[string first = $word] >= 0} {
+    lappend params $word
+  } else {
+    lappend boxes $word
+  }
+}
 file mkdir $out_dir
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -25,6 +34,10 @@ set_port_buffer BUFx2_ASAP7_75t_R
 set_thread_count $threads
 set_design_rules -same_polarity
 
+# Data nets that fan out to many registers get their buffer trees here rather than in layout,
+# so that the written netlist can be timed on its own.
+set_layout_estimate -figures {pin_trees 16}
+
 # DESIGN
 set sources {}
 set list_file [open $file_list]
@@ -39,6 +52,9 @@ close $list_file
 set read_args [list -top $top -ignore_assertions]
 foreach param $params {
   lappend read_args -parameter $param
+}
+foreach box $boxes {
+  lappend read_args -blackbox $box
 }
 read_rtl {*}$read_args {*}$sources
 link_design $top

@@ -2,7 +2,9 @@ SYN_DIR := $(BUILD)/synth
 PNR_DIR := $(abspath $(SYN_DIR)/pnr)
 EQ_DIR := $(abspath $(SYN_DIR)/eqcheck)
 GATE_DIR := $(SYN_DIR)/gate
-SYN_THREADS ?= $(JOBS)
+SYN_THREADS ?= 2
+PNR_CORES ?= 3
+EQ_BUDGET_S ?= 1200
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -14,91 +16,164 @@ ASAP7_SS_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fakeregfile*.lib))
 
-# The whole UL64 design is too large for one run (UL16 alone is a million cells). UL64 is built unit
-# by unit at UL64 sizes, and the MAC, Jacobi and eigenvector arrays by their repeated element, which
-# is the same at every size but for the MAC row tree.
-UNITS_ul64 := cm_control cm_timing cm_ingress cm_egress cm_job_seq cm_normalizer cm_cov_store \
-  cm_subspace_sel cm_report_hold cm_report_axi cm_mac_sched cm_mac_row cm_mac_cell cm_mac_drain \
-  cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc cm_weight_store
-UNIT_PARAMS_cm_control := N_ANT=64 N_BEAM=16 TRX_EN=0
-UNIT_PARAMS_cm_timing := TRX_EN=0
-UNIT_PARAMS_cm_ingress := N_ANT=64
-UNIT_PARAMS_cm_egress := N_BEAM=16
-UNIT_PARAMS_cm_normalizer := N_ANT=64
-UNIT_PARAMS_cm_cov_store := N_ANT=64
-UNIT_PARAMS_cm_subspace_sel := N_ANT=64 N_BEAM=16
-UNIT_PARAMS_cm_report_hold := N_ANT=64
-UNIT_PARAMS_cm_report_axi := N_ANT=64
-UNIT_PARAMS_cm_mac_row := N_COL=32
-UNIT_PARAMS_cm_mac_cell := N_ANT=64 ROW=15 COL=31
-UNIT_PARAMS_cm_mac_drain := N_ANT=64
-UNIT_PARAMS_cm_jacobi_proc := ROW_BLOCK=0 COL_BLOCK=1
-UNIT_PARAMS_cm_eigvec_proc := ROW_BLOCK=0 COL_BLOCK=1
-UNIT_PARAMS_cm_weight_store := N_ANT=64 N_BEAM=16
+# UNITS
+# Every unit is synthesized alone at UL64 sizes, from the same constraints as the top. The MAC,
+# Jacobi and eigenvector arrays are synthesized as their shell (sequencing, exchange, scheduler and
+# drain) with the repeated element as a black box, and each element on its own. The top is
+# synthesized as glue, with the units as black boxes.
+UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc
+UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_hold cm_report_axi cm_job_seq \
+  cm_normalizer cm_cov_store cm_subspace_sel cm_weight_store
+UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array
+UNITS_ul64 := $(UNITS_WHOLE) $(UNITS_SHELL) $(UNITS_ARRAY_ELEMENTS) cm_top
 
-.PHONY: synth synth-ul16 synth-ul64 pnr pnr-report eqcheck gate-reset
+# Top parameters that each unit takes from the build, and fixed ones
+UNIT_TAKES_cm_control := N_ANT N_BEAM TRX_EN
+UNIT_TAKES_cm_timing := TRX_EN
+UNIT_TAKES_cm_ingress := N_ANT
+UNIT_TAKES_cm_egress := N_BEAM
+UNIT_TAKES_cm_report_hold := N_ANT
+UNIT_TAKES_cm_report_axi := N_ANT
+UNIT_TAKES_cm_normalizer := N_ANT
+UNIT_TAKES_cm_cov_store := N_ANT
+UNIT_TAKES_cm_subspace_sel := N_ANT N_BEAM
+UNIT_TAKES_cm_weight_store := N_ANT N_BEAM
+UNIT_TAKES_cm_mac_array := N_ANT N_BEAM
+UNIT_TAKES_cm_jacobi_array := N_ANT
+UNIT_TAKES_cm_eigvec_array := N_ANT
+UNIT_TAKES_cm_mac_cell := N_ANT
+UNIT_TAKES_cm_top := N_ANT N_BEAM TRX_EN
+UNIT_FIXED_cm_control := N_ALARM_SRC=8 N_QUIET=12
+UNIT_FIXED_cm_mac_cell = ROW=$(UNIT_LAST_ROW_$(1)) COL=$(UNIT_LAST_COL_$(1))
+UNIT_FIXED_cm_jacobi_proc := ROW_BLOCK=0 COL_BLOCK=1
+UNIT_FIXED_cm_eigvec_proc := ROW_BLOCK=0 COL_BLOCK=1
+UNIT_N_COL_ul64 := 32
+UNIT_N_COL_ul16 := 8
+UNIT_LAST_ROW_ul64 := 15
+UNIT_LAST_ROW_ul16 := 3
+UNIT_LAST_COL_ul64 := 31
+UNIT_LAST_COL_ul16 := 7
+UNIT_FIXED_cm_mac_row = N_COL=$(UNIT_N_COL_$(1))
 
-# SYNTHESIS
-synth: synth-ul16 synth-ul64
-	@for dir in $(SYN_DIR)/ul16 $(wildcard $(SYN_DIR)/ul64/*); do \
-	  awk -v name=$$dir '/^worst slack/ && wns == "" {wns = $$3} /^tns/ {tns = $$2} /cells$$/ {cells = $$1; area = $$2} \
-	    END {printf "%-40s cells %9d area %11.1f worst_slack %9.1f tns %12.1f\n", name, cells, area, wns, tns}' \
-	    $$dir/slack.rpt $$dir/cells.rpt; \
-	  grep -h "\[FLOW-040\]" $$dir/gatesyn.log | sed 's/.*FLOW-040\] /  layout estimate: /'; done
+UNIT_BOXES_cm_mac_array := cm_mac_cell cm_mac_row
+UNIT_BOXES_cm_jacobi_array := cm_jacobi_proc cm_jacobi_proc_pair
+UNIT_BOXES_cm_eigvec_array := cm_eigvec_proc
+UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
+
+# $(1) unit, $(2) build
+UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =, ,$(param))),$(UNIT_TAKES_$(1))),$(param))) \
+  $(call UNIT_FIXED_$(1),$(2))
+UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(UNIT_BOXES_$(1))
+
+.PHONY: synth synth-ul16 synth-ul64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
 
 RTL_SOURCES = $(shell cat $(RTL_F))
+.PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
+SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc syn/time_netlist.tcl tools/syn_cm_top.tcl tools/synth.mk
 
-synth-ul16: $(SYN_DIR)/ul16/netlist.v
+# SYNTHESIS
+# A unit fails where its run relaxed the clock to reach a path (FLOW-042) or where the written
+# netlist misses setup. Worst slack is that of the netlist timed alone; the estimate after
+# buffering is the figure of FLOW-040.
+synth: synth-ul64
+	@status=0; \
+	printf '%-20s %9s %9s %11s %8s %9s  %s\n' unit cells "slack ps" "tns ps" estimate "reset ps" "worst data path"; \
+	for unit in $(UNITS_ul64); do \
+	  dir=$(SYN_DIR)/ul64/$$unit; \
+	  cells=$$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' $$dir/gatesyn.log | head -1); \
+	  estimate=$$(sed -n 's/.*\[FLOW-040\].* met with \([0-9.]*\) ps.*/\1/p; s/.*\[FLOW-040\].* missed by \([0-9.]*\) ps.*/-\1/p' \
+	    $$dir/gatesyn.log | head -1); \
+	  read -r slack tns path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$6, $$10 "->" $$12}' $$dir/sta.rpt)"; \
+	  reset=$$(awk '/^setup reset worst_slack/ {print $$4}' $$dir/sta.rpt); \
+	  flag=""; \
+	  if grep -q "FLOW-042" $$dir/gatesyn.log; then flag="RELAXED"; status=1; fi; \
+	  if [ -z "$$slack" ] || [ -z "$$cells" ]; then flag="$$flag NOREPORT"; status=1; \
+	  elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then flag="$$flag FAIL"; status=1; fi; \
+	  printf '%-20s %9s %9s %11s %8s %9s  %s %s\n' $$unit "$$cells" "$$slack" "$$tns" "$$estimate" "$$reset" "$$path" "$$flag"; \
+	done; exit $$status
 
-$(SYN_DIR)/ul16/netlist.v: $(RTL_SOURCES) syn/cm_top.sdc tools/syn_cm_top.tcl
-	@mkdir -p $(SYN_DIR)/ul16
-	SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(SYN_DIR)/ul16 $(RTL_F) cm_top $(PARAMS_ul16) \
-	  > $(SYN_DIR)/ul16/gatesyn.log 2>&1
+synth-ul64: $(foreach unit,$(UNITS_ul64),$(SYN_DIR)/ul64/$(unit)/sta.rpt)
+synth-ul16-units: $(foreach unit,$(PNR_UNITS),$(SYN_DIR)/ul16/$(unit)/netlist.v)
 
-synth-ul64: $(addprefix $(SYN_DIR)/ul64/,$(addsuffix /netlist.v,$(UNITS_ul64)))
+$(SYN_DIR)/ul64/%/netlist.v: $(SYN_INPUTS)
+	$(call SYNTH_UNIT,$*,ul64)
 
-$(SYN_DIR)/ul64/%/netlist.v: FORCE
-	@mkdir -p $(@D)
-	SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) $* $(UNIT_PARAMS_$*) > $(@D)/gatesyn.log 2>&1
+$(SYN_DIR)/ul16/%/netlist.v: $(SYN_INPUTS)
+	$(call SYNTH_UNIT,$*,ul16)
 
-FORCE:
-
-# LAYOUT
-ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS) \
-  OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/ul16/netlist.v)
-
-pnr: synth-ul16
-	rm -rf $(PNR_DIR)
-	$(ORFS_MAKE) finish > $(SYN_DIR)/pnr.log 2>&1
-	@$(PNR_SUMMARY)
-
-pnr-report:
-	@$(PNR_SUMMARY)
-
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/cm_top_ul16/base
-define PNR_SUMMARY
-head -4 $(PNR_REPORTS)/6_corners.rpt
-echo "router DRC violations: $$(grep -c "violation type" $(PNR_REPORTS)/5_route_drc.rpt 2>/dev/null)"
-grep -h "Design area" $(PNR_DIR)/logs/asap7/cm_top_ul16/base/6_report.log
+# $(1) unit, $(2) build
+define SYNTH_UNIT
+@mkdir -p $(@D)
+DESIGN_NAME=$(1) SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) $(1) \
+  $(call UNIT_WORDS,$(1),$(2)) > $(@D)/gatesyn.log 2>&1
 endef
 
+$(SYN_DIR)/ul64/%/sta.rpt: $(SYN_DIR)/ul64/%/netlist.v
+	$(TIME_NETLIST)
+
+$(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v
+	$(TIME_NETLIST)
+
+define TIME_NETLIST
+@DESIGN_NAME=$* TIME_NETLIST=$< TIME_SDC=syn/cm_top.sdc TIME_REPORT=$@ \
+	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -no_splash -exit syn/time_netlist.tcl > $(@D)/sta.log 2>&1
+endef
+
+# Whole UL16 design, for the gate-level tests
+synth-ul16: $(SYN_DIR)/ul16/cm_top_whole/netlist.v
+
+$(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
+	@mkdir -p $(@D)
+	DESIGN_NAME=cm_top SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) cm_top $(PARAMS_ul16) \
+	  > $(@D)/gatesyn.log 2>&1
+
+# LAYOUT
+# Every UL16 unit is laid out alone from syn/config.mk, with the unit named by PNR_UNIT. The
+# netlist and constraints go in as the flow's synthesis results, so that no stage is redone.
+PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_hold cm_report_axi cm_egress cm_ingress \
+  cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_eigvec_array cm_jacobi_array
+
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)_ul16/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)_ul16/base
+
+ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$(PNR_EXE) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-report:
+	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%: $(SYN_DIR)/ul16/%/netlist.v
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(call pnr_results,$*)
+	cp $< $(call pnr_results,$*)/1_2_yosys.v
+	cp syn/cm_top.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	$(call ORFS_MAKE,$*) finish > $(PNR_DIR)/$*.log 2>&1
+
 # EQUIVALENCE
-# The reference and the netlist lie one folder below the folder the check runs in. An x of the
-# reference (a FIFO read past its last entry, see ref.findings) lets any netlist value pass.
-eqcheck: synth-ul16
-	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	cp $(SYN_DIR)/ul16/netlist.v $(EQ_DIR)/in/net.v
-	cp -r $(SYN_DIR)/ul16/stages $(EQ_DIR)/in/stages
-	gatesyn ref --top $(TOP) $(addprefix -G ,$(PARAMS_ul16)) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  --ignore-assertions -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(RTL_F) \
-	  > $(EQ_DIR)/ref.log 2>&1
+# Each routed unit netlist is proved against its RTL. The reference and the netlist lie one folder
+# below the folder the check runs in. An x of the reference (a FIFO read past its last entry, see
+# ref.findings) lets any netlist value pass.
+eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
+
+eqcheck-%:
+	rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
+	cp $(call pnr_results,$*)/6_final.v $(EQ_DIR)/$*/in/net.v
+	cp -r $(SYN_DIR)/ul16/$*/stages $(EQ_DIR)/$*/in/stages
+	gatesyn ref --top $* $(addprefix -G ,$(call UNIT_PARAMS,$*,ul16)) \
+	  $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  --ignore-assertions -o $(EQ_DIR)/$*/in/ref.v --findings $(EQ_DIR)/$*/in/ref.findings -f $(RTL_F) \
+	  > $(EQ_DIR)/$*/ref.log 2>&1
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$(TOP)'" \
-	  "verilog_design2_top: '$(TOP)'" \
+	  "verilog_design1_top: '$*'" \
+	  "verilog_design2_top: '$*'" \
 	  "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)'))]" \
 	  "mode: replace" \
 	  "reset: {rst_n: 0}" \
@@ -107,15 +182,28 @@ eqcheck: synth-ul16
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
-	  "budget_wall_s: 3000" \
+	  "budget_wall_s: $(EQ_BUDGET_S)" \
 	  "report_json: eqcheck.json" \
-	  > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-	  tail -5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
+	  > $(EQ_DIR)/$*/job.yaml
+	cd $(EQ_DIR)/$* && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  tail -3 eqcheck.log; echo "eqcheck $* exit $$status"; exit $$status
 
-# GATE-LEVEL RESET TEST
-gate-reset: synth-ul16
-	@mkdir -p $(GATE_DIR)
-	poppy sim --timescale 1ns/1ps -nospecify -f rtl/cm_macros_sim.f $(ASAP7_CELL_MODELS) $(SYN_DIR)/ul16/netlist.v \
-	  -f dv/gate/tb_gate.f --top tb_gate_reset --seed 1 > $(GATE_DIR)/gate_reset.log 2>&1; status=$$?; \
+# GATE-LEVEL TESTS
+# The whole UL16 netlist runs under dv/gate/cm_top_gate.sv, which gives it the parameters of the
+# RTL top, so the top-level testbench runs on it unchanged. Cells have no delays and every
+# register starts at x.
+GATE_NETLIST := $(GATE_DIR)/cm_top_netlist.v
+GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify -f rtl/cm_macros_sim.f $(ASAP7_CELL_MODELS) $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(SYN_DIR)/ul16/cm_top_whole/netlist.v
+	@mkdir -p $(@D)
+	sed 's/^module cm_top\b/module cm_top_netlist/' $< > $@
+
+gate-reset: $(GATE_NETLIST)
+	$(GATE_SIM) -f dv/gate/tb_gate.f --top tb_gate_reset --seed 1 > $(GATE_DIR)/gate_reset.log 2>&1; status=$$?; \
 	  tail -3 $(GATE_DIR)/gate_reset.log; exit $$status
+
+gate-test: $(GATE_NETLIST)
+	$(GATE_SIM) -f dv/gate/tb_top_gate.f --top tb --seed 1 +define+CM_N_ANT=16 +TEST=full_load +SEED=amber \
+	  > $(GATE_DIR)/gate_full_load.log 2>&1; status=$$?; \
+	  tail -3 $(GATE_DIR)/gate_full_load.log; exit $$status
