@@ -29,7 +29,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
-export CORE_UTILIZATION = 45
+# Pins take every track, because the wide buses of the unit ports outnumber the slots of
+# every second track on the smaller dies. The eigenvector processor has 9,000 port bits
+# for 42,000 cells, so it gets a larger die.
+CM_UTILIZATION_cm_eigvec_proc = 30
+export CORE_UTILIZATION = $(or $(CM_UTILIZATION_$(PNR_UNIT)),45)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
