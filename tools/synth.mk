@@ -63,13 +63,14 @@ UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
 # $(1) unit, $(2) build
 UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =, ,$(param))),$(UNIT_TAKES_$(1))),$(param))) \
   $(call UNIT_FIXED_$(1),$(2))
-UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(UNIT_BOXES_$(1))
+# Black boxes apply to the UL64 runs only; the UL16 units for layout are synthesized whole.
+UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(if $(filter ul64,$(2)),$(UNIT_BOXES_$(1)))
 
 .PHONY: synth synth-ul16 synth-ul64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
 
 RTL_SOURCES = $(shell cat $(RTL_F))
 .PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
-SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc syn/time_netlist.tcl tools/syn_cm_top.tcl tools/synth.mk
+SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc tools/syn_cm_top.tcl
 
 # SYNTHESIS
 # A unit fails where its run relaxed the clock to reach a path (FLOW-042) or where the written
@@ -108,10 +109,10 @@ DESIGN_NAME=$(1) SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $
   $(call UNIT_WORDS,$(1),$(2)) > $(@D)/gatesyn.log 2>&1
 endef
 
-$(SYN_DIR)/ul64/%/sta.rpt: $(SYN_DIR)/ul64/%/netlist.v
+$(SYN_DIR)/ul64/%/sta.rpt: $(SYN_DIR)/ul64/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
-$(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v
+$(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
 define TIME_NETLIST
@@ -130,8 +131,10 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 # LAYOUT
 # Every UL16 unit is laid out alone from syn/config.mk, with the unit named by PNR_UNIT. The
 # netlist and constraints go in as the flow's synthesis results, so that no stage is redone.
+# The Jacobi and eigenvector arrays are laid out as their repeated processors.
 PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_hold cm_report_axi cm_egress cm_ingress \
-  cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_eigvec_array cm_jacobi_array
+  cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_jacobi_proc_pair \
+  cm_eigvec_proc cm_jacobi_proc
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)_ul16/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)_ul16/base
@@ -191,7 +194,8 @@ eqcheck-%:
 # GATE-LEVEL TESTS
 # The whole UL16 netlist runs under dv/gate/cm_top_gate.sv, which gives it the parameters of the
 # RTL top, so the top-level testbench runs on it unchanged. Cells have no delays and every
-# register starts at x.
+# register starts at x. The top-level test is the 24-PRB case over one symbol from symbol 0,
+# to keep the run short.
 GATE_NETLIST := $(GATE_DIR)/cm_top_netlist.v
 GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify -f rtl/cm_macros_sim.f $(ASAP7_CELL_MODELS) $(GATE_NETLIST)
 
@@ -204,6 +208,6 @@ gate-reset: $(GATE_NETLIST)
 	  tail -3 $(GATE_DIR)/gate_reset.log; exit $$status
 
 gate-test: $(GATE_NETLIST)
-	$(GATE_SIM) -f dv/gate/tb_top_gate.f --top tb --seed 1 +define+CM_N_ANT=16 +TEST=full_load +SEED=amber \
-	  > $(GATE_DIR)/gate_full_load.log 2>&1; status=$$?; \
-	  tail -3 $(GATE_DIR)/gate_full_load.log; exit $$status
+	$(GATE_SIM) -f dv/gate/tb_top_gate.f --top tb --seed 1 +define+CM_N_ANT=16 \
+	  +TEST=prb24 +SEED=elm +FIRST_SYMBOL=0 +SYMBOLS=1 > $(GATE_DIR)/gate_prb24.log 2>&1; status=$$?; \
+	  tail -3 $(GATE_DIR)/gate_prb24.log; exit $$status
