@@ -17,6 +17,18 @@ proc path_kind {path_end} {
   return data
 }
 
+# The first pin of a path after the clock port, which is the launching register's clock pin
+# or a data input
+proc path_start {path_end} {
+  foreach pin [lreverse [[$path_end path] pins]] {
+    set name [get_full_name $pin]
+    if {$name ne "clk"} {
+      return $name
+    }
+  }
+  return clk
+}
+
 set report [open $::env(TIME_REPORT) w]
 foreach {check min_max} {setup max hold min} {
   foreach kind {data reset} {
@@ -31,7 +43,7 @@ foreach {check min_max} {setup max hold min} {
     set slack [sta::time_sta_ui [$path_end slack]]
     if {$worst($kind) eq "" || $slack < $worst($kind)} {
       set worst($kind) $slack
-      set from($kind) [get_full_name [lindex [[$path_end path] pins] end]]
+      set from($kind) [path_start $path_end]
       set to($kind) [get_full_name [$path_end pin]]
     }
   }
