@@ -115,8 +115,11 @@ $(SYN_DIR)/ul64/%/sta.rpt: $(SYN_DIR)/ul64/%/netlist.v syn/time_netlist.tcl
 $(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
+# The netlist reader of OpenSTA takes no parameters on instances, which only the black boxes of
+# the array shells and the top glue carry. Paths through a black box are not timed.
 define TIME_NETLIST
-@DESIGN_NAME=$* TIME_NETLIST=$< TIME_SDC=syn/cm_top.sdc TIME_REPORT=$@ \
+@perl -pe 's/^(\s*\w+) #\((?:[^()]|\((?:[^()])*\))*\) /$$1 /' $< > $(@D)/netlist_sta.v
+@DESIGN_NAME=$* TIME_NETLIST=$(@D)/netlist_sta.v TIME_SDC=syn/cm_top.sdc TIME_REPORT=$@ \
 	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -no_splash -exit syn/time_netlist.tcl > $(@D)/sta.log 2>&1
 endef
 
