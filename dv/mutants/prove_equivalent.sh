@@ -32,15 +32,30 @@ indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["NEW"]
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
-  sources="$out/macro_boxes.sv $(for f in $files; do printf '%s ' "$root/$f"; done)"
+  # A file named box:PATH is an unmutated submodule, read as an empty box with its ports on both sides
+  sources="$out/macro_boxes.sv"
+  for f in $files; do
+    case $f in
+      box:*)
+        python3 - "$root/${f#box:}" "$dir/$(basename "${f#box:}" .sv)_box.sv" <<'PY'
+import pathlib, re, sys
+header = re.search(r"module\s+\w+.*?\);", pathlib.Path(sys.argv[1]).read_text(), re.S).group(0)
+pathlib.Path(sys.argv[2]).write_text("(* blackbox *)\n" + header + "\nendmodule\n")
+PY
+        sources="$sources $dir/$(basename "${f#box:}" .sv)_box.sv" ;;
+      *) sources="$sources $root/$f" ;;
+    esac
+  done
   parameters=""
   [ "$params" = "-" ] || parameters="-G $params"
   for side in gold gate; do
     printf '[%s]\nread_slang %s %s/%s.sv --top %s %s\nprep -top %s\n\n' \
       "$side" "$sources" "$dir" "$side" "$top" "$parameters" "$top"
   done > "$dir/$id.eqy"
-  printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$dir/$id.eqy"
-  if (cd "$dir" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"; then
+  # PDR proves each partition for every reachable state, and its structural hashing makes the many unchanged
+  # adder partitions cheap, where SAT induction took seconds on each of them
+  printf '[strategy pdr]\nuse sby\nengine abc pdr\ndepth 5\n' >> "$dir/$id.eqy"
+  if (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${EQY_JOBS:-2}" -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"; then
     echo "$id equivalent (eqy)"
   else
     echo "$id not proved, see $dir/eqy.log"
