@@ -608,6 +608,12 @@ package cm_sound_test_pkg;
       wait_done(4);
       set = set_of(0);
       if (set != null) $display("sweeps10: model predicts deadline %0b, live at slot %0d", set.deadline, set.live_slot);
+
+      // D = 2 must hold here, so a predicted deadline fails the test even when the design matches the model
+      if (set == null || set.deadline || set.live_slot != set.occasion + 2) begin
+        $error("sweeps10: the set of slot 0 does not go live at slot 2 without a deadline alarm");
+        env.failures++;
+      end
       env.check_sound_counters();
     endtask
 
