@@ -233,6 +233,28 @@ top_random_config_FILES := dv/top/sim.f
 top_random_config_TOP := tb
 top_random_config_SEED := 1
 top_random_config_ARGS := --timescale 1ns/1ps +TEST=random_config +SEED=oak
+TESTS += top_zero_weights
+top_zero_weights_FILES := dv/top/sim.f
+top_zero_weights_TOP := tb
+top_zero_weights_SEED := 1
+top_zero_weights_ARGS := --timescale 1ns/1ps +TEST=zero_weights +SEED=amber
+TESTS += top_commit_live_before top_commit_live_near top_commit_gap top_pulse_late_cut
+top_commit_live_before_FILES := dv/top/sim.f
+top_commit_live_before_TOP := tb
+top_commit_live_before_SEED := 1
+top_commit_live_before_ARGS := --timescale 1ns/1ps +TEST=commit_live_before +SEED=heath
+top_commit_live_near_FILES := dv/top/sim.f
+top_commit_live_near_TOP := tb
+top_commit_live_near_SEED := 1
+top_commit_live_near_ARGS := --timescale 1ns/1ps +TEST=commit_live_near +SEED=heath
+top_commit_gap_FILES := dv/top/sim.f
+top_commit_gap_TOP := tb
+top_commit_gap_SEED := 1
+top_commit_gap_ARGS := --timescale 1ns/1ps +TEST=commit_gap +SEED=hazel
+top_pulse_late_cut_FILES := dv/top/sim.f
+top_pulse_late_cut_TOP := tb
+top_pulse_late_cut_SEED := 1
+top_pulse_late_cut_ARGS := --timescale 1ns/1ps +TEST=pulse_late_cut +SEED=mist
 TESTS += top_commit_before
 top_commit_before_FILES := dv/top/sim.f
 top_commit_before_TOP := tb
@@ -515,3 +537,18 @@ TESTS += ingress_cases
 ingress_cases_FILES := dv/ingress/tb_ingress_cases.f
 ingress_cases_TOP := tb_ingress_cases
 ingress_cases_SEED := 1
+
+# SOAK: random activation over thousands of slots on UL16. CI runs the short seed, make soak the others.
+TESTS += sound_soak_ul16_short
+sound_soak_ul16_short_FILES := dv/top_sound/tb_sound.f
+sound_soak_ul16_short_TOP := tb_sound
+sound_soak_ul16_short_SEED := 1
+sound_soak_ul16_short_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_soak +SEED=quince +SLOTS=60
+
+SOAK_TESTS := soak_ul16_30k_alder soak_ul16_30k_rowan soak_ul16_30k_hornbeam soak_ul16_30k_linden \
+  soak_ul16_15k_sorrel soak_ul16_15k_teasel soak_ul16_15k_yarrow soak_ul16_15k_vetch
+$(foreach t,$(filter soak_ul16_30k_%,$(SOAK_TESTS)),$(eval $(t)_ARGS := +SLOTS=350))
+$(foreach t,$(filter soak_ul16_15k_%,$(SOAK_TESTS)),$(eval $(t)_ARGS := +SLOTS=150 +SCS15))
+$(foreach t,$(SOAK_TESTS),$(eval $(t)_FILES := dv/top_sound/tb_sound.f)$(eval $(t)_TOP := tb_sound)\
+  $(eval $(t)_SEED := 1)$(eval $(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_soak \
+  +SEED=$(lastword $(subst _, ,$(t))) $($(t)_ARGS)))

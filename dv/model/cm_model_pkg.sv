@@ -27,6 +27,7 @@ package cm_model_pkg;
     longint unsigned due;
     longint unsigned earliest;  // beam beat into egress plus its minimum delay
     bit optional;  // may be lost to a reset
+    bit live;  // built from a weight set that has gone live
     longint unsigned egress_arrival;  // cycle the beam beat reaches the playout buffer
     int abs_slot;
 
@@ -157,6 +158,11 @@ package cm_model_pkg;
         end
       end
       sets_live++;
+    endfunction
+
+    function bit is_live(int subband, int abs_slot);
+      foreach (live_slot[subband][i]) if (live_slot[subband][i] <= abs_slot) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void select(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64]);
@@ -649,6 +655,7 @@ package cm_model_pkg;
       out.abs_slot = abs_slot;
       out.data = '0;
       weights.select(tag.subband, abs_slot, weight);
+      out.live = weights.is_live(tag.subband, abs_slot);
       for (int b = 0; b < n_ant_build / 4; b++) begin
         if (b < int'(epoch.cfg.n_beam))
           out.data[CPX_W*b+:CPX_W] = cm_model_combine::beam(weight[b], antenna, 64, int'(epoch.cfg.out_shift));

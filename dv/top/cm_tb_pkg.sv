@@ -236,9 +236,15 @@ package cm_tb_pkg;
   // ---------------------------------------------------------------------------
   // BEAM MONITOR AND SCOREBOARD
   // ---------------------------------------------------------------------------
+  localparam int NONZERO_FLOOR_PERCENT = 90;  // compared beats that must carry a non-zero beam
+
   class cm_tb_scoreboard;
     cm_beam_beat expected[$];
     int compared;
+    int compared_live;  // built from a live weight set
+    int compared_live_nonzero;
+    bit zero_weights_allowed;  // the test also compares beats from before its first set or after a reset
+    bit zero_weights_only;  // the subject of the test is the zero weights before the first set
     int mismatches;
     int unexpected;
     int egress_drops;  // predicted from the stall pattern
@@ -327,6 +333,10 @@ package cm_tb_pkg;
       end
       want = expected.pop_front();
       compared++;
+      if (want.live) begin
+        compared_live++;
+        if (want.data != '0) compared_live_nonzero++;
+      end
       due = want.due;
       if (any_transfer && last_transfer + 1 > due) due = last_transfer + 1;
       if (want.tag != tag || want.last != last) begin
@@ -387,6 +397,28 @@ package cm_tb_pkg;
       any_transfer  = 1'b1;
     endfunction
 
+    // Beams from zero weights are zero whatever the datapath does, so a test
+    // passes only when most of its compared beats come from live, non-zero
+    // weights. Tests that also compare zero-weight beats count live beats only.
+    function bit nonzero_check(string test_name);
+      int base = zero_weights_allowed ? compared_live : compared;
+      $display("%s: %0d of %0d compared beats built from live weights, %0d of them non-zero", test_name,
+               compared_live, compared, compared_live_nonzero);
+      if (zero_weights_only) begin
+        if (compared_live != 0) begin
+          $error("%s: %0d beats were built from live weights in a zero-weight test", test_name, compared_live);
+          return 1'b0;
+        end
+        return 1'b1;
+      end
+      if (compared_live == 0 || compared_live_nonzero * 100 < NONZERO_FLOOR_PERCENT * base) begin
+        $error("%s: only %0d of %0d counted beats carry a non-zero beam from live weights, the floor is %0d%%",
+               test_name, compared_live_nonzero, base, NONZERO_FLOOR_PERCENT);
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     // Egress holds 130 beats in all. A beat that reaches it in cycle e with
     // 130 earlier beats not taken by the end of cycle e is dropped.
     function void egress_arrivals(longint unsigned cycle);
@@ -415,6 +447,7 @@ package cm_tb_pkg;
         $error("%s: no beam beat was compared", test_name);
         return 1'b0;
       end
+      if (!nonzero_check(test_name)) return 1'b0;
       $display("%s: %0d beam beats compared, %0d mismatches, %0d unexpected", test_name, compared, mismatches,
                unexpected);
       $display("%s: %0d beats presented in their due cycle, latency %0d to %0d cycles", test_name, on_time,
@@ -599,6 +632,8 @@ package cm_tb_pkg;
     int protocol_errors;
     logic [63:0] headers[$];  // first beat of every burst
     logic [31:0] burst_addresses[$];
+    longint unsigned address_cycles[$];  // first cycle each burst's awvalid was seen
+    virtual cm_sys_if sys;
 
     function new(virtual cm_axi_wr_if vif, cm_tb_rng rng);
       this.vif = vif;
@@ -616,6 +651,7 @@ package cm_tb_pkg;
     task run();
       int beat = 0;
       bit presenting = 1'b0;
+      bit address_waiting = 1'b0;
       vif.awready <= 1'b0;
       vif.wready <= 1'b0;
       vif.bvalid <= 1'b0;
@@ -625,6 +661,8 @@ package cm_tb_pkg;
         @(posedge vif.clk);
 
         // address
+        if (vif.awvalid === 1'b1 && !address_waiting && sys.rst_n === 1'b1) address_cycles.push_back(sys.cycle);
+        address_waiting = (vif.awvalid === 1'b1) && !vif.awready;
         if (vif.awvalid === 1'b1 && vif.awready) begin
           cm_axi_burst_t burst;
           burst.id   = vif.awid;

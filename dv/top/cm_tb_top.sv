@@ -3,6 +3,7 @@ module tb;
   import cm_pkg::*;
   import cm_tb_pkg::*;
   import cm_tb_test_pkg::*;
+  import cm_ul_test_pkg::*;
 
 `ifndef CM_N_ANT
   `define CM_N_ANT 64

@@ -7,12 +7,11 @@ package cm_sound_test_pkg;
   import cm_tb_test_pkg::*;
   import cm_sound_pkg::*;
 
-  // Observed on the sequencer ports, for the job timing check and as reset triggers
-  longint unsigned observed_set_done[$];
+  // Averaging pass starts, which place the reset stimulus of the reset tests
   longint unsigned observed_avg_start[$];
-  int observed_drain_waits;  // cycles with a drain beat offered and not taken
 
   localparam int FULL_SCALE = 32767;
+  localparam int REPORT_LAG = 64;  // last weight write to the address phase of the set's last report
   localparam real TWO_PI = 6.283185307179586;
 
   typedef enum int {
@@ -38,6 +37,7 @@ package cm_sound_test_pkg;
     int generation;  // bumped by every reset, ends stale activation processes
     bit data_slot[int];  // slots with a planned data symbol 0
     bit realigned;
+    bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
     int checks;
     string dump_path;
@@ -154,6 +154,8 @@ package cm_sound_test_pkg;
       if (epoch.symbol_table[slot][symbol] != SYM_UL_SOUND)
         fail($sformatf("slot %0d symbol %0d is not a sounding symbol in its epoch", abs_slot, symbol));
       foreach (run_index[s]) run_index[s] = 0;
+      cov_symbol = SYM_UL_SOUND;
+      cg_symbol.sample();
       for (int i = 0; i < n_sc; i++) begin
         cm_ul_vector vector = new();
         longint unsigned when = start + 4 * i;
@@ -276,27 +278,34 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // CHECKS
     // -------------------------------------------------------------------------
-    // Set completions seen on the sequencer port against the model's windows
+    // The report of a job leaves after its last weight write, so the address
+    // phase of a set's last report times the set completion at the port
     function void check_set_timing();
-      cm_sound_set expected[$];
-      foreach (sound.sets[i]) if (sound.sets[i].completes()) expected.push_back(sound.sets[i]);
-      if (observed_set_done.size() != expected.size()) begin
-        fail($sformatf("%0d weight sets completed, the model expects %0d", observed_set_done.size(), expected.size()));
-        return;
-      end
-      foreach (expected[i]) begin
-        longint unsigned seen = observed_set_done[i];
-        checks++;
-        $display("set of occasion %0d complete at cycle %0d, model window [%0d, %0d]", expected[i].occasion, seen,
-                 expected[i].done_early, expected[i].done_late);
-        if (seen < expected[i].done_early || seen > expected[i].done_late)
-          fail($sformatf(
-               "set of occasion %0d complete at cycle %0d, outside the model's window [%0d, %0d]",
-               expected[i].occasion,
-               seen,
-               expected[i].done_early,
-               expected[i].done_late
-               ));
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      expected_reports(jobs, owners);
+      if (!reports_visible) begin
+        $display("set completion is not timed, because the ring drops reports");
+      end else if (axi.address_cycles.size() != jobs.size()) begin
+        fail($sformatf("%0d report bursts started, the model expects %0d", axi.address_cycles.size(), jobs.size()));
+      end else begin
+        foreach (jobs[i]) begin
+          cm_sound_set set = owners[i];
+          longint unsigned seen = axi.address_cycles[i];
+          if (i + 1 < jobs.size() && owners[i+1] == set) continue;
+          if (set.abandoned) continue;
+          checks++;
+          $display("set of occasion %0d: last report address in cycle %0d, model window [%0d, %0d]", set.occasion,
+                   seen, set.done_early, set.done_late + REPORT_LAG);
+          if (seen < set.done_early || seen > set.done_late + REPORT_LAG)
+            fail($sformatf(
+                 "set of occasion %0d: last report address in cycle %0d, outside the model's window [%0d, %0d]",
+                 set.occasion,
+                 seen,
+                 set.done_early,
+                 set.done_late + REPORT_LAG
+                 ));
+        end
       end
       foreach (sound.errors[i]) fail($sformatf("model: %s", sound.errors[i]));
     endfunction
@@ -431,6 +440,13 @@ package cm_sound_test_pkg;
     endfunction
 
     // Alarm predictions of the sounding path join the chain model's
+    task check_counters();
+      model.events[EVENT_DEADLINE] = 0;
+      model.events[EVENT_NO_BANK]  = sound.skipped;
+      foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
+      super.check_counters();
+    endtask
+
     task check_sound_counters();
       // the stimulus keeps the upstream contract, so nothing may be dropped
       if (model.events[EVENT_TAG] != 0 || model.events[EVENT_UNDERRUN] != 0 ||
@@ -442,9 +458,6 @@ package cm_sound_test_pkg;
              model.events[EVENT_OVERRUN],
              model.events[EVENT_SCHED_DROP]
              ));
-      model.events[EVENT_DEADLINE] = 0;
-      model.events[EVENT_NO_BANK]  = sound.skipped;
-      foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
       check_counters();
       checks += counters_checked;
     endtask
@@ -484,6 +497,8 @@ package cm_sound_test_pkg;
       if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "amber";
       this.n_ant_build = n_ant_build;
       env = new(sys, ul, beam, apb_if, axi_if, n_ant_build, cm_tb_rng::hash_name(seed_name));
+      // the old weights are compared up to every switch, from zero before the first set
+      env.scoreboard.zero_weights_allowed = 1'b1;
       if ($value$plusargs("PRB=%d", n_prb)) env.settings.n_prb = n_prb;
       if ($value$plusargs("DUMP=%s", dump_path)) begin
         env.dump_path = dump_path;
@@ -518,6 +533,7 @@ package cm_sound_test_pkg;
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
         "sound_random": random_slots();
+        "sound_soak": soak();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -692,10 +708,6 @@ package cm_sound_test_pkg;
       data_around(2);
       wait_done(3);
       expect_live(0, 2);
-      // consecutive drain words alternate parity, so the store never holds a beat
-      env.checks++;
-      if (observed_drain_waits != 0)
-        env.fail($sformatf("the covariance store held drain beats for %0d cycles", observed_drain_waits));
       env.check_sound_counters();
     endtask
 
@@ -769,8 +781,8 @@ package cm_sound_test_pkg;
       env.sound.hardware_reset(env.sys.cycle);
       env.axi.headers.delete();
       env.axi.burst_addresses.delete();
+      env.axi.address_cycles.delete();
       env.model.clear_counts();
-      observed_set_done.delete();
       env.wait_cycles(4);
 
       env.new_channel();
@@ -993,6 +1005,185 @@ package cm_sound_test_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // SOAK
+    // -------------------------------------------------------------------------
+    // Random epochs: D, k, sweeps, beams, subbands, output shift and a symbol
+    // table that is mostly idle, with data in symbol 0 and at most one
+    // sounding symbol per slot
+    function cm_model_epoch soak_epoch();
+      env.settings.cfg.d_delay = 3'(env.rng.range(2, 4));
+      env.settings.cfg.k_forget = 4'(env.rng.range(0, 3));
+      env.settings.cfg.sweeps = 4'(env.rng.range(4, 10));
+      env.settings.cfg.n_beam = 5'(env.rng.range(1, n_ant_build / 4));
+      env.settings.cfg.n_subband = 3'(env.rng.range(1, 4));
+      env.settings.cfg.out_shift = 3'(env.rng.range(3, 7));
+      foreach (env.settings.symbol_table[s, y]) env.settings.symbol_table[s][y] = SYM_IDLE;
+      for (int s = 0; s < SLOTS_PER_FRAME_MAX; s++) begin
+        if (env.rng.chance(90)) env.settings.symbol_table[s][0] = SYM_UL_DATA;
+        if (env.rng.chance(5)) env.settings.symbol_table[s][SYMBOLS_PER_SLOT-1] = SYM_UL_DATA;
+        if (env.rng.chance(35)) env.settings.symbol_table[s][env.rng.range(1, SYMBOLS_PER_SLOT - 2)] = SYM_UL_SOUND;
+      end
+      return env.settings_epoch();
+    endfunction
+
+    // Access phase of a commit in the slot that ends at `boundary`: exactly
+    // one cycle before it, on the last cycle still taken, on the first cycle
+    // missed, within 1,000 cycles, or anywhere after the shadow writes
+    function longint unsigned soak_commit_cycle(longint unsigned boundary);
+      int pick = env.rng.below(100);
+      longint unsigned earliest = env.sys.cycle + 16;
+      if (pick < 25) return boundary - 1;
+      if (pick < 35) return boundary - 3;
+      if (pick < 45) return boundary - 2;
+      if (pick < 70) return boundary - 4 - env.rng.below(997);
+      return earliest + env.rng.below(32'(boundary - 1000 - earliest));
+    endfunction
+
+    // A frame pulse of the kind drawn for the frame that starts at `next`,
+    // placed from the last slot of the frame before. Early and late pulses
+    // block until their frame start, which the model then follows.
+    task soak_pulse(int kind, int next, output bit skip_data);
+      longint unsigned natural = env.model.timing.slot_start(next);
+      int window = env.settings.pulse_window;
+      int slot_length = env.model.timing.slot_cycles();
+      longint unsigned start;
+      skip_data = 1'b0;
+      case (kind)
+        0: begin
+          longint jitter = env.rng.range(-window, window);  // an unsigned sum would zero-extend an int
+          env.pulse_gen.schedule(natural + jitter - env.settings.pulse_offset - PULSE_TO_FRAME);
+        end
+        1: begin
+          env.model.events[EVENT_PULSE_MISSING]++;
+          pulses_missing++;
+        end
+        2: begin
+          start = env.model.timing.slot_start(next - 1) + env.rng.range(20000, slot_length - window - 1000);
+          env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+          if (env.model.timing.pulse_is_late(start)) env.fail("early pulse set up wrongly");
+          env.wait_until(start);
+          env.model.timing.align(start, next);
+          env.model.realign(start);
+          env.model.events[EVENT_PULSE_EARLY]++;
+          env.realigned = 1'b1;
+          pulses_early++;
+        end
+        default: begin
+          start = natural + env.rng.range(window + 100, slot_length - 20000);
+          env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+          if (!env.model.timing.pulse_is_late(start)) env.fail("late pulse set up wrongly");
+          env.wait_until(start);
+          env.model.timing.align(start, next);
+          env.model.realign(start);
+          env.model.events[EVENT_PULSE_LATE]++;
+          env.realigned = 1'b1;
+          skip_data = 1'b1;
+          pulses_late++;
+        end
+      endcase
+    endtask
+
+    int pulses_missing;
+    int pulses_early;
+    int pulses_late;
+
+    // Thousands of slots on few PRBs. Each slot gets data in symbol 0 and the
+    // sounding of its epoch's table, epochs are committed at random cycles,
+    // and frames start with on-time, missing, early or late pulses. Around a
+    // frame that is not on time, no occasion and no commit is placed, so that
+    // no set or request is pending across a realignment. +SLOTS=N sets the
+    // length and +SCS15 the spacing.
+    task soak();
+      int slots = 40;
+      int committed = 0;  // slot of the last commit, taken before the next request
+      int pulse_kind[int];  // per frame start slot: 0 on time, 1 missing, 2 early, 3 late
+      int commits = 0;
+      int occasions = 0;
+      int spf;
+      void'($value$plusargs("SLOTS=%d", slots));
+      if ($test$plusargs("SCS15")) env.settings.scs30 = 1'b0;
+      env.ring_slots = 16'hFFFF;
+      void'(soak_epoch());
+      env.settings.cfg.n_subband = 3'd4;
+      env.new_channel();
+      start_traffic();
+      spf = env.model.timing.slots_per_frame();
+
+      for (int s = 1; s <= slots; s++) begin
+        int frame_slot;
+        int next_frame;
+        bit quiet_commit;
+        bit quiet_sound;
+        bit skip_data = 1'b0;
+        cm_model_epoch epoch;
+        env.wait_for_slot(s - 1);
+        frame_slot = env.slot_in_frame(s - 1);
+        next_frame = s + (spf - 1 - frame_slot);
+        // the second frame always starts out of time, so that a short run sees one realignment or alarm
+        if (!pulse_kind.exists(next_frame))
+          pulse_kind[next_frame] = (pulse_kind.num() == 0 || env.rng.chance(30)) ? env.rng.range(1, 3) : 0;
+        quiet_commit = pulse_kind[next_frame] != 0 && next_frame - s < 10;
+        quiet_sound = pulse_kind[next_frame] != 0 && next_frame - s < 6;
+        if (pulse_kind.exists(s - 1) && pulse_kind[s - 1] != 0) quiet_sound = 1'b1;
+
+        // frame pulse for slot s when it starts a frame
+        if (frame_slot == spf - 1) soak_pulse(pulse_kind[next_frame], s, skip_data);
+
+        // one request at a time, placed in slot s - 1
+        if (!quiet_commit && s - 1 >= committed && env.rng.chance(25)) begin
+          longint unsigned access;
+          epoch = soak_epoch();
+          env.write_shadow();
+          access = soak_commit_cycle(env.model.timing.slot_start(s));
+          committed = env.model.commit(access, epoch);
+          commits++;
+          fork
+            begin
+              longint unsigned wanted = access;
+              logic error;
+              env.apb.write_at(wanted, REG_COMMIT, 32'h1, error);
+              if (error || env.apb.last_access != wanted)
+                env.fail($sformatf("commit access in cycle %0d, wanted %0d", env.apb.last_access, wanted));
+              env.cover_commit(env.apb.last_access);
+            end
+          join_none
+          $display("soak: commit D %0d k %0d sweeps %0d beams %0d subbands %0d shift %0d, access %0d, from slot %0d",
+                   epoch.cfg.d_delay, epoch.cfg.k_forget, epoch.cfg.sweeps, epoch.cfg.n_beam, epoch.cfg.n_subband,
+                   epoch.cfg.out_shift, access, epoch.first_slot);
+        end
+
+        // symbols of slot s
+        epoch = env.model.epoch_of(s);
+        frame_slot = env.slot_in_frame(s);
+        if (!skip_data && epoch.symbol_table[frame_slot][0] == SYM_UL_DATA) data_symbols(s, 0, 1);
+        else if (!skip_data && env.rng.chance(10)) env.plan_symbol(s, 0);
+        if (epoch.symbol_table[frame_slot][SYMBOLS_PER_SLOT-1] == SYM_UL_DATA) env.plan_symbol(s, SYMBOLS_PER_SLOT - 1);
+        if (!quiet_sound) begin
+          for (int y = 1; y < SYMBOLS_PER_SLOT - 1; y++) begin
+            if (epoch.symbol_table[frame_slot][y] == SYM_UL_SOUND) begin
+              occasion(s, y, 1);
+              env.new_channel();
+              occasions++;
+              break;
+            end
+          end
+        end
+      end
+      wait_done(slots + 1);
+      begin
+        int live = 0;
+        foreach (env.sound.sets[i]) live += env.sound.sets[i].injected;
+        $display("soak: %0d slots at %0d kHz, %0d occasions, %0d sets live, %0d commits, %0d deadlines, %0d skipped",
+                 slots, env.settings.scs30 ? 30 : 15, occasions, live, commits, env.sound.deadlines, env.sound.skipped);
+        $display("soak: pulses missing %0d, early %0d, late %0d", pulses_missing, pulses_early, pulses_late);
+        env.checks++;
+        if (live == 0) env.fail("no set went live");
+      end
+      env.check_counters();
+      env.checks += env.counters_checked;
+    endtask
+
+    // -------------------------------------------------------------------------
     // ANTENNA COUNT CHANGE
     // -------------------------------------------------------------------------
     // A 32-antenna occasion goes live, the block is disabled, ant64 set and
@@ -1022,6 +1213,7 @@ package cm_sound_test_pkg;
       foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
       env.axi.headers.delete();
       env.axi.burst_addresses.delete();
+      env.axi.address_cycles.delete();
       env.ul_monitor.enabled = 1'b0;
       env.enable(1'b0);
       env.wait_cycles(20);

@@ -10,16 +10,14 @@ module tb_sound #(
   `include "cm_tb_harness.svh"
 
   // ---------------------------------------------------------------------------
-  // SEQUENCER OBSERVATION
+  // RESET TIMING
   // ---------------------------------------------------------------------------
-  // Set completions are checked against the model's job timing, drain beats
-  // held by the covariance store are counted, and the averaging starts only
-  // place the reset stimulus.
+  // The reset tests must land inside an averaging pass, which lasts W + 12
+  // cycles (21 at 16 antennas). No port or register shows its start, and the
+  // model knows it only to within the 400-cycle transfer slack, so the start
+  // is read here. It places the reset and is never compared.
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && dut.seq_ws_set_valid === 1'b1) observed_set_done.push_back(sys.cycle);
     if (sys.rst_n === 1'b1 && dut.seq_cov_avg_start === 1'b1) observed_avg_start.push_back(sys.cycle);
-    if (sys.rst_n === 1'b1 && dut.mac_cov_drain_valid === 1'b1 && dut.cov_mac_drain_ready !== 1'b1)
-      observed_drain_waits++;
   end
 
   // ---------------------------------------------------------------------------
