@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
+SOAK_TIMEOUT ?= 5400
 
 TOP := cm_top
 RTL_F := rtl/cm_top.f
@@ -19,7 +20,7 @@ include dv/formal/formal.mk
 include tools/synth.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci mutants mutants-equivalence lint lint-verilator lint-slang elab test clean versions
+.PHONY: all ci mutants mutants-equivalence lint lint-verilator lint-slang elab test soak clean versions
 
 all: lint elab test
 
@@ -57,6 +58,18 @@ $(BUILD)/test/%.rc:
 	  > $(BUILD)/test/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && [ -n "$($*_POST)" ]; then $($*_POST) >> $(BUILD)/test/$*.log 2>&1; rc=$$?; fi; \
 	  echo $$rc > $@
+
+# Long random activation runs, outside CI
+soak:
+	@rm -rf $(BUILD)/soak && mkdir -p $(BUILD)/soak
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(BUILD)/soak/,$(addsuffix .rc,$(SOAK_TESTS))) || true
+	@dv/scripts/regress_summary.sh $(BUILD)/soak dv/known_failures.txt
+
+$(BUILD)/soak/%.rc:
+	@mkdir -p $(@D)
+	@echo "run   $*"
+	@timeout $(SOAK_TIMEOUT) $(call SIM_RUN,$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS)) > $(BUILD)/soak/$*.log 2>&1; \
+	  echo $$? > $@
 
 test-%:
 	@mkdir -p $(BUILD)/test

@@ -112,7 +112,8 @@ COV_TOP_TESTS := full_load:amber full_load_random_ready:birch full_load_stalls:c
   full_scale:gale random_config:oak random_config:pine egress_stall:cedar apb_rules:amber commit_before:heath \
   commit_late:heath err_tag_mismatch:iris err_subcarrier:iris err_subband:iris err_symbol:iris err_slot:iris \
   err_missing_beat:iris err_short_symbol:iris err_overrun:iris pulse_late:mist pulse_early:mist \
-  reset_hw_idle:juniper reset_hw_traffic:juniper reset_soft_idle:kestrel reset_soft_traffic:kestrel
+  reset_hw_idle:juniper reset_hw_traffic:juniper reset_soft_idle:kestrel reset_soft_traffic:kestrel \
+  zero_weights:amber commit_live_before:heath commit_live_near:heath commit_gap:hazel pulse_late_cut:mist
 $(foreach t,$(COV_TOP_TESTS),$(call cov_run,top_ul16_$(subst :,_,$(t)),top_ul16,\
   +TEST=$(word 1,$(subst :, ,$(t))) +SEED=$(word 2,$(subst :, ,$(t)))))
 
@@ -123,6 +124,7 @@ $(call cov_run,top_ul16_full_load_larch_random_start,top_ul16,+TEST=full_load +S
 COV_SOUND_TESTS := sound_reset_soft_jacobi sound_d_lowered sound_repeated sound_accuracy sound_no_energy \
   sound_full_scale sound_reset_hw_avg
 $(foreach t,$(COV_SOUND_TESTS),$(call cov_run,top_sound_ul16_$(t),top_sound_ul16,+TEST=$(t) +SEED=amber))
+$(call cov_run,top_sound_ul16_sound_soak,top_sound_ul16,+TEST=sound_soak +SEED=quince +SLOTS=60)
 
 $(call cov_run,common_blocks,common,)
 $(call cov_run,control_trx64,control_trx64,+seed=2)
