@@ -50,8 +50,8 @@ proof target (``make formal``).
      - A commit taken at the UL slot boundary changed the output shift of vectors still in flight.
      - high
      - Commit into a configuration epoch applied by each vector's slot stamp. Current and next epochs are kept.
-     - ``commit_ul``, ``commit_trx``, ``top_commit_before``, ``top_commit_late``, proofs ``cm_timing_commit`` and
-       ``cm_shadow_write``. A change of output shift with live weights and vectors in flight is not covered.
+     - ``commit_ul``, ``commit_trx``, ``top_commit_before``, ``top_commit_late``, ``top_commit_live_before``,
+       ``top_commit_live_near``, ``top_commit_gap``, proofs ``cm_timing_commit`` and ``cm_shadow_write``
    * - R7
      - A soft reset between the UL and DL activation of a set left the directions on different banks and every
        later job waiting.
@@ -62,8 +62,8 @@ proof target (``make formal``).
      - A late frame pulse counted air slot 0 twice, so a set went live one slot early.
      - medium
      - A late pulse inside slot 0 restarts slot 0 without counting a boundary.
-     - ``timing_*``, ``top_pulse_late``, ``top_pulse_early``, ``sound_pulse_late_ul16``, ``sound_pulse_early_ul16``,
-       ``sound_pulse_missing_ul16``
+     - ``timing_*``, ``top_pulse_late``, ``top_pulse_early``, ``top_pulse_late_cut``, ``sound_pulse_late_ul16``,
+       ``sound_pulse_early_ul16``, ``sound_pulse_missing_ul16``, ``sound_soak_ul16_short``
    * - R9
      - Three serial CORDICs at one iteration a cycle pushed a step to 90 to 105 cycles.
      - medium

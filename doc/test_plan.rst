@@ -6,6 +6,18 @@ written from the interface specification, predicts every beam beat bit for bit w
 presented, and every alarm that the control unit must count. The scoreboard compares each beam beat in order
 (tag, ``tlast``, all ``N_BEAM`` beams and the presentation cycle) and fails a test that compared none.
 
+Beams built from zero weights are zero whatever the datapath does, so every uplink test first sounds. One
+occasion in slot 0, with a random low-rank channel drawn from the test's seed, runs four sweeps with ``D`` = 2 and
+``k`` = 0. The bit-exact sounding model in ``dv/model`` predicts the weight set from the samples the testbench
+sent, and the chain model switches to it at slot 2, where the measured traffic runs. The design's weights are never
+read.
+
+The scoreboard also fails a test in which fewer than 90% of the compared beats are built from live weights and
+carry a non-zero beam. A test that also compares beats from zero weights on purpose (the sounding tests up to
+their first set, and the hardware reset tests after the reset) takes the 90% over its live beats only, and must
+still compare at least one. The ``zero_weights`` test is the only exempt one, and it fails if any beat it
+compares was built from live weights.
+
 Testbench
 ---------
 
@@ -32,6 +44,9 @@ Verilator 5.052 (``--binary --timing --assert``), where it also gives line, bran
      - memory behind the report port with random ready and response delays, optional error responses, and checks
        of burst type, size, length, ID, cache and protection attributes, write strobes, 4 KB crossings, ``wlast``
        and the outstanding limit
+   * - sounding environment
+     - draws a random low-rank channel for each occasion, plans its sounding symbols, predicts the set with the
+       sounding model and makes it live in the chain model at the slot the model decides
    * - frame pulse generator
      - pulses at chosen cycles (on time, early, late or none)
    * - scoreboard
@@ -43,9 +58,14 @@ gives the same stimulus in both simulators. The model sits in ``dv/model`` and h
 ingress deskew, tag checks, short symbols and the elastic buffer, the scheduler timing, the combine arithmetic and
 the egress due cycle.
 
-To keep a run short, every test starts its traffic from the first frame pulse after enable and runs a few symbols.
-The default is symbols 12 and 13 of slot 0 and symbols 0 and 1 of slot 1, so that the traffic crosses a slot
-boundary. ``+FIRST_SYMBOL=n`` and ``+SYMBOLS=n`` move and size the window.
+To keep a run short, every test aligns to the first frame pulse after enable, sounds in slot 0 and runs a few
+symbols from slot 2. The default is symbols 12 and 13 of slot 2 and symbols 0 and 1 of slot 3, so that the traffic
+crosses a slot boundary. ``+FIRST_SYMBOL=n`` and ``+SYMBOLS=n`` move and size the window, counted from slot 2.
+
+Every report that the occasion writes is compared in full with the model (header, exponent and eigenvalues), except
+in the report error tests. The address phase of a set's last report must come within the model's completion window
+of that set, widened by 64 cycles for the hand-off from the last weight write to the report manager, which the
+specification does not fix. This times the set completion at the AXI4 port. The set must go live at slot 2.
 
 Tests
 -----
@@ -63,6 +83,10 @@ regression.
      - amber
      - 64 antennas, 16 beams, 4 subbands, 273 PRBs, 30 kHz at the contract rate with bursts, every beam beat
        bit-exact and presented exactly ``L_UL`` cycles after its port 0 beat
+   * - ``zero_weights``
+     - amber
+     - ``full_load`` without sounding in slots 0 and 1: every bank reads zero before the first set, so every beam
+       is zero
    * - ``full_load_random_ready``
      - birch
      - as ``full_load`` with ``tready`` high 70% of the cycles, presentation at the later of the due cycle and the
@@ -91,12 +115,12 @@ regression.
        counted, the backlog leaves one beat a cycle
    * - ``report_axi_error``
      - quill
-     - sounding in symbol 12 of slot 0, one job and one report per subband, every write response SLVERR:
+     - the occasion in symbol 12 of slot 0, one job and one report per subband, every write response SLVERR:
        ``axi_error`` once per report, the write pointer still advances, header fields
    * - ``report_ring_full``
      - quill
      - the same occasion with a ring of 2 slots: the first report is written, the others are dropped with
-       ``report_drop``
+       ``report_drop``. The set completion is not timed, because the last report never reaches the port
    * - ``apb_rules``
      - amber
      - ``ID`` and ``BUILD``, ``PSLVERR`` for a static write while enabled, a field out of range, an unmapped and an
@@ -108,6 +132,18 @@ regression.
    * - ``commit_late``
      - heath
      - the same request 2 cycles before the boundary, not taken there, ``COMMIT.REQUEST`` still set after it
+   * - ``commit_live_before``
+     - heath
+     - new output shift and half the beam count, with the access phase 3 cycles before the boundary after slot 2,
+       while the last vectors of slot 2 are still in the array and egress: slot 2 keeps the old settings, slot 3
+       has the new ones
+   * - ``commit_live_near``
+     - heath
+     - the same change 1 cycle before that boundary, taken at the next one (slot 4)
+   * - ``commit_gap``
+     - hazel
+     - a commit taken at slot 3 and a second request 500 cycles before slot 4: ``COMMIT.REQUEST`` reads 1 in
+       slots 4 to 10, the new output shift starts with slot 11 and not before
    * - ``err_tag_mismatch``, ``err_subcarrier``, ``err_subband``, ``err_symbol``, ``err_slot``
      - iris
      - one bad tag inside a symbol, the dropped vectors, their successors, ``tag_error`` and ``underrun`` counts
@@ -122,13 +158,20 @@ regression.
      - 200 vectors at one a cycle, elastic buffer overrun and late beats
    * - ``pulse_late``, ``pulse_early``
      - mist
-     - a second pulse outside the window in slot 0 (late, slot 0 restarts, no boundary) and in slot 1 (early,
-       forced boundary), ``ABS_SLOT``, ``POSITION``, the alarm counts, and traffic on the new alignment, whose
-       first vector starts a new symbol at the tag check because it carries the realignment mark
+     - a pulse outside the window in slot 0 of the second frame, whose own pulse came on time (late, slot 0
+       restarts, no boundary), and in slot 3 (early, forced boundary), ``ABS_SLOT``, ``POSITION``, the alarm
+       counts, and traffic on the new alignment, whose first vector starts a new symbol at the tag check because
+       it carries the realignment mark
+   * - ``pulse_late_cut``
+     - mist
+     - a late pulse whose frame start falls 6,000 cycles into symbol 0 of slot 0 of the second frame, with that
+       symbol in flight. The upstream stops the symbol 64 cycles before the frame start and restarts it, so the
+       cut symbol ends short with exactly one ``underrun`` and no ``tag_error``
    * - ``reset_hw_idle``, ``reset_hw_traffic``
      - juniper
      - hardware reset between symbols and in mid-symbol, an APB read and a UL beat in the first cycle after the
-       release (the beat must not be taken, the read waits for ``pready``), reset values, clean traffic after
+       release (the beat must not be taken, the read waits for ``pready``), reset values, clean traffic after,
+       whose beams are zero because the reset leaves every bank reading zero
    * - ``reset_soft_idle``, ``reset_soft_traffic``
      - kestrel
      - soft reset between symbols and in mid-symbol, beats offered in every cycle of the reset so that the first
@@ -149,7 +192,7 @@ alarms must read zero unless the test provokes them.
 Cover points
 ------------
 
-The cover points are covergroups of the environment, collected in Verilator.
+The cover points are covergroups of the environment, collected in Verilator, which measures explicit bins only.
 
 .. list-table::
    :header-rows: 1
@@ -157,9 +200,10 @@ The cover points are covergroups of the environment, collected in Verilator.
    * - Covergroup
      - Bins
    * - ``cg_symbol``
-     - symbol type of every planned symbol: idle, UL data, UL sounding, DL
+     - symbol type of every planned symbol in its epoch: idle, UL data, UL sounding (the TRX build adds DL)
    * - ``cg_error``
-     - every injected error kind
+     - every injected error kind: tag mismatch, subcarrier, subband, symbol, slot, missing beat, short symbol,
+       overrate
    * - ``cg_backpressure``
      - beam ``tready`` always high, random, long stalls
    * - ``cg_commit``
@@ -168,25 +212,59 @@ The cover points are covergroups of the environment, collected in Verilator.
    * - ``cg_reset``
      - hardware and soft reset, each idle and in mid-traffic
 
-Limits
-------
+Sounding tests
+--------------
 
-The model of this testbench has no sounding path, and it never takes weights from the design. Every test here
-therefore runs while all weights are zero, and a report test stops its UL traffic before the set of its occasion
-can go live. In the report tests we check the number of reports, their ring addresses, the header fields that do
-not depend on the decomposition (slot, frame, subband, sweeps and flags) and the alarm counts, but not the
-exponent or the eigenvalues.
-
-Live weights, their activation cycle and the reports in full are checked in the sounding testbench
-(``dv/top_sound``), which predicts the weights with the sounding model:
+The sounding testbench (``dv/top_sound``) checks the sounding path in full and the exact activation:
 
 * ``sound_accuracy`` and ``sound_symbol13`` check the first beam built from a new set on its predicted cycle and
   every later beam bit for bit, with the eigenvalues of every report.
 * ``sound_every_slot``, ``sound_d4_alternate`` and ``sound_d_lowered`` check activation order and bank ownership.
 * ``sound_random`` commits random output shifts, beam counts and delays while sets are live.
 
-No test commits a new output shift and beam count 3 cycles before a slot boundary with the last vectors of the
-previous slot in flight and live weights. ``commit_before`` covers that boundary with the symbol table only.
+It observes the design at its ports and registers, with one exception. The reset tests must land inside an
+averaging pass, which lasts ``W + 12`` cycles (21 at 16 antennas) and whose start no port shows, so the
+testbench reads ``seq_cov_avg_start`` to place the reset. That read never gives an expected value.
 
-The 8-slot commit spacing, a missing pulse, an on-time pulse and a frame wrap need more than a frame of
-simulation and are not run here.
+Soak
+----
+
+``sound_soak`` runs thousands of slots on UL16 at 24 PRBs. Every slot carries data in symbol 0 and the sounding of
+its epoch's table, and the rest of the table is idle. Epochs with random ``D``, ``k``, sweeps, beam and subband
+counts, output shift and symbol table are committed at random cycles. A quarter of the commit access phases fall
+exactly one cycle before a slot boundary, a tenth each on the last cycle still taken and on the first one missed,
+and a quarter within 1,000 cycles ahead. The second frame and three frames in ten after it start with a missing, early or late pulse, the others with an
+on-time pulse anywhere inside the tolerance window. Around a frame that starts out of time no occasion and no commit
+is placed, so that no set or request is pending across a realignment. Every activation's first beam is checked on
+its cycle, and every beam bit for bit, so a set used in part in any slot would show as a mismatch. The eight seeds
+of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and 600 at 15 kHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Spacing
+     - Slots
+     - Make target
+   * - ``sound_soak_ul16_short``
+     - quince
+     - 30 kHz
+     - 60
+     - ``make test``
+   * - ``soak_ul16_30k_*``
+     - alder, rowan, hornbeam, linden
+     - 30 kHz
+     - 350 each
+     - ``make soak``
+   * - ``soak_ul16_15k_*``
+     - sorrel, teasel, yarrow, vetch
+     - 15 kHz
+     - 150 each
+     - ``make soak``
+
+Limits
+------
+
+A frame wrap of the 10-bit frame number and a wrap of the 16-bit absolute slot number need more slots than the soak
+runs and are not run here. The soak places no occasion or commit across a realignment.
