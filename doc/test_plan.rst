@@ -233,11 +233,12 @@ Soak
 its epoch's table, and the rest of the table is idle. Epochs with random ``D``, ``k``, sweeps, beam and subband
 counts, output shift and symbol table are committed at random cycles. A quarter of the commit access phases fall
 exactly one cycle before a slot boundary, a tenth each on the last cycle still taken and on the first one missed,
-and a quarter within 1,000 cycles ahead. The second frame and three frames in ten after it start with a missing, early or late pulse, the others with an
-on-time pulse anywhere inside the tolerance window. Around a frame that starts out of time no occasion and no commit
-is placed, so that no set or request is pending across a realignment. Every activation's first beam is checked on
-its cycle, and every beam bit for bit, so a set used in part in any slot would show as a mismatch. The eight seeds
-of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and 600 at 15 kHz.
+and a quarter within 1,000 cycles ahead. The second frame and three frames in ten after it start with a missing,
+early or late pulse, the others with an on-time pulse anywhere inside the tolerance window. Around a frame that
+starts out of time no occasion and no commit is placed, so that no set or request is pending across a
+realignment. Every activation's first beam is checked on its cycle, and every beam bit for bit, so a set used in
+part in any slot would show as a mismatch. The eight seeds of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and
+600 at 15 kHz.
 
 .. list-table::
    :header-rows: 1
