@@ -269,3 +269,12 @@ Limits
 
 A frame wrap of the 10-bit frame number and a wrap of the 16-bit absolute slot number need more slots than the soak
 runs and are not run here. The soak places no occasion or commit across a realignment.
+
+Status
+------
+
+Every test of the table above passes in the simulator (``make test``, one test at a time), and so do the UL16
+sounding tests and ``sound_accuracy_ul64`` with the floor and the report timing. Under Verilator, the UL16 builds
+of ``commit_live_near``, ``commit_gap``, ``commit_before``, ``err_short_symbol`` and ``zero_weights`` pass and hit
+the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. ``make coverage`` and
+``make soak`` have not been run through since the live-weight tests were added.
