@@ -277,4 +277,5 @@ Every test of the table above passes in the simulator (``make test``, one test a
 sounding tests and ``sound_accuracy_ul64`` with the floor and the report timing. Under Verilator, the UL16 builds
 of ``commit_live_near``, ``commit_gap``, ``commit_before``, ``err_short_symbol`` and ``zero_weights`` pass and hit
 the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. ``make coverage`` and
-``make soak`` have not been run through since the live-weight tests were added.
+``make soak`` have not been run through since the live-weight tests were added. Of the soak seeds, alder and
+sorrel were run and fail (``dv/known_failures.txt``).
