@@ -47,6 +47,11 @@ package cm_pkg;
   localparam int unsigned SYMBOL_W = 4;
   localparam int unsigned SUBCARRIER_W = 12;
 
+  // Downlink latency and the array hold around UL sounding symbols
+  localparam int unsigned L_DL = 96;  // DL beat taken to first antenna beat presented
+  localparam int unsigned DL_HOLD_LEAD = 128;  // cycles before a UL sounding symbol
+  localparam int unsigned DL_HOLD_TAIL = 128;  // cycles after it
+
   // ---------------------------------------------------------------------------
   // SYMBOL TYPES
   // ---------------------------------------------------------------------------
@@ -96,6 +101,7 @@ package cm_pkg;
     logic [3:0] k_forget;   // forgetting factor 1 - 2^-k, 0 replaces
     logic [2:0] d_delay;    // 2 to 4 slots
     logic [2:0] out_shift;  // combine output scaling
+    logic [2:0] dl_shift;   // precode output scaling, TRX only
   } cm_epoch_cfg_t;
 
   typedef struct packed {
@@ -116,6 +122,10 @@ package cm_pkg;
   // ALARMS (one-cycle event pulses into control)
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic dl_egress_drop;  // DL alarms, TRX only
+    logic dl_sched_drop;
+    logic dl_underrun;
+    logic dl_tag_error;
     logic axi_error;
     logic report_drop;
     logic pulse_missing;
