@@ -515,3 +515,16 @@ TESTS += ingress_cases
 ingress_cases_FILES := dv/ingress/tb_ingress_cases.f
 ingress_cases_TOP := tb_ingress_cases
 ingress_cases_SEED := 1
+
+# DL INGRESS (TRX64)
+TESTS += dl_ingress_seed_one dl_ingress_seed_two dl_ingress_random_state
+dl_ingress_seed_one_FILES := dv/dl_ingress/tb_dl_ingress.f
+dl_ingress_seed_one_TOP := tb_dl_ingress
+dl_ingress_seed_one_SEED := 1
+dl_ingress_seed_two_FILES := dv/dl_ingress/tb_dl_ingress.f
+dl_ingress_seed_two_TOP := tb_dl_ingress
+dl_ingress_seed_two_SEED := 2
+dl_ingress_random_state_FILES := dv/dl_ingress/tb_dl_ingress.f
+dl_ingress_random_state_TOP := tb_dl_ingress
+dl_ingress_random_state_SEED := 5
+dl_ingress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_ingress,5)
