@@ -528,3 +528,17 @@ dl_ingress_random_state_FILES := dv/dl_ingress/tb_dl_ingress.f
 dl_ingress_random_state_TOP := tb_dl_ingress
 dl_ingress_random_state_SEED := 5
 dl_ingress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_ingress,5)
+
+# DL EGRESS (TRX64)
+TESTS += dl_egress_ant64 dl_egress_ant32 dl_egress_random_state
+dl_egress_ant64_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_ant64_TOP := tb_dl_egress
+dl_egress_ant64_SEED := 1
+dl_egress_ant32_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_ant32_TOP := tb_dl_egress
+dl_egress_ant32_SEED := 2
+dl_egress_ant32_ARGS := +ant32
+dl_egress_random_state_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_random_state_TOP := tb_dl_egress
+dl_egress_random_state_SEED := 6
+dl_egress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_egress,6)

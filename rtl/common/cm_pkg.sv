@@ -48,7 +48,7 @@ package cm_pkg;
   localparam int unsigned SUBCARRIER_W = 12;
 
   // Downlink latency and the array hold around UL sounding symbols
-  localparam int unsigned L_DL = 96;  // DL beat taken to first antenna beat presented
+  localparam int unsigned L_DL = 128;  // DL beat taken to its antenna beats presented
   localparam int unsigned DL_HOLD_LEAD = 128;  // cycles before a UL sounding symbol
   localparam int unsigned DL_HOLD_TAIL = 128;  // cycles after it
 
