@@ -125,3 +125,144 @@ Soft reset
 While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving beats are discarded without alarms. A beat
 already presented stays on the port until it is taken. ``egr_ctl_quiet`` rises in the cycle after that and
 stays high until the soft reset ends. ``ctl_all_enable`` does not stop the playout.
+
+DL output (TRX64)
+~~~~~~~~~~~~~~~~~
+
+The DL egress unit (``cm_dl_egress``) takes the calibrated antenna vectors of the MAC array, holds each one until
+its due cycle and presents it on the four ``m_dl`` AXI4-Stream ports, 16 antennas a port in the UL beat format.
+The due cycle is the arrival stamp of the DL vector plus ``L_DL``, so the DL latency from the take on ``s_dl`` to
+the antenna beats is one constant. The unit keeps the same 16-bit cycle counter as the two ingress units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``mac_egr_dl_valid``
+     - in
+     - 1
+     - an antenna vector arrives, every cycle accepted
+   * - ``mac_egr_dl_desc``
+     - in
+     - ``cm_vec_desc_t``
+     - descriptor of the DL vector
+   * - ``mac_egr_dl_data``
+     - in
+     - ``N_ANT`` x 32
+     - antenna ``a`` at bits [32a+31:32a]
+   * - ``m_dl_tvalid[p]``, ``m_dl_tready[p]``
+     - out, in
+     - 1 each
+     - handshake of port ``p``, ``p`` = 0 to 3
+   * - ``m_dl_tdata[p]``
+     - out
+     - 512
+     - antenna ``16p+i`` at bits [32i+31:32i], I in the low half, Q in the high half
+   * - ``m_dl_tuser[p]``, ``m_dl_tlast[p]``
+     - out
+     - ``TAG_W``, 1
+     - ``desc.tag`` and ``desc.last`` of the DL vector
+   * - ``egr_ctl_dl_alarm``
+     - out
+     - ``cm_alarm_t``
+     - one-cycle pulse on ``dl_egress_drop``, other bits zero
+   * - ``egr_ctl_dl_quiet``
+     - out
+     - 1
+     - soft reset seen, no beat presented on any port and the buffer empty
+
+The unit also has ``clk``, ``rst_n``, ``ctl_all_soft_reset`` and ``ctl_all_static`` (for ``ant64``). With
+``ant64`` clear only ports 0 and 1 are active, and ports 2 and 3 present nothing.
+
+DL fixed latency and stall rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DL vector taken on ``s_dl`` in cycle ``t`` is due in cycle ``t + L_DL`` (modulo 2^16), with ``L_DL = 128``. With
+no stall every active port presents its beat of the vector (``m_dl_tvalid[p]`` rises) exactly in the due cycle.
+
+The active ports always present one vector together. A vector is presented, on every active port in the same
+cycle, in the later of its due cycle and the cycle after the last active port took its beat of the previous
+vector. Each port keeps ``tvalid`` high until its own beat is taken, and ``tdata``, ``tuser`` and ``tlast`` hold
+meanwhile. A port that has handed over its beat shows ``tvalid`` low until the next vector. A stall on any port
+therefore delays only the hand-off, and later vectors keep their due cycles. A vector that arrives from the array
+after its due cycle, because a contract was broken, is presented 4 cycles after it arrived at the earliest.
+
+DL latency budget
+~~~~~~~~~~~~~~~~~
+
+``L_DL`` is the sum of the worst delays in front of the playout buffer under the DL contract of the ingress section
+and the UL contract, with a margin. The MAC array serves UL ahead of DL at operation boundaries, so the wait of a
+DL vector is a busy period of the array. Take the last cycle ``u`` before the vector is offered in which no UL
+vector was offered or buffered. From ``u`` until the vector is taken the array is never idle, and in that time it
+runs the UL vectors that reached the UL elastic buffer in the window, one operation that was running at ``u``, and
+the DL vectors ahead of this one. Under the UL contract at most ``L/4 + 17`` UL vectors reach the elastic buffer in
+any ``L`` cycles (16 for the burst and 1 for the 4-cycle spread of the formation delay), at 2 cycles each outside a
+sounding symbol. At most 7 DL vectors are ahead, because the DL ingress has 8 places. The wait ``L`` therefore
+obeys ``L <= 2 (L/4 + 17) + 2 + 7 x 2``, which gives ``L <= 100``. Solving for ``L`` doubles every term, and the
+table lists the doubled terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - DL ingress, beat taken to vector offered
+     - 3
+   * - wait behind UL operations under UL priority and the UL contract (17 vectors of burst and spread at 2 cycles,
+       doubled)
+     - 68
+   * - wait for the operation running at the start of the busy period (2 cycles, doubled)
+     - 4
+   * - wait behind the 7 DL vectors ahead in the ingress buffer (2 cycles each, doubled)
+     - 28
+   * - MAC array, DL vector taken to antenna vector (``L_MAC_DL`` of the MAC section)
+     - 10
+   * - egress, antenna vector to earliest presentation
+     - 4
+   * - margin
+     - 11
+   * - ``L_DL``
+     - 128
+
+No UL sounding operation appears in the budget. The hold stops DL input 128 cycles before a UL sounding symbol, so
+a DL vector taken before it reaches the array at least 25 cycles before the first sounding vector can be offered.
+The last sounding vector is offered at most 10 cycles after the symbol ends and waits at most 76 cycles (the UL
+budget), so its 4-cycle update is over before DL input resumes 128 cycles after the end. A covariance drain stall
+of the array only follows a sounding run shortened by dropped vectors, which is outside the contract. The target of
+96 cycles did not fit, because the wait alone can reach 100 cycles, so ``L_DL`` is 128.
+
+DL playout buffer
+~~~~~~~~~~~~~~~~~
+
+The buffer holds 128 DL vectors of ``N_ANT x 32`` bits with their tag, last flag and due cycle in a one-read
+one-write RAM behind the RAM wrapper, which maps it to 33 register-file macros of 128 x 64 bits. The next vector is
+fetched ahead of its due cycle and the presented vector sits in the four port registers, so egress holds 130
+vectors in all.
+
+A vector that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped, with one
+``dl_egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the vectors already held
+keep their place. The last port take of the presented vector in cycle ``e`` makes room in time, and one in cycle
+``e + 1`` does not. With the RAM full the limit is 130 held vectors, with the same exception as the UL buffer (a
+fetched head that is not yet due with nothing presented).
+
+The vectors held during a stall that starts in cycle ``s`` are those taken on ``s_dl`` from cycle ``s - L_DL`` on.
+Under the DL contract a stall of ``T`` cycles therefore leaves at most ``(T + L_DL) / 4 + 17`` vectors held, and a
+stall of up to ``4 x (130 - 17) - L_DL = 324`` cycles on any set of ports is absorbed without loss. Without a
+stall egress holds at most ``L_DL / 4 + 17 = 49`` vectors.
+
+DL soft reset
+~~~~~~~~~~~~~
+
+While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving vectors are discarded without alarms. A
+beat already presented stays on its port until that port takes it, and nothing else is presented.
+``egr_ctl_dl_quiet`` rises in the second cycle of the soft reset or in the cycle after the last such beat is taken,
+whichever is later, and stays high until the soft reset ends. The enable bit does not stop the playout.
+
+The unit test ``tb_dl_egress`` (``make test-dl_egress_ant64``, ``test-dl_egress_ant32`` and
+``test-dl_egress_random_state``) checks every port in every cycle against a model of these rules, with random
+``tready`` per port, a 324-cycle stall on one port and on two ports in turn at the contract's full rate (126
+vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, and soft and
+hardware resets in mid-traffic with a vector from the array in the first cycle after each.

@@ -262,3 +262,160 @@ While ``ctl_all_soft_reset`` is high ``tready`` is low on every port, the deskew
 elastic buffer are emptied, and ``ing_mac_vec_valid`` is low. ``ing_ctl_quiet`` rises in the second cycle of the
 soft reset and stays high until it ends. Vectors in flight are lost without alarms. The first beat taken after a
 soft reset or a hardware reset starts a new symbol at the check.
+
+DL input (TRX64)
+~~~~~~~~~~~~~~~~
+
+The DL ingress unit (``cm_dl_ingress``) takes one DL vector a beat on the ``s_dl`` port, checks its tag against
+the DL position with the tag checks of the UL path and keeps up to 8 vectors for the MAC array. A DL vector holds
+the ``N_BEAM`` layers of one subcarrier. Unlike the UL ports, ``s_dl`` is an ordinary back-pressured AXI4-Stream
+port, so a beat waits at the source until it is taken. The arrival stamp comes from a 16-bit cycle counter that
+is cleared by hardware reset, so it equals the UL stamp of the same cycle and egress can keep one time base.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_dl_tvalid``, ``s_dl_tready``, ``s_dl_tlast``
+     - in, out, in
+     - 1 each
+     - handshake and last subcarrier of the symbol
+   * - ``s_dl_tdata``
+     - in
+     - ``N_BEAM`` x 32
+     - layer ``l`` at bits [32l+31:32l], I in [15:0], Q in [31:16], Q1.15
+   * - ``s_dl_tuser``
+     - in
+     - ``TAG_W``
+     - ``cm_tag_t`` of the vector
+   * - ``tim_ing_dl_valid``, ``tim_ing_dl_sym_start``, ``tim_ing_dl_slot``, ``tim_ing_dl_symbol``,
+       ``tim_ing_dl_abs_slot``, ``tim_ing_dl_sym_type``
+     - in
+     -
+     - published DL position, with the meaning of the UL signals of the timing section
+   * - ``tim_ing_dl_hold``
+     - in
+     - 1
+     - DL input held around a UL sounding symbol
+   * - ``tim_all_ul_epoch_cur``, ``tim_all_ul_epoch_next``, ``tim_all_realign``
+     - in
+     -
+     - as for UL
+   * - ``dl_mac_vec_valid``
+     - out
+     - 1
+     - a DL vector is offered to the MAC array
+   * - ``mac_dl_vec_ready``
+     - in
+     - 1
+     - the MAC array takes it in this cycle
+   * - ``dl_mac_vec_desc``
+     - out
+     - ``cm_vec_desc_t``
+     - descriptor of the offered vector
+   * - ``dl_mac_vec_data``
+     - out
+     - ``N_BEAM`` x 32
+     - layer ``l`` at bits [32l+31:32l]
+   * - ``ing_ctl_dl_alarm``
+     - out
+     - ``cm_alarm_t``
+     - one-cycle pulses on ``dl_tag_error`` and ``dl_underrun``, other bits zero
+   * - ``ing_ctl_dl_quiet``
+     - out
+     - 1
+     - soft reset seen and nothing left in flight
+
+The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset`` and ``ctl_all_static``.
+
+DL handshake
+~~~~~~~~~~~~
+
+The unit has 8 places. A vector takes a place in the cycle its beat is taken and gives it back in the cycle the
+MAC array takes it, or, if it fails a tag check, in the second cycle after its beat was taken. ``s_dl_tready`` is
+a flop. It is high in cycle ``c + 1`` exactly when, in cycle ``c``, the hardware reset was released,
+``ctl_all_enable`` was high, ``ctl_all_soft_reset`` and ``tim_ing_dl_hold`` were low, and fewer than 8 places were
+taken at the end of that cycle. It is therefore low during hardware reset and in the first cycle after it, while
+the block is disabled, from the second cycle of a soft reset and in the first cycle after it, and in every cycle
+that follows a cycle of the hold.
+
+The timing unit raises ``tim_ing_dl_hold`` from ``DL_HOLD_LEAD = 128`` cycles before every UL symbol of type
+``SYM_UL_SOUND`` until ``DL_HOLD_TAIL = 128`` cycles after its end, by the UL position. A DL vector that was taken
+before the hold is in the array long before the first sounding vector (see the ``L_DL`` budget in the egress
+section), and the last sounding operation ends before DL input resumes, so no taken DL vector ever waits behind a
+covariance update. DL input stops for the whole window, a little over one symbol.
+
+DL upstream contract
+~~~~~~~~~~~~~~~~~~~~
+
+The DL upstream must keep the rate rule of the UL contract: in any window of ``4n`` cycles at most ``n + 16`` DL
+vectors are taken. Beats that the port holds back do not count until they are taken. Outside the hold the array
+sustains one DL vector every 4 cycles next to UL combining at full load, so a source at the contract rate is only
+held back by a burst, by the hold and by a stalled array. The fixed DL latency of the egress section holds for
+every vector taken under this rule and the UL contract.
+
+DL tag checks
+~~~~~~~~~~~~~
+
+Every DL vector that is taken goes through the tag checks of the UL path, in the cycle after it was taken, with
+these differences:
+
+* The position check compares with ``tim_ing_dl_valid``, ``tim_ing_dl_slot`` and ``tim_ing_dl_symbol`` in the
+  cycle the beat was taken.
+* There is one port, so there is no deskew and no check across ports. A missing beat costs its successor, which
+  fails the subcarrier order check.
+* The realignment mark goes to the first DL beat taken in the cycle of ``tim_all_realign`` or later.
+* The short-symbol rule runs on the DL position. Its timer starts at ``tim_ing_dl_sym_start``, and it compares with
+  the DL slot and symbol 16 cycles later.
+* The epoch for ``n_subband`` is chosen from ``tim_ing_dl_abs_slot`` in the cycle of the take, as for UL.
+
+The symbol type is not checked here. It is stamped into the descriptor, and the MAC array drops a DL vector whose
+type is not ``SYM_DL`` with ``dl_sched_drop``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor field
+     - Value
+   * - ``tag``, ``last``
+     - ``s_dl_tuser`` and ``s_dl_tlast``
+   * - ``sym_type``
+     - ``tim_ing_dl_sym_type`` in the cycle of the take
+   * - ``abs_slot``
+     - ``tim_ing_dl_abs_slot`` in the cycle of the take
+   * - ``arrival``
+     - counter value in the cycle of the take
+
+DL buffer and hand-off
+~~~~~~~~~~~~~~~~~~~~~~
+
+A vector that passes is offered on ``dl_mac_vec_*`` 3 cycles after its beat was taken when nothing is ahead of it,
+and later vectors follow in order, one per cycle at most. The offered vector stays until the array takes it. The
+places make room for every vector that is taken, so the DL path never drops a vector for lack of room and has no
+overrun alarm. The buffer is a flop FIFO of 8 entries of ``N_BEAM x 32`` bits plus the descriptor.
+
+DL alarms
+~~~~~~~~~
+
+Each failing vector gives one ``dl_tag_error`` pulse 3 cycles after its beat was taken. A symbol that ended short
+gives one ``dl_underrun`` pulse, 3 cycles after the take of the vector that starts the next symbol, or 18 cycles
+after ``tim_ing_dl_sym_start`` when the timer decides. Nothing is dropped for a short symbol. At most one vector
+reaches the check in a cycle, so two events of one kind never coincide.
+
+DL soft reset and hardware reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ctl_all_soft_reset`` is high the check state, the places and the buffer are emptied and
+``dl_mac_vec_valid`` is low. A beat taken in the first cycle of a soft reset, and every vector taken before it
+that has not reached the array, is lost without an alarm, and so is an alarm due after the first cycle of the soft
+reset. ``ing_ctl_dl_quiet`` rises in the second cycle of the soft reset and stays high until it ends. The first beat
+taken after a soft reset or a hardware reset starts a new symbol at the check.
+
+The unit test ``tb_dl_ingress`` (``make test-dl_ingress_seed_one`` and the other ``dl_ingress_*`` targets) checks
+``s_dl_tready`` in every cycle, every offer and hand-off, and every alarm on its exact cycle against a model of
+these rules. It covers every tag error kind, a range error, symbols that end short by vector and by timer, the
+hold, a slow and a stalled array, a disabled window, a realignment, a soft and a hardware reset in mid-traffic,
+and a beat presented in the first cycle after each reset.
