@@ -24,6 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/cm_ingress.sv" -match "*ctl_all_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/cm_ingress_check.sv" -match "*tim_all_ul_epoch_cur*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mac/cm_mac_array.sv" -match "*tim_all_ul_epoch_cur*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/cm_egress.sv" -match "*mac_egr_beam_desc*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sequencer/cm_job_seq.sv" -match "*occ_cfg*"
 
 // Egress plays out whatever the array produced, also while the block is being disabled.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/cm_egress.sv" -match "*ctl_all_enable*"

@@ -9,6 +9,7 @@ module tb_control;
   localparam int N_ALARM_SRC = 3;
   localparam int N_QUIET = 4;
   localparam int COUNT_MAX = 65535;
+  localparam int ALARMS = 16;
 
   typedef logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] sym_table_t;
 
@@ -116,11 +117,12 @@ module tb_control;
   int            m_k_forget;
   int            m_d_delay;
   int            m_out_shift;
+  int            m_dl_shift;
   bit            m_commit;
-  bit     [11:0] m_status;
-  bit     [11:0] m_irq_enable;
+  bit     [15:0] m_status;
+  bit     [15:0] m_irq_enable;
   bit            m_irq;
-  int            m_count                                                     [12];
+  int            m_count                                                     [ALARMS];
   int            m_cal_antenna;
   int            m_cal_subband;
   bit     [31:0] m_ring_base;
@@ -163,6 +165,7 @@ module tb_control;
     m_k_forget    = 0;
     m_d_delay     = 2;
     m_out_shift   = 0;
+    m_dl_shift    = 0;
     m_commit      = 0;
     m_status      = '0;
     m_irq_enable  = '0;
@@ -196,7 +199,7 @@ module tb_control;
       'h014:
       value = (32'(m_k_forget) << 24) | (32'(m_sweeps) << 16) | (32'(m_n_subband) << 8) |
                      32'(m_n_beam);
-      'h018: value = (32'(m_out_shift) << 8) | 32'(m_d_delay);
+      'h018: value = (32'(m_dl_shift) << 16) | (32'(m_out_shift) << 8) | 32'(m_d_delay);
       'h01C: value = 32'(m_commit);
       'h020: value = 32'(m_status);
       'h024: value = 32'(m_irq_enable);
@@ -210,7 +213,7 @@ module tb_control;
       'h098: value = 32'(wr_ptr);
       'h09C: value = 32'(m_rd_ptr);
       default: begin
-        if (offset >= 'h040 && offset < 'h070) value = 32'(m_count[(offset-'h040)/4]);
+        if (offset >= 'h040 && offset < 'h080) value = 32'(m_count[(offset-'h040)/4]);
         else if (offset >= 'h100 && offset < 'h150) value = 32'(m_symtab[(offset-'h100)/4]);
         else return 0;
       end
@@ -251,7 +254,7 @@ module tb_control;
   // ---------------------------------------------------------------------------
   // CYCLE MODEL AND CHECKS
   // ---------------------------------------------------------------------------
-  logic [11:0] alarm_any;
+  logic [15:0] alarm_any;
   logic        hold_outputs_check;
 
   always_comb begin
@@ -265,8 +268,8 @@ module tb_control;
     bit        refused;
     bit [31:0] merged;
     bit [31:0] data_masked;
-    bit [11:0] next_status;
-    bit        clear_counter [12];
+    bit [15:0] next_status;
+    bit        clear_counter [ALARMS];
     int        offset;
     bit        next_soft;
     bit        next_irq;
@@ -285,7 +288,8 @@ module tb_control;
       end
       if (epoch_cfg.n_beam !== 5'(m_n_beam) || epoch_cfg.n_subband !== 3'(m_n_subband) ||
           epoch_cfg.sweeps !== 4'(m_sweeps) || epoch_cfg.k_forget !== 4'(m_k_forget) ||
-          epoch_cfg.d_delay !== 3'(m_d_delay) || epoch_cfg.out_shift !== 3'(m_out_shift)) begin
+          epoch_cfg.d_delay !== 3'(m_d_delay) || epoch_cfg.out_shift !== 3'(m_out_shift) ||
+          epoch_cfg.dl_shift !== 3'(m_dl_shift)) begin
         fail("shadow outputs");
       end
       for (int slot = 0; slot < 20; slot++) begin
@@ -310,7 +314,7 @@ module tb_control;
       next_irq = |(m_status & m_irq_enable);
       m_cal_valid = 0;
       m_ring_clear = 0;
-      for (int index = 0; index < 12; index++) clear_counter[index] = 0;
+      for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
       next_status = m_status;
       next_soft   = m_soft;
       if (psel && penable) begin
@@ -356,9 +360,10 @@ module tb_control;
             'h018: begin
               m_d_delay   = merged[2:0];
               m_out_shift = merged[10:8];
+              m_dl_shift  = merged[18:16];
             end
-            'h020: next_status = next_status & ~data_masked[11:0];
-            'h024: m_irq_enable = merged[11:0];
+            'h020: next_status = next_status & ~data_masked[15:0];
+            'h024: m_irq_enable = merged[15:0];
             'h080: begin
               m_cal_antenna = merged[5:0];
               m_cal_subband = merged[9:8];
@@ -379,7 +384,7 @@ module tb_control;
             end
             'h09C: m_rd_ptr = merged[15:0];
             default: begin
-              if (offset >= 'h040 && offset < 'h070) clear_counter[(offset-'h040)/4] = 1;
+              if (offset >= 'h040 && offset < 'h080) clear_counter[(offset-'h040)/4] = 1;
               if (offset >= 'h100 && offset < 'h150) m_symtab[(offset-'h100)/4] = merged[27:0];
             end
           endcase
@@ -394,7 +399,7 @@ module tb_control;
       end else if (commit_done) begin
         m_commit = 0;
       end
-      for (int index = 0; index < 12; index++) begin
+      for (int index = 0; index < ALARMS; index++) begin
         if (alarm_any[index]) begin
           if (clear_counter[index]) races++;
           if (clear_counter[index]) m_count[index] = 1;
@@ -490,7 +495,7 @@ module tb_control;
       };
       return known[$urandom_range(0, known.size()-1)];
     end
-    if (choice == 6) return 'h040 + 4 * $urandom_range(0, 11);
+    if (choice == 6) return 'h040 + 4 * $urandom_range(0, ALARMS - 1);
     if (choice == 7) return 'h100 + 4 * $urandom_range(0, 19);
     return $urandom_range(0, 4095);
   endfunction
@@ -602,6 +607,7 @@ module tb_control;
     apb_write('h014, 32'h000B_0401);
     apb_write('h018, 32'h0000_0005);
     apb_write('h018, 32'h0000_0703, 4'b0010);
+    apb_write('h018, 32'h0005_0000, 4'b0100);
     apb_write('h008, 32'h1);
     apb_write('h00C, 32'h0001_1111);
     apb_write('h010, 32'h0123_4567);
@@ -623,7 +629,7 @@ module tb_control;
         repeat (400) begin
           @(negedge clk);
           for (int source = 0; source < N_ALARM_SRC; source++)
-          alarm[source] = 12'($urandom()) & 12'($urandom());
+          alarm[source] = 16'($urandom()) & 16'($urandom());
         end
         alarm = '0;
       end
@@ -634,7 +640,7 @@ module tb_control;
           offset = ($urandom_range(
               0, 1
           ) == 0) ? 'h020 : 'h040 + 4 * $urandom_range(
-              0, 11
+              0, ALARMS - 1
           );
           if ($urandom_range(0, 2) == 0) apb_write(offset, $urandom());
           else apb_read(offset, data);
@@ -642,16 +648,16 @@ module tb_control;
       end
     join
     // W1C and counter clear in the same cycle as a new alarm
-    for (int trial = 0; trial < 24; trial++) begin
+    for (int trial = 0; trial < 2 * ALARMS; trial++) begin
       psel = 1'b1;
       pwrite = 1'b1;
-      paddr = (trial % 2 == 0) ? 12'h020 : 12'(('h040 + 4 * (trial % 12)));
+      paddr = (trial % 2 == 0) ? 12'h020 : 12'(('h040 + 4 * (trial % ALARMS)));
       pwdata = 32'hFFFF_FFFF;
       pstrb = 4'hF;
       penable = 1'b0;
       @(negedge clk);
       penable = 1'b1;
-      alarm[trial%N_ALARM_SRC] = 12'(1 << (trial % 12));
+      alarm[trial%N_ALARM_SRC] = 16'(1 << (trial % ALARMS));
       @(negedge clk);
       alarm = '0;
       psel = 1'b0;
@@ -661,15 +667,15 @@ module tb_control;
     // saturation of one counter
     for (int pulse = 0; pulse < COUNT_MAX + 10; pulse++) begin
       @(negedge clk);
-      alarm[0] = 12'h800;
-      alarm[1] = (pulse % 3 == 0) ? 12'h800 : 12'h000;
+      alarm[0] = 16'h8000;
+      alarm[1] = (pulse % 3 == 0) ? 16'h8000 : 16'h0000;
     end
     @(negedge clk);
     alarm = '0;
-    expect_read('h06C, 32'h0000_FFFF, "saturated counter");
-    apb_write('h06C, 32'h0);
-    expect_read('h06C, 32'h0000_0000, "cleared counter");
-    apb_write('h020, 32'hFFF);
+    expect_read('h07C, 32'h0000_FFFF, "saturated counter");
+    apb_write('h07C, 32'h0);
+    expect_read('h07C, 32'h0000_0000, "cleared counter");
+    apb_write('h020, 32'hFFFF);
     expect_read('h020, 32'h0, "all alarms cleared");
     idle(2);
     if (irq !== 1'b0) fail("irq with no alarm");
@@ -763,7 +769,7 @@ module tb_control;
       automatic int offset = random_offset();
       if ($urandom_range(0, 7) == 0) begin
         @(negedge clk);
-        alarm[$urandom_range(0, N_ALARM_SRC-1)] = 12'(1 << $urandom_range(0, 11));
+        alarm[$urandom_range(0, N_ALARM_SRC-1)] = 16'(1 << $urandom_range(0, ALARMS - 1));
         @(negedge clk);
         alarm = '0;
       end
@@ -781,7 +787,7 @@ module tb_control;
     psel = 1'b1;
     pwrite = 1'b1;
     paddr = 12'h024;
-    pwdata = 32'hFFF;
+    pwdata = 32'hFFFF;
     pstrb = 4'hF;
     penable = 1'b0;
     @(negedge clk);

@@ -550,6 +550,7 @@ module tb_timing;
     value.k_forget  = 4'($urandom_range(0, 15));
     value.d_delay   = 3'($urandom_range(2, 4));
     value.out_shift = 3'($urandom_range(0, 7));
+    value.dl_shift  = 3'($urandom_range(0, 7));
     return value;
   endfunction
 

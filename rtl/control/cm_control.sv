@@ -169,7 +169,7 @@ module cm_control
   assign shadow0_value = {
     4'd0, shadow_q.k_forget, 4'd0, shadow_q.sweeps, 5'd0, shadow_q.n_subband, 3'd0, shadow_q.n_beam
   };
-  assign shadow1_value = {21'd0, shadow_q.out_shift, 5'd0, shadow_q.d_delay};
+  assign shadow1_value = {13'd0, shadow_q.dl_shift, 5'd0, shadow_q.out_shift, 5'd0, shadow_q.d_delay};
   assign position_value = {
     tim_ctl_ul_valid, 5'd0, tim_ctl_ul_frame, 4'd0, tim_ctl_ul_symbol, 3'd0, tim_ctl_ul_slot
   };
@@ -410,9 +410,11 @@ module cm_control
     if (!rst_n) begin
       shadow_q.d_delay   <= 3'd2;
       shadow_q.out_shift <= '0;
+      shadow_q.dl_shift  <= '0;
     end else if (wr_shadow1) begin
       shadow_q.d_delay   <= merged[2:0];
       shadow_q.out_shift <= merged[10:8];
+      shadow_q.dl_shift  <= merged[18:16];
     end
   end
 
