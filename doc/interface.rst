@@ -114,10 +114,30 @@ Top-level ports
      - out
      - ``TAG_W``
      - tag of the vector that the beams were formed from
-   * - ``s_dl_*``, ``m_dl_*``
-     - in, out
-     - see TRX64
-     - downlink layer input and antenna outputs, present only when ``TRX_EN`` is set
+   * - ``s_dl_tvalid``, ``s_dl_tready``, ``s_dl_tlast``
+     - in, out, in
+     - 1 each
+     - DL layer AXI4-Stream handshake and last subcarrier of a symbol
+   * - ``s_dl_tdata``
+     - in
+     - ``N_BEAM`` x 32
+     - one DL vector, layer ``l`` at bits ``[32l+31:32l]``, I low, Q high, Q1.15
+   * - ``s_dl_tuser``
+     - in
+     - ``TAG_W``
+     - stream tag of the DL vector
+   * - ``m_dl_tvalid``, ``m_dl_tready``, ``m_dl_tlast``
+     - out, in, out
+     - ``N_PORT`` each
+     - DL antenna AXI4-Stream handshake and ``tlast`` of the DL vector, one per port
+   * - ``m_dl_tdata``
+     - out
+     - ``N_PORT`` x 512
+     - antenna ``16p+i`` of port ``p`` at bits ``[32i+31:32i]``, in the UL beat format
+   * - ``m_dl_tuser``
+     - out
+     - ``N_PORT`` x ``TAG_W``
+     - tag of the DL vector
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr[11:0]``, ``apb_pwdata[31:0]``,
        ``apb_pstrb[3:0]``, ``apb_pprot[2:0]``
      - in
@@ -159,6 +179,95 @@ Every UL, DL and beam beat carries the tag below in ``tuser``, most significant 
    * - ``subcarrier``
      - [11:0]
      - subcarrier index in the symbol, from 0 to ``12 * n_prb - 1``
+
+Downlink (TRX64)
+----------------
+
+In TRX64 the block also precodes downlink layers onto the antennas with the same weights. A DL vector holds the
+``N_BEAM`` layers of one subcarrier. It enters on ``s_dl``, is checked against the DL position of the timing unit,
+is precoded by the MAC array with the conjugate of the weights that are live for DL in its subband, is scaled and
+multiplied by the reciprocity calibration factor of each antenna, and leaves on the ``m_dl`` ports a fixed number
+of cycles after it was taken. In the UL builds ``s_dl_tready`` and every ``m_dl`` output are held at 0 and the DL
+inputs are ignored.
+
+We keep DL in step with UL through the air-interface position. The DL timeline is the UL timeline advanced by
+``DL_ADVANCE`` normal symbols, with the same absolute slot numbers (see Timing). The symbol type of a DL symbol is
+the table entry of its DL slot and symbol in the epoch of its DL absolute slot, and a DL vector is precoded only in
+a symbol of type ``SYM_DL``.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+* ``s_dl`` is an ordinary back-pressured AXI4-Stream port, so a beat waits at the source until it is taken. Its
+  handshake, the DL upstream contract and the hold around UL sounding symbols are given in the ingress section (DL
+  input). The hold window itself is given in the timing section.
+* A DL vector taken in cycle ``t`` is presented on every active ``m_dl`` port in cycle ``t + L_DL`` (modulo 2^16)
+  when no port stalls. ``L_DL``, the stall rule and the stall that the output buffer absorbs are given in the egress
+  section (DL output).
+* A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing.
+* ``m_dl_tuser`` and ``m_dl_tlast`` of every port are the tag and last flag of the DL vector.
+
+Precoding
+~~~~~~~~~
+
+Take a DL vector ``s`` (layers ``l`` = 0 to 15) of subband ``sb`` with absolute slot ``n``, stamped when it was
+taken. Its epoch ``E`` is the next epoch when ``n`` is at or after ``next.first_slot`` and the current one
+otherwise, as for UL. ``W`` is the weight set that is live for DL in subband ``sb`` at slot ``n`` (see the weights
+section), and ``C`` the calibration table of epoch ``E``. For every antenna ``a`` the outputs are exact to the bit:
+
+* ``acc_a`` is the sum over ``l < E.n_beam`` of ``conj(w_(l,a)) s_l``, computed exactly, so
+  ``accI = sum(wI sI + wQ sQ)`` and ``accQ = sum(wI sQ - wQ sI)``. Layers at or above ``n_beam`` add nothing.
+* ``p_a = sat16((acc_a + 2^(S-1)) >>> S)`` for I and Q separately, with ``S = 12 + E.dl_shift`` and ``dl_shift``
+  from ``SHADOW1.DL_SHIFT``.
+* ``x_a = sat16((p_a c_(a,sb) + 2^13) >>> 14)``, with ``c`` in Q2.14 and the complex product exact
+  (``xI = pI cI - pQ cQ``, ``xQ = pI cQ + pQ cI``), then rounded and saturated for I and Q separately.
+
+``sat16`` saturates to the 16-bit two's complement range. The calibration table resets to 1.0 (I = 0x4000, Q = 0)
+in every entry, so an unwritten table passes ``p_a`` unchanged. Antennas 32 to 63 of a 32-antenna run are 0. The
+conjugate is what reciprocity requires: a single user with channel ``h`` and weights ``w = h / |h|`` gets the full
+array gain on the uplink (``w^H h``) and on the downlink (``h^T conj(w)``).
+
+Weights and calibration in DL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DL has its own active bank pointer per subband. A set goes live for DL at the DL boundary of slot ``n + D`` and
+for UL at the UL boundary of the same slot, ``DL_ADVANCE`` symbols later, each applied in band by the absolute slot
+stamp of the vectors. The deadline alarm is judged at the DL boundary. The weights section gives the rules.
+
+The calibration table is shadowed like ``SHADOW0``, ``SHADOW1`` and ``SYMTAB``. A commit copies the whole table
+into the new epoch, and each DL vector uses the table of its own epoch, so no DL vector sees half a table. While
+the enable bit is clear the table in use follows the shadow table.
+
+DL errors
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Unit
+     - Action
+     - Alarm
+   * - tag out of position, subcarrier out of order or range, wrong last flag, subband out of range or
+       decreasing
+     - DL ingress
+     - vector dropped
+     - ``dl_tag_error``
+   * - DL symbol ended short
+     - DL ingress
+     - nothing dropped
+     - ``dl_underrun``
+   * - DL vector in a symbol whose DL type is not ``SYM_DL``
+     - MAC array
+     - vector dropped
+     - ``dl_sched_drop``
+   * - DL output buffer full under a long stall
+     - DL egress
+     - antenna vector dropped, held vectors keep their place
+     - ``dl_egress_drop``
+
+Each event gives one alarm pulse and one count. The checks follow the UL tag-check rules with one port and no
+deskew, as the ingress section (DL tag checks) states.
 
 Unit sections
 -------------

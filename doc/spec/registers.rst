@@ -59,7 +59,7 @@ Register map
    * - 0x018
      - ``SHADOW1``
      - RW, shadow
-     - activation delay, output shift
+     - activation delay, output shift, DL output shift
    * - 0x01C
      - ``COMMIT``
      - W1S
@@ -67,15 +67,15 @@ Register map
    * - 0x020
      - ``STATUS``
      - W1C
-     - [11:0] sticky alarms
+     - [15:0] sticky alarms
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - [11:0] interrupt enable per alarm, reset 0
+     - [15:0] interrupt enable per alarm, reset 0
    * - 0x028
      - ``IRQ_STATUS``
      - RO
-     - [11:0] ``STATUS & IRQ_ENABLE``
+     - [15:0] ``STATUS & IRQ_ENABLE``
    * - 0x030
      - ``POSITION``
      - RO
@@ -87,7 +87,7 @@ Register map
    * - 0x040 + 4i
      - ``ALARM_COUNT[i]``
      - RO, clear on write
-     - [15:0] saturating count of alarm ``i`` (i = 0 to 11), reset 0
+     - [15:0] saturating count of alarm ``i`` (i = 0 to 15), reset 0
    * - 0x080
      - ``CAL_INDEX``
      - RW
@@ -95,7 +95,7 @@ Register map
    * - 0x084
      - ``CAL_DATA``
      - WO
-     - [15:0] I, [31:16] Q of a calibration entry, reads 0
+     - [15:0] I, [31:16] Q of a calibration entry in Q2.14, reads 0
    * - 0x090
      - ``RING_BASE``
      - RW, static
@@ -220,6 +220,11 @@ build and used only by TRX64. ``ant64`` is ignored by UL16.
      - ``OUT_SHIFT``
      - 0
      - 0 to 7
+   * - ``SHADOW1``
+     - [18:16]
+     - ``DL_SHIFT``
+     - 0
+     - 0 to 7, used by TRX64 only
 
 Alarms
 ~~~~~~
@@ -258,6 +263,17 @@ bit ``i`` of ``cm_alarm_t``.
      - ``no_bank``
      - 11
      - ``axi_error``
+   * - 12
+     - ``dl_tag_error``
+     - 14
+     - ``dl_sched_drop``
+   * - 13
+     - ``dl_underrun``
+     - 15
+     - ``dl_egress_drop``
+
+Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. The interface specification lists the
+condition behind each alarm.
 
 An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
 visible from cycle ``t + 1``. Counters saturate at 0xFFFF. ``irq`` is the OR of ``IRQ_STATUS`` delayed by one
@@ -274,8 +290,8 @@ Where an APB write meets a hardware update of the same bit in the same cycle, th
 Commit
 ~~~~~~
 
-Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1`` and ``SYMTAB``) to be
-committed at a slot boundary. The bit reads 1 until the timing unit has taken the request. The section on timing
+Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1``, ``SYMTAB`` and, in
+TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit has taken the request. The section on timing
 gives the boundary and the cycles.
 
 Soft reset
@@ -293,8 +309,11 @@ Calibration table
 
 A write to ``CAL_DATA`` writes the shadow calibration entry of antenna ``CAL_INDEX.ANTENNA`` on subband
 ``CAL_INDEX.SUBBAND`` and then increments the index, antenna first, wrapping from antenna 63 of subband 3 to 0 of
-subband 0. The weight store holds the table. ``CAL_DATA`` reads 0, because the table is not readable over APB
-without wait states. In the UL builds the writes are accepted and have no effect.
+subband 0. An entry is a complex factor in Q2.14 (I in [15:0], Q in [31:16]), and every entry resets to 1.0
+(0x0000_4000). The weight store holds the shadow table and one table per epoch. A commit copies the shadow table
+into the new epoch with the other shadow registers, and while ``CTRL.ENABLE`` is 0 the tables of both epochs follow
+the shadow table. ``CAL_DATA`` reads 0, because the table is not readable over APB without wait states. In the UL
+builds the writes are accepted and have no effect.
 
 Report ring
 ~~~~~~~~~~~

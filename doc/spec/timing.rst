@@ -141,6 +141,22 @@ changes the DL absolute slot number. Note that after a late pulse the DL number 
 timeline had already entered slot 1), and after an early pulse the DL timeline can enter a slot number it had
 already entered. The weight store must treat a boundary to a number it has already seen as harmless.
 
+DL hold around UL sounding
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A UL sounding symbol uses the whole MAC array, so in TRX64 the timing unit tells the DL ingress to hold its input
+around it. ``tim_ing_dl_hold`` is a register. By the published UL position it is high in cycle ``c`` when the UL
+symbol of cycle ``c``, of cycle ``c + DL_HOLD_LEAD`` or of cycle ``c - DL_HOLD_TAIL`` has type ``SYM_UL_SOUND``,
+with ``DL_HOLD_LEAD = DL_HOLD_TAIL = 128``. For a sounding symbol whose ``tim_ing_ul_sym_start`` is in cycle ``S``
+and whose successor starts in cycle ``E``, the hold is therefore high from cycle ``S - 128`` to cycle ``E + 127``.
+Two sounding symbols in a row give one window. It is low while ``tim_ing_ul_valid`` is low and in the UL builds.
+
+The type of the coming symbol is looked up 128 cycles ahead with the epochs that stand at that time. A commit
+taken at the boundary into that symbol's slot (possible only with ``DL_ADVANCE`` 0, where the DL and UL boundaries
+coincide) or a realignment inside the lead can therefore start a sounding symbol with a shorter lead, or raise a
+lead for a symbol that then does not sound. The tail follows the symbols that were published, whatever happened
+after them.
+
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -166,6 +182,13 @@ Let ``B`` be the cycle in which ``tim_ws_<dir>_slot_start`` of the leading direc
   eligible boundary. A shadow write made after the request was taken is committed only by a later request.
 * The epoch outputs change in cycle ``B - 1``. ``COMMIT.REQUEST`` reads 0 from cycle ``B``.
 
+Units that keep their own copies of shadowed tables follow the epochs through two one-cycle pulses, both high in
+the first cycle in which the epoch outputs show the change (cycle ``B - 1``). ``tim_ws_epoch_commit`` marks a
+commit (next moved into cur and the shadow values into next) and ``tim_ws_epoch_retire`` a boundary without a
+commit that sets cur equal to next. They are never high together. The weight store copies its shadow calibration
+table on ``tim_ws_epoch_commit`` at the end of that cycle, so a ``CAL_DATA`` write follows the same cycle rule as
+the other shadow writes above. While the enable bit is clear neither pulse is given.
+
 While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
 commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The
 configuration written before enabling is therefore in force from the first slot.
@@ -176,7 +199,8 @@ Symbol-type lookup
 The table has 20 slots of 14 symbols, 2 bits each (``cm_sym_type_e``). Rows 10 to 19 are unused at 15 kHz. The
 published ``tim_ing_ul_sym_type`` is the entry of the published slot and symbol in the table of the epoch that the
 published absolute slot belongs to, so it already reflects a commit at the boundary into that slot. The DL
-position uses the same tables with the DL slot and symbol.
+position uses the same tables with the DL slot, symbol and absolute slot, so ``tim_ing_dl_sym_type`` is the DL
+symbol type of the interface specification.
 
 Enable, soft reset and hardware reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
