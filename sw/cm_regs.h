@@ -68,6 +68,8 @@
 #define CM_SHADOW1_D_DELAY_SHIFT    0
 #define CM_SHADOW1_OUT_SHIFT_MASK   0x00000700u
 #define CM_SHADOW1_OUT_SHIFT_SHIFT  8
+#define CM_SHADOW1_DL_SHIFT_MASK    0x00070000u
+#define CM_SHADOW1_DL_SHIFT_SHIFT   16
 
 /* COMMIT */
 #define CM_COMMIT_REQUEST           0x00000001u
@@ -85,9 +87,13 @@
 #define CM_ALARM_PULSE_MISSING  9
 #define CM_ALARM_REPORT_DROP    10
 #define CM_ALARM_AXI_ERROR      11
-#define CM_ALARM_COUNT_N        12
+#define CM_ALARM_DL_TAG_ERROR   12
+#define CM_ALARM_DL_UNDERRUN    13
+#define CM_ALARM_DL_SCHED_DROP  14
+#define CM_ALARM_DL_EGRESS_DROP 15
+#define CM_ALARM_COUNT_N        16
 #define CM_ALARM_BIT(alarm)     (1u << (alarm))
-#define CM_ALARM_ALL            0x00000FFFu
+#define CM_ALARM_ALL            0x0000FFFFu
 #define CM_ALARM_COUNT_MASK     0x0000FFFFu
 
 /* POSITION */
@@ -114,6 +120,7 @@
 #define CM_CAL_DATA_I_SHIFT         0
 #define CM_CAL_DATA_Q_MASK          0xFFFF0000u
 #define CM_CAL_DATA_Q_SHIFT         16
+#define CM_CAL_ONE                  0x00004000u  /* 1.0 in Q2.14, the reset value of every entry */
 
 /* Report ring */
 #define CM_RING_BASE_MASK           0xFFFFFE00u
