@@ -5,9 +5,11 @@ rtl/control/cm_control_chk.sv
 rtl/control/cm_report_axi_chk.sv
 rtl/covariance/cm_cov_store_chk.sv
 rtl/egress/cm_egress_chk.sv
+rtl/egress/cm_dl_egress_chk.sv
 rtl/eigvec/cm_eigvec_chk.sv
 rtl/ingress/cm_ingress_buffer_chk.sv
 rtl/ingress/cm_ingress_chk.sv
+rtl/ingress/cm_dl_ingress_chk.sv
 rtl/jacobi/cm_jacobi_array_chk.sv
 rtl/jacobi/cm_jacobi_diag_chk.sv
 rtl/mac/cm_mac_array_chk.sv

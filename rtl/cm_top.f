@@ -13,6 +13,7 @@ rtl/ingress/cm_ingress.sv
 rtl/ingress/cm_ingress_alarm.sv
 rtl/ingress/cm_ingress_buffer.sv
 rtl/ingress/cm_ingress_check.sv
+rtl/ingress/cm_dl_ingress.sv
 rtl/mac/cm_cov_map_table.sv
 rtl/mac/cm_mac_array.sv
 rtl/mac/cm_mac_cell.sv
@@ -21,6 +22,7 @@ rtl/mac/cm_mac_row.sv
 rtl/mac/cm_mac_sched.sv
 rtl/weights/cm_weight_store.sv
 rtl/egress/cm_egress.sv
+rtl/egress/cm_dl_egress.sv
 rtl/covariance/cm_cov_store.sv
 rtl/covariance/cm_cov_store_avg.sv
 rtl/sequencer/cm_job_seq.sv
