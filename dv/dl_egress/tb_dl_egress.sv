@@ -257,6 +257,9 @@ module tb_dl_egress;
   endtask
 
   function automatic bit port_stalled(int port);
+    // Every port alone for 200 cycles inside the random phase
+    if (cycle >= PHASE_RANDOM + 300 + 600 * port && cycle < PHASE_RANDOM + 500 + 600 * port)
+      return 1'b1;
     if (port == one_port && cycle >= ONE_PORT_STALL_START && cycle < ONE_PORT_STALL_START + STALL_ABSORBED)
       return 1'b1;
     // Port 0 stalls first and port 3 takes over, so the vector stays blocked throughout
