@@ -230,7 +230,10 @@ table lists the doubled terms.
 No UL sounding operation appears in the budget. The hold stops DL input 128 cycles before a UL sounding symbol, so
 a DL vector taken before it reaches the array at least 25 cycles before the first sounding vector can be offered.
 The last sounding vector is offered at most 10 cycles after the symbol ends and waits at most 76 cycles (the UL
-budget), so its 4-cycle update is over before DL input resumes 128 cycles after the end. A covariance drain stall
+budget), so its 4-cycle update is over before DL input resumes 128 cycles after the end. A DL vector after the
+hold is offered at least 123 cycles after the last sounding vector reached the elastic buffer. A busy period that
+reaches back to sounding vectors charges 2 more cycles for each of them, but they share the UL rate limit with the
+data vectors and lie that far back, so such a wait stays below 45 cycles. A covariance drain stall
 of the array only follows a sounding run shortened by dropped vectors, which is outside the contract. The target of
 96 cycles did not fit, because the wait alone can reach 100 cycles, so ``L_DL`` is 128.
 
