@@ -409,9 +409,8 @@ DL soft reset and hardware reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``ctl_all_soft_reset`` is high the check state, the places and the buffer are emptied and
-``dl_mac_vec_valid`` is low. A beat taken in the first cycle of a soft reset, and every vector taken before it
-that has not reached the array, is lost without an alarm, and so is an alarm due after the first cycle of the soft
-reset. ``ing_ctl_dl_quiet`` rises in the second cycle of the soft reset and stays high until it ends. The first beat
+``dl_mac_vec_valid`` is low. A beat taken in the first cycle of a soft reset is lost, and so are every vector
+taken before it that has not reached the array and every alarm pulse due after that first cycle. ``ing_ctl_dl_quiet`` rises in the second cycle of the soft reset and stays high until it ends. The first beat
 taken after a soft reset or a hardware reset starts a new symbol at the check.
 
 The unit test ``tb_dl_ingress`` (``make test-dl_ingress_seed_one`` and the other ``dl_ingress_*`` targets) checks
