@@ -342,17 +342,16 @@ taken at the end of that cycle. It is therefore low during hardware reset and in
 the block is disabled, from the second cycle of a soft reset and in the first cycle after it, and in every cycle
 that follows a cycle of the hold.
 
-The timing unit raises ``tim_ing_dl_hold`` from ``DL_HOLD_LEAD = 128`` cycles before every UL symbol of type
-``SYM_UL_SOUND`` until ``DL_HOLD_TAIL = 128`` cycles after its end, by the UL position. A DL vector that was taken
-before the hold is in the array long before the first sounding vector (see the ``L_DL`` budget in the egress
-section), and the last sounding operation ends before DL input resumes, so no taken DL vector ever waits behind a
-covariance update. DL input stops for the whole window, a little over one symbol.
+The hold window around a UL sounding symbol is given in the timing section. A DL vector that was taken before the
+hold reaches the array long before the first sounding vector, and the last sounding operation ends before DL input
+resumes (see the ``L_DL`` budget in the egress section), so no taken DL vector ever waits behind a covariance
+update. DL input stops for the whole window, a little over one symbol.
 
 DL upstream contract
 ~~~~~~~~~~~~~~~~~~~~
 
-The DL upstream must keep the rate rule of the UL contract: in any window of ``4n`` cycles at most ``n + 16`` DL
-vectors are taken. Beats that the port holds back do not count until they are taken. Outside the hold the array
+The DL upstream must keep the rate rule of the UL contract, so in any window of ``4n`` cycles at most ``n + 16``
+DL vectors are taken. Beats that the port holds back do not count until they are taken. Outside the hold the array
 sustains one DL vector every 4 cycles next to UL combining at full load, so a source at the contract rate is only
 held back by a burst, by the hold and by a stalled array. The fixed DL latency of the egress section holds for
 every vector taken under this rule and the UL contract.
