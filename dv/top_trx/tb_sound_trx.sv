@@ -1,0 +1,42 @@
+// Sounding-to-weights tests on the TRX64 build, with the DL ports idle.
+module tb_sound_trx;
+  import cm_pkg::*;
+  import cm_tb_pkg::*;
+  import cm_tb_test_pkg::*;
+  import cm_sound_test_pkg::*;
+
+  `include "cm_trx_harness.svh"
+
+  // The sounding tests time set completions on the sequencer port and place
+  // their resets by the averaging starts, as their own testbench does
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1 && dut.seq_ws_set_valid === 1'b1) observed_set_done.push_back(sys.cycle);
+    if (sys.rst_n === 1'b1 && dut.seq_cov_avg_start === 1'b1) observed_avg_start.push_back(sys.cycle);
+    if (sys.rst_n === 1'b1 && dut.mac_cov_drain_valid === 1'b1 && dut.cov_mac_drain_ready !== 1'b1)
+      observed_drain_waits++;
+  end
+
+  a_dl_idle :
+  assert property (@(posedge clk) disable iff (!sys.rst_n) dl_out.tvalid == '0);
+
+  initial begin
+    cm_sound_test test;
+    sys.rst_n = 1'b0;
+    sys.frame_pulse = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    ul.tvalid = '0;
+    beam.tready = 1'b1;
+    axi.awready = 1'b0;
+    axi.wready = 1'b0;
+    axi.bvalid = 1'b0;
+    dl_in.tvalid = 1'b0;
+    dl_in.tdata = '0;
+    dl_in.tuser = '0;
+    dl_in.tlast = 1'b0;
+    dl_out.tready = '1;
+    test = new(sys, ul, beam, apb, axi, N_ANT);
+    test.run();
+    $finish;
+  end
+endmodule
