@@ -190,3 +190,152 @@ previous slot in flight and live weights. ``commit_before`` covers that boundary
 
 The 8-slot commit spacing, a missing pulse, an on-time pulse and a frame wrap need more than a frame of
 simulation and are not run here.
+
+TRX64 downlink
+--------------
+
+The TRX testbench (``dv/top_trx``) drives the TRX64 build (64 antennas, 16 layers, 4 subbands) through its ports
+only. It reuses the stimulus, monitors and models of the uplink and sounding testbenches and adds a DL layer
+driver, a monitor of the four DL output ports and a DL model (``dv/model/cm_dl_pkg.sv``). The DL weights are never
+taken from the design. Every test first runs a real sounding occasion, the sounding model predicts the weight set
+and its go-live slot, and DL traffic starts once that set is live, so the precoded outputs are not zero.
+
+The DL model follows the beat taken on ``s_dl`` in the cycle of its take. It places the beat on the DL timeline
+(the UL timeline advanced by ``dl_advance`` normal symbols), runs the DL tag checks and the short-symbol timer,
+drops a vector of a symbol whose type is not ``SYM_DL``, and otherwise computes every antenna of
+``x = C conj(W) s`` bit for bit: the column sums over the first ``n_beam`` layers, rounding by ``12 + dl_shift``
+and saturation, then the Q2.14 calibration factor of the vector's epoch with its own rounding and saturation. The
+vector is due ``L_DL`` cycles after its take. The model's arithmetic is checked against hand-worked answers at the
+start of every test.
+
+The model makes a set live at the DL boundary of its go-live slot, which comes first in TRX64. The sounding model
+judges deadlines at UL boundaries, so a test fails its own set-up when a set could complete between the DL and the
+UL boundary of a slot.
+
+Scoreboard and port checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DL output monitor drives ``m_dl_tready`` of each port by its own pattern (always, random, or rare stalls,
+plus one directed stall per port). A vector counts as seen once every active port has taken its beat. The
+scoreboard then checks that all active ports presented it in the same cycle with the same tag and ``tlast``,
+compares all 64 antennas, and checks the presentation cycle against the later of the due cycle and the cycle
+after the previous vector's last take. The monitor also checks that ``tvalid`` never falls and the payload holds
+until each port's transfer, and that unused ports present nothing. A test fails when fewer than 100 DL vectors
+were compared, or when fewer than half of them (40% in ``trx_reset_hw``) are non-zero.
+
+On ``s_dl`` the testbench checks that ``tready`` is low in every cycle that follows a cycle of the hold around a
+UL sounding symbol (128 cycles before it to 128 cycles after it), in reset, in the first cycle after a hardware
+reset and while the block is disabled. At the end of every test the four DL alarm counters and ``STATUS`` bits 12
+to 15 are compared with the model, beside the checks of the uplink testbench.
+
+Symbol pattern
+~~~~~~~~~~~~~~
+
+Unless a test says otherwise, the symbol table repeats five slots and ``dl_advance`` is 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot (modulo 5)
+     - Symbols
+   * - 0
+     - UL data, UL sounding in symbol 3
+   * - 1
+     - UL data
+   * - 2
+     - DL
+   * - 3
+     - special: DL in 0 to 9, idle 10, UL data 11 and 13, UL sounding 12
+   * - 4
+     - DL
+
+With this advance the first DL symbols of slot 2 run beside the last UL symbols of slot 1, and DL symbol 0 of slot
+4 lies under the UL sounding symbol of the special slot. The occasion in slot 0 goes live at slot 2 with ``D`` = 2,
+4 sweeps and 24 PRBs.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``trx_dl_random_ready``
+     - alder
+     - six DL symbols of slot 2, each port with its own random ``tready``, UL data beside the first two
+   * - ``trx_dl_port_stalls``
+     - aspen
+     - rare short stalls on every port and one stall of 324 cycles (the absorbed length) on each port in turn,
+       no loss
+   * - ``trx_dl_errors``
+     - rowan
+     - one error per DL symbol: wrong slot, wrong symbol, subcarrier order, subcarrier past the range, ``tlast``
+       early, decreasing subband, a symbol that ends short, then DL vectors in an idle, a UL data and a UL
+       sounding symbol (``dl_sched_drop``); the alarm counters are read after every symbol
+   * - ``trx_dl_overflow``
+     - hazel
+     - port 2 stalled for 2,000 cycles with no UL traffic near: 130 vectors held, later ones dropped and
+       counted with ``dl_egress_drop``, the backlog then leaves in order
+   * - ``trx_cal_commit``
+     - willow
+     - a full calibration table of random factors (magnitude 0.5 to 1.5) and ``dl_shift`` 3 written and committed
+       in DL symbol 4 of slot 2 while DL traffic runs: the rest of slot 2 keeps the old table, slot 3 uses the new
+       one, and ``COMMIT.REQUEST`` clears at the DL boundary
+   * - ``trx_switch_hold``
+     - poplar
+     - UL data and DL side by side at both switch points with UL bursts, UL sounding in the special slot, and DL
+       symbol 0 of slot 4 under it: its vectors wait for the hold, and those taken after their symbol fail the
+       position check
+   * - ``trx_reset_hw``
+     - yew
+     - hardware reset in DL symbol 1 of slot 2 with a DL beat waiting: not taken in the first cycle after the
+       release nor while disabled, taken within 4 cycles of the enable and counted as a tag error, then DL on
+       the new alignment with zero weights and a reset calibration table
+   * - ``trx_reset_soft``
+     - holly
+     - soft reset in DL symbol 1 of slot 2 with UL traffic and a vector held on port 1 across it: that vector
+       leaves, nothing else of the symbol does, the waiting DL beat is taken in the cycle UL ``tready`` rises,
+       and the traffic after it runs on the same weights
+   * - ``trx_r3_d4_alternate``
+     - maple
+     - design review R3: ``D`` = 4 with occasions in slots 0 and 2; DL symbols 0 and 1 and UL symbol 3 of slot 4
+       must run on set 0 alone, which occasion 2 must not have written (set 2 goes live at slot 6 in the model,
+       which the run does not reach)
+   * - ``trx_r3_d_lowered``
+     - lime
+     - design review R3: ``D`` = 3 for the occasion in slot 0, ``D`` = 2 committed from slot 1 for the occasion in
+       slot 1, so both are due at slot 3; the newer set waits for its bank, raises ``deadline`` and goes live at
+       slot 4 after set 0, checked on DL symbols 0 and 1 of slots 3 and 4
+   * - ``trx_r5_single_ue``
+     - cherry
+     - design review R5: one UE with ``h_a = j^a`` and one layer; besides the bit-exact comparison every DL vector
+       is projected through the channel and the gain must be within 0.2 dB of ``8 x 2^15 / 2^S``, which
+       ``conj(W)`` gives and ``W`` would not
+   * - ``trx_r7_soft_reset_split``
+     - elder
+     - design review R7: soft reset between the DL and the UL activation of a set, then an occasion in slot 2 that
+       goes live at slot 4 in both directions on time
+
+The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
+instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
+entry and every ``dv/top_sound`` scenario has a ``_trx64`` entry in ``make test-trx-full``. ``make test`` runs
+``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic`` and ``sound_accuracy`` on TRX64, because a
+TRX64 run of the simulator takes two to three times as long as a UL64 run and the full set would take about three
+CPU hours.
+
+Cover points
+~~~~~~~~~~~~
+
+``cg_symbol`` is sampled for every planned DL symbol as well, with the type of its table entry, so the TRX run
+hits the DL bin (and the idle bin through ``trx_dl_errors``). ``cg_dl_error`` has a bin for every injected DL
+error kind, and ``cg_dl_ready`` for each DL port pattern. They are collected in Verilator like the others.
+
+Limits
+~~~~~~
+
+The DL tests keep the frame pulse on time, so a realignment with DL traffic is not run at the top level. The DL
+output-buffer drop is predicted only where no UL traffic competes for the array, because the array's take of a DL
+vector is not visible at the ports. The hold is checked as a window in which ``tready`` must be low, but a cycle
+of ``tready`` low outside it (a full DL ingress) is only counted and reported.

@@ -542,3 +542,338 @@ dl_egress_random_state_FILES := dv/dl_egress/tb_dl_egress.f
 dl_egress_random_state_TOP := tb_dl_egress
 dl_egress_random_state_SEED := 6
 dl_egress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_egress,6)
+
+# TOP LEVEL, TRX64 DOWNLINK
+TESTS += trx_dl_random_ready \
+  trx_dl_port_stalls \
+  trx_dl_errors \
+  trx_dl_overflow \
+  trx_cal_commit \
+  trx_switch_hold \
+  trx_reset_hw \
+  trx_reset_soft \
+  trx_r3_d4_alternate \
+  trx_r3_d_lowered \
+  trx_r5_single_ue \
+  trx_r7_soft_reset_split
+trx_dl_random_ready_FILES := dv/top_trx/tb_trx.f
+trx_dl_random_ready_TOP := tb_trx
+trx_dl_random_ready_SEED := 1
+trx_dl_random_ready_ARGS := --timescale 1ns/1ps +TEST=trx_dl_random_ready +SEED=alder
+trx_dl_port_stalls_FILES := dv/top_trx/tb_trx.f
+trx_dl_port_stalls_TOP := tb_trx
+trx_dl_port_stalls_SEED := 1
+trx_dl_port_stalls_ARGS := --timescale 1ns/1ps +TEST=trx_dl_port_stalls +SEED=aspen
+trx_dl_errors_FILES := dv/top_trx/tb_trx.f
+trx_dl_errors_TOP := tb_trx
+trx_dl_errors_SEED := 1
+trx_dl_errors_ARGS := --timescale 1ns/1ps +TEST=trx_dl_errors +SEED=rowan
+trx_dl_overflow_FILES := dv/top_trx/tb_trx.f
+trx_dl_overflow_TOP := tb_trx
+trx_dl_overflow_SEED := 1
+trx_dl_overflow_ARGS := --timescale 1ns/1ps +TEST=trx_dl_overflow +SEED=hazel
+trx_cal_commit_FILES := dv/top_trx/tb_trx.f
+trx_cal_commit_TOP := tb_trx
+trx_cal_commit_SEED := 1
+trx_cal_commit_ARGS := --timescale 1ns/1ps +TEST=trx_cal_commit +SEED=willow
+trx_switch_hold_FILES := dv/top_trx/tb_trx.f
+trx_switch_hold_TOP := tb_trx
+trx_switch_hold_SEED := 1
+trx_switch_hold_ARGS := --timescale 1ns/1ps +TEST=trx_switch_hold +SEED=poplar
+trx_reset_hw_FILES := dv/top_trx/tb_trx.f
+trx_reset_hw_TOP := tb_trx
+trx_reset_hw_SEED := 1
+trx_reset_hw_ARGS := --timescale 1ns/1ps +TEST=trx_reset_hw +SEED=yew
+trx_reset_soft_FILES := dv/top_trx/tb_trx.f
+trx_reset_soft_TOP := tb_trx
+trx_reset_soft_SEED := 1
+trx_reset_soft_ARGS := --timescale 1ns/1ps +TEST=trx_reset_soft +SEED=holly
+trx_r3_d4_alternate_FILES := dv/top_trx/tb_trx.f
+trx_r3_d4_alternate_TOP := tb_trx
+trx_r3_d4_alternate_SEED := 1
+trx_r3_d4_alternate_ARGS := --timescale 1ns/1ps +TEST=trx_r3_d4_alternate +SEED=maple
+trx_r3_d_lowered_FILES := dv/top_trx/tb_trx.f
+trx_r3_d_lowered_TOP := tb_trx
+trx_r3_d_lowered_SEED := 1
+trx_r3_d_lowered_ARGS := --timescale 1ns/1ps +TEST=trx_r3_d_lowered +SEED=lime
+trx_r5_single_ue_FILES := dv/top_trx/tb_trx.f
+trx_r5_single_ue_TOP := tb_trx
+trx_r5_single_ue_SEED := 1
+trx_r5_single_ue_ARGS := --timescale 1ns/1ps +TEST=trx_r5_single_ue +SEED=cherry
+trx_r7_soft_reset_split_FILES := dv/top_trx/tb_trx.f
+trx_r7_soft_reset_split_TOP := tb_trx
+trx_r7_soft_reset_split_SEED := 1
+trx_r7_soft_reset_split_ARGS := --timescale 1ns/1ps +TEST=trx_r7_soft_reset_split +SEED=elder
+
+# TOP LEVEL, UPLINK TESTS ON TRX64 (a subset in the regression, all of them in test-trx-full)
+TESTS += top_full_load_trx64 \
+  top_err_tag_mismatch_trx64 \
+  top_reset_hw_traffic_trx64 \
+  sound_accuracy_trx64
+TRX_FULL_TESTS := top_full_load_trx64 \
+  top_full_load_random_ready_trx64 \
+  top_full_load_stalls_trx64 \
+  top_ant32_trx64 \
+  top_prb24_trx64 \
+  top_scs15_trx64 \
+  top_full_scale_trx64 \
+  top_random_config_trx64 \
+  top_commit_before_trx64 \
+  top_commit_late_trx64 \
+  top_apb_rules_trx64 \
+  top_err_subcarrier_trx64 \
+  top_err_subband_trx64 \
+  top_err_symbol_trx64 \
+  top_err_slot_trx64 \
+  top_err_missing_beat_trx64 \
+  top_err_short_symbol_trx64 \
+  top_err_overrun_trx64 \
+  top_err_tag_mismatch_trx64 \
+  top_pulse_late_trx64 \
+  top_pulse_early_trx64 \
+  top_reset_soft_idle_trx64 \
+  top_reset_soft_traffic_trx64 \
+  top_reset_hw_idle_trx64 \
+  top_reset_hw_traffic_trx64 \
+  top_egress_stall_trx64 \
+  top_report_axi_error_trx64 \
+  top_report_ring_full_trx64 \
+  top_full_load_random_state_trx64 \
+  sound_accuracy_trx64 \
+  sound_symbol13_trx64 \
+  sound_sweeps10_trx64 \
+  sound_d4_alternate_trx64 \
+  sound_d_lowered_trx64 \
+  sound_every_slot_trx64 \
+  sound_prb24_full_trx64 \
+  sound_no_energy_trx64 \
+  sound_keep_all_trx64 \
+  sound_repeated_trx64 \
+  sound_full_scale_trx64 \
+  sound_reset_hw_avg_trx64 \
+  sound_reset_hw_jacobi_trx64 \
+  sound_reset_soft_avg_trx64 \
+  sound_reset_soft_jacobi_trx64 \
+  sound_pulse_late_trx64 \
+  sound_pulse_early_trx64 \
+  sound_pulse_missing_trx64 \
+  sound_random_amber_trx64 \
+  sound_random_damson_trx64 \
+  sound_random_fig_trx64 \
+  sound_ant_change_trx64
+top_full_load_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_full_load_trx64_TOP := tb_ul_trx
+top_full_load_trx64_SEED := 1
+top_full_load_trx64_ARGS := --timescale 1ns/1ps +TEST=full_load +SEED=amber
+top_full_load_random_ready_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_full_load_random_ready_trx64_TOP := tb_ul_trx
+top_full_load_random_ready_trx64_SEED := 1
+top_full_load_random_ready_trx64_ARGS := --timescale 1ns/1ps +TEST=full_load_random_ready +SEED=birch
+top_full_load_stalls_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_full_load_stalls_trx64_TOP := tb_ul_trx
+top_full_load_stalls_trx64_SEED := 1
+top_full_load_stalls_trx64_ARGS := --timescale 1ns/1ps +TEST=full_load_stalls +SEED=cedar
+top_ant32_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_ant32_trx64_TOP := tb_ul_trx
+top_ant32_trx64_SEED := 1
+top_ant32_trx64_ARGS := --timescale 1ns/1ps +TEST=ant32 +SEED=dune
+top_prb24_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_prb24_trx64_TOP := tb_ul_trx
+top_prb24_trx64_SEED := 1
+top_prb24_trx64_ARGS := --timescale 1ns/1ps +TEST=prb24 +SEED=elm
+top_scs15_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_scs15_trx64_TOP := tb_ul_trx
+top_scs15_trx64_SEED := 1
+top_scs15_trx64_ARGS := --timescale 1ns/1ps +TEST=scs15 +SEED=fern
+top_full_scale_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_full_scale_trx64_TOP := tb_ul_trx
+top_full_scale_trx64_SEED := 1
+top_full_scale_trx64_ARGS := --timescale 1ns/1ps +TEST=full_scale +SEED=gale
+top_random_config_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_random_config_trx64_TOP := tb_ul_trx
+top_random_config_trx64_SEED := 1
+top_random_config_trx64_ARGS := --timescale 1ns/1ps +TEST=random_config +SEED=oak
+top_commit_before_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_commit_before_trx64_TOP := tb_ul_trx
+top_commit_before_trx64_SEED := 1
+top_commit_before_trx64_ARGS := --timescale 1ns/1ps +TEST=commit_before +SEED=heath
+top_commit_late_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_commit_late_trx64_TOP := tb_ul_trx
+top_commit_late_trx64_SEED := 1
+top_commit_late_trx64_ARGS := --timescale 1ns/1ps +TEST=commit_late +SEED=heath
+top_apb_rules_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_apb_rules_trx64_TOP := tb_ul_trx
+top_apb_rules_trx64_SEED := 1
+top_apb_rules_trx64_ARGS := --timescale 1ns/1ps +TEST=apb_rules +SEED=amber
+top_err_subcarrier_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_subcarrier_trx64_TOP := tb_ul_trx
+top_err_subcarrier_trx64_SEED := 1
+top_err_subcarrier_trx64_ARGS := --timescale 1ns/1ps +TEST=err_subcarrier +SEED=iris
+top_err_subband_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_subband_trx64_TOP := tb_ul_trx
+top_err_subband_trx64_SEED := 1
+top_err_subband_trx64_ARGS := --timescale 1ns/1ps +TEST=err_subband +SEED=iris
+top_err_symbol_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_symbol_trx64_TOP := tb_ul_trx
+top_err_symbol_trx64_SEED := 1
+top_err_symbol_trx64_ARGS := --timescale 1ns/1ps +TEST=err_symbol +SEED=iris
+top_err_slot_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_slot_trx64_TOP := tb_ul_trx
+top_err_slot_trx64_SEED := 1
+top_err_slot_trx64_ARGS := --timescale 1ns/1ps +TEST=err_slot +SEED=iris
+top_err_missing_beat_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_missing_beat_trx64_TOP := tb_ul_trx
+top_err_missing_beat_trx64_SEED := 1
+top_err_missing_beat_trx64_ARGS := --timescale 1ns/1ps +TEST=err_missing_beat +SEED=iris
+top_err_short_symbol_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_short_symbol_trx64_TOP := tb_ul_trx
+top_err_short_symbol_trx64_SEED := 1
+top_err_short_symbol_trx64_ARGS := --timescale 1ns/1ps +TEST=err_short_symbol +SEED=iris
+top_err_overrun_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_overrun_trx64_TOP := tb_ul_trx
+top_err_overrun_trx64_SEED := 1
+top_err_overrun_trx64_ARGS := --timescale 1ns/1ps +TEST=err_overrun +SEED=iris
+top_err_tag_mismatch_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_err_tag_mismatch_trx64_TOP := tb_ul_trx
+top_err_tag_mismatch_trx64_SEED := 1
+top_err_tag_mismatch_trx64_ARGS := --timescale 1ns/1ps +TEST=err_tag_mismatch +SEED=iris
+top_pulse_late_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_pulse_late_trx64_TOP := tb_ul_trx
+top_pulse_late_trx64_SEED := 1
+top_pulse_late_trx64_ARGS := --timescale 1ns/1ps +TEST=pulse_late +SEED=mist
+top_pulse_early_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_pulse_early_trx64_TOP := tb_ul_trx
+top_pulse_early_trx64_SEED := 1
+top_pulse_early_trx64_ARGS := --timescale 1ns/1ps +TEST=pulse_early +SEED=mist
+top_reset_soft_idle_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_reset_soft_idle_trx64_TOP := tb_ul_trx
+top_reset_soft_idle_trx64_SEED := 1
+top_reset_soft_idle_trx64_ARGS := --timescale 1ns/1ps +TEST=reset_soft_idle +SEED=kestrel
+top_reset_soft_traffic_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_reset_soft_traffic_trx64_TOP := tb_ul_trx
+top_reset_soft_traffic_trx64_SEED := 1
+top_reset_soft_traffic_trx64_ARGS := --timescale 1ns/1ps +TEST=reset_soft_traffic +SEED=kestrel
+top_reset_hw_idle_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_reset_hw_idle_trx64_TOP := tb_ul_trx
+top_reset_hw_idle_trx64_SEED := 1
+top_reset_hw_idle_trx64_ARGS := --timescale 1ns/1ps +TEST=reset_hw_idle +SEED=juniper
+top_reset_hw_traffic_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_reset_hw_traffic_trx64_TOP := tb_ul_trx
+top_reset_hw_traffic_trx64_SEED := 1
+top_reset_hw_traffic_trx64_ARGS := --timescale 1ns/1ps +TEST=reset_hw_traffic +SEED=juniper
+top_egress_stall_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_egress_stall_trx64_TOP := tb_ul_trx
+top_egress_stall_trx64_SEED := 1
+top_egress_stall_trx64_ARGS := --timescale 1ns/1ps +TEST=egress_stall +SEED=cedar
+top_report_axi_error_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_report_axi_error_trx64_TOP := tb_ul_trx
+top_report_axi_error_trx64_SEED := 1
+top_report_axi_error_trx64_ARGS := --timescale 1ns/1ps +TEST=report_axi_error +SEED=quill
+top_report_ring_full_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_report_ring_full_trx64_TOP := tb_ul_trx
+top_report_ring_full_trx64_SEED := 1
+top_report_ring_full_trx64_ARGS := --timescale 1ns/1ps +TEST=report_ring_full +SEED=quill
+top_full_load_random_state_trx64_FILES := dv/top_trx/tb_ul_trx.f
+top_full_load_random_state_trx64_TOP := tb_ul_trx
+top_full_load_random_state_trx64_SEED := 7
+top_full_load_random_state_trx64_ARGS := --timescale 1ns/1ps +TEST=full_load +SEED=larch $(call SIM_RANDOM_INIT,cm_top,7)
+sound_accuracy_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_accuracy_trx64_TOP := tb_sound_trx
+sound_accuracy_trx64_SEED := 1
+sound_accuracy_trx64_ARGS := +TEST=sound_accuracy +SEED=amber +DUMP=$(BUILD)/test/sound_accuracy_trx64.dump
+sound_accuracy_trx64_POST := python3 dv/scripts/check_top_sound.py --min-gap-db 3 $(BUILD)/test/sound_accuracy_trx64.dump
+sound_symbol13_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_symbol13_trx64_TOP := tb_sound_trx
+sound_symbol13_trx64_SEED := 1
+sound_symbol13_trx64_ARGS := +TEST=sound_symbol13 +SEED=amber
+sound_sweeps10_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_sweeps10_trx64_TOP := tb_sound_trx
+sound_sweeps10_trx64_SEED := 1
+sound_sweeps10_trx64_ARGS := +TEST=sound_sweeps10 +SEED=amber
+sound_d4_alternate_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_d4_alternate_trx64_TOP := tb_sound_trx
+sound_d4_alternate_trx64_SEED := 1
+sound_d4_alternate_trx64_ARGS := +TEST=sound_d4_alternate +SEED=amber
+sound_d_lowered_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_d_lowered_trx64_TOP := tb_sound_trx
+sound_d_lowered_trx64_SEED := 1
+sound_d_lowered_trx64_ARGS := +TEST=sound_d_lowered +SEED=amber
+sound_every_slot_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_every_slot_trx64_TOP := tb_sound_trx
+sound_every_slot_trx64_SEED := 1
+sound_every_slot_trx64_ARGS := +TEST=sound_every_slot +SEED=amber
+sound_prb24_full_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_prb24_full_trx64_TOP := tb_sound_trx
+sound_prb24_full_trx64_SEED := 1
+sound_prb24_full_trx64_ARGS := +TEST=sound_prb24_full +SEED=amber
+sound_no_energy_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_no_energy_trx64_TOP := tb_sound_trx
+sound_no_energy_trx64_SEED := 1
+sound_no_energy_trx64_ARGS := +TEST=sound_no_energy +SEED=amber +DUMP=$(BUILD)/test/sound_no_energy_trx64.dump
+sound_no_energy_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_no_energy_trx64.dump
+sound_keep_all_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_keep_all_trx64_TOP := tb_sound_trx
+sound_keep_all_trx64_SEED := 1
+sound_keep_all_trx64_ARGS := +TEST=sound_keep_all +SEED=amber
+sound_repeated_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_repeated_trx64_TOP := tb_sound_trx
+sound_repeated_trx64_SEED := 1
+sound_repeated_trx64_ARGS := +TEST=sound_repeated +SEED=amber +DUMP=$(BUILD)/test/sound_repeated_trx64.dump
+sound_repeated_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_repeated_trx64.dump
+sound_full_scale_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_full_scale_trx64_TOP := tb_sound_trx
+sound_full_scale_trx64_SEED := 1
+sound_full_scale_trx64_ARGS := +TEST=sound_full_scale +SEED=amber +DUMP=$(BUILD)/test/sound_full_scale_trx64.dump
+sound_full_scale_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_full_scale_trx64.dump
+sound_reset_hw_avg_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_reset_hw_avg_trx64_TOP := tb_sound_trx
+sound_reset_hw_avg_trx64_SEED := 1
+sound_reset_hw_avg_trx64_ARGS := +TEST=sound_reset_hw_avg +SEED=amber
+sound_reset_hw_jacobi_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_reset_hw_jacobi_trx64_TOP := tb_sound_trx
+sound_reset_hw_jacobi_trx64_SEED := 1
+sound_reset_hw_jacobi_trx64_ARGS := +TEST=sound_reset_hw_jacobi +SEED=amber
+sound_reset_soft_avg_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_reset_soft_avg_trx64_TOP := tb_sound_trx
+sound_reset_soft_avg_trx64_SEED := 1
+sound_reset_soft_avg_trx64_ARGS := +TEST=sound_reset_soft_avg +SEED=amber
+sound_reset_soft_jacobi_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_reset_soft_jacobi_trx64_TOP := tb_sound_trx
+sound_reset_soft_jacobi_trx64_SEED := 1
+sound_reset_soft_jacobi_trx64_ARGS := +TEST=sound_reset_soft_jacobi +SEED=amber
+sound_pulse_late_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_pulse_late_trx64_TOP := tb_sound_trx
+sound_pulse_late_trx64_SEED := 1
+sound_pulse_late_trx64_ARGS := +TEST=sound_pulse_late +SEED=amber
+sound_pulse_early_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_pulse_early_trx64_TOP := tb_sound_trx
+sound_pulse_early_trx64_SEED := 1
+sound_pulse_early_trx64_ARGS := +TEST=sound_pulse_early +SEED=amber
+sound_pulse_missing_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_pulse_missing_trx64_TOP := tb_sound_trx
+sound_pulse_missing_trx64_SEED := 1
+sound_pulse_missing_trx64_ARGS := +TEST=sound_pulse_missing +SEED=amber
+sound_random_amber_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_random_amber_trx64_TOP := tb_sound_trx
+sound_random_amber_trx64_SEED := 1
+sound_random_amber_trx64_ARGS := +TEST=sound_random +SEED=amber
+sound_random_damson_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_random_damson_trx64_TOP := tb_sound_trx
+sound_random_damson_trx64_SEED := 1
+sound_random_damson_trx64_ARGS := +TEST=sound_random +SEED=damson
+sound_random_fig_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_random_fig_trx64_TOP := tb_sound_trx
+sound_random_fig_trx64_SEED := 1
+sound_random_fig_trx64_ARGS := +TEST=sound_random +SEED=fig
+sound_ant_change_trx64_FILES := dv/top_trx/tb_sound_trx.f
+sound_ant_change_trx64_TOP := tb_sound_trx
+sound_ant_change_trx64_SEED := 1
+sound_ant_change_trx64_ARGS := +TEST=sound_ant_change +SEED=amber
+
+.PHONY: test-trx-full
+
+test-trx-full:
+	@rm -rf $(BUILD)/trx-full && mkdir -p $(BUILD)/trx-full/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(BUILD)/trx-full \
+	  $(addprefix $(BUILD)/trx-full/test/,$(addsuffix .rc,$(TRX_FULL_TESTS))) || true
+	@dv/scripts/regress_summary.sh $(BUILD)/trx-full/test dv/known_failures.txt
