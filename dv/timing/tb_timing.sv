@@ -39,6 +39,8 @@ module tb_timing;
   logic [ABS_SLOT_W-1:0] ctl_ul_abs, ctl_dl_abs;
   cm_alarm_t alarm;
   logic quiet;
+  logic dl_hold;
+  logic epoch_commit, epoch_retire;
 
   cm_timing #(
       .TRX_EN(TRX_EN)
@@ -65,6 +67,7 @@ module tb_timing;
       .tim_ing_dl_symbol    (dl_symbol),
       .tim_ing_dl_abs_slot  (dl_abs),
       .tim_ing_dl_sym_type  (dl_type),
+      .tim_ing_dl_hold      (dl_hold),
       .tim_ws_ul_slot_start (ws_ul_start),
       .tim_ws_ul_abs_slot   (ws_ul_abs),
       .tim_ws_dl_slot_start (ws_dl_start),
@@ -72,6 +75,8 @@ module tb_timing;
       .tim_all_realign      (realign),
       .tim_all_ul_epoch_cur (epoch_cur),
       .tim_all_ul_epoch_next(epoch_next),
+      .tim_ws_epoch_commit  (epoch_commit),
+      .tim_ws_epoch_retire  (epoch_retire),
       .tim_ctl_ul_valid     (ctl_valid),
       .tim_ctl_ul_slot      (ctl_slot),
       .tim_ctl_ul_symbol    (ctl_symbol),
@@ -181,6 +186,20 @@ module tb_timing;
     );
   endfunction
 
+  // Position a number of cycles ahead on the segment that runs now, blind to later pulses
+  function automatic position_t ul_position_ahead(longint cycle, longint ahead);
+    position_t position;
+    int        index = segment_at(cycle);
+    position.valid = 1'b0;
+    if (index < 0) return position;
+    return line_position(
+        cycle + ahead - segments[index].ul_base,
+        segments[index].scs30,
+        segments[index].ul_abs_base,
+        segments[index].frame_base
+    );
+  endfunction
+
   function automatic position_t dl_position(longint cycle);
     position_t position;
     int        index = segment_at(cycle);
@@ -240,6 +259,8 @@ module tb_timing;
   sym_table_t previous_table_next;
   int model_age;
   bit expect_done;
+  bit expect_commit_pulse;
+  bit expect_retire_pulse;
   longint commit_cycles[$];  // leading boundaries where a commit was taken
 
   // ---------------------------------------------------------------------------
@@ -258,6 +279,12 @@ module tb_timing;
   int checked_boundaries;
   int checked_symbols;
   int alarm_count[3];
+  int hold_cycles;
+  int hold_windows;
+  int retire_pulses;
+  longint last_sound;  // last published UL sounding cycle
+  longint last_disabled;  // last cycle with the enable bit clear
+  bit enable_prior;
   cm_alarm_t expected_alarm[longint];
   bit checking;
 
@@ -384,7 +411,40 @@ module tb_timing;
       end
       if (commit_done !== expect_done) fail($sformatf("commit_done %0b", commit_done));
       if (quiet !== 1'b1) fail("quiet low");
+      if (epoch_commit !== expect_commit_pulse || epoch_retire !== expect_retire_pulse) begin
+        fail($sformatf("epoch pulses commit %0b retire %0b, expected %0b %0b", epoch_commit,
+                       epoch_retire, expect_commit_pulse, expect_retire_pulse));
+      end
+      if (epoch_retire) retire_pulses++;
+
+      // DL hold: the published symbol, the one 128 cycles ahead, or a sounding one within 128 cycles back
+      begin
+        bit sound_now;
+        bit sound_ahead;
+        bit sound_back;
+        bit expected_hold;
+        position_t ahead;
+        sound_now = ul_expected.valid && (model_type(
+            ul_expected, previous_next, previous_table_cur, previous_table_next
+        ) == SYM_UL_SOUND);
+        ahead = ul_position_ahead(cycle, DL_HOLD_LEAD);
+        sound_ahead = ul_expected.valid && ahead.valid && (model_type(
+            ahead, previous_next, previous_table_cur, previous_table_next
+        ) == SYM_UL_SOUND);
+        sound_back = (cycle - last_sound >= 1) && (cycle - last_sound <= DL_HOLD_TAIL) &&
+            (last_disabled < last_sound);
+        expected_hold = TRX_EN && enable_prior && (sound_now || sound_ahead || sound_back);
+        if (dl_hold !== expected_hold) begin
+          fail($sformatf("DL hold %0b, expected %0b (now %0b ahead %0b back %0b)", dl_hold,
+                         expected_hold, sound_now, sound_ahead, sound_back));
+        end
+        if (dl_hold) hold_cycles++;
+        if (dl_hold && !$past(dl_hold)) hold_windows++;
+        if (sound_now) last_sound = cycle;
+      end
     end
+    if (!enable) last_disabled = cycle;
+    enable_prior = enable;
 
     // model for the next cycle
     previous_cur        = model_cur;
@@ -392,6 +452,8 @@ module tb_timing;
     previous_table_cur  = model_table_cur;
     previous_table_next = model_table_next;
     expect_done         = 1'b0;
+    expect_commit_pulse = 1'b0;
+    expect_retire_pulse = 1'b0;
     if (!enable) begin
       model_cur        = '{cfg: shadow_cfg, first_slot: '0};
       model_next       = '{cfg: shadow_cfg, first_slot: '0};
@@ -404,6 +466,8 @@ module tb_timing;
       if (model_age == COMMIT_GAP) begin
         model_cur       = model_next;
         model_table_cur = model_table_next;
+        expect_retire_pulse = !commit_req;
+        expect_commit_pulse = commit_req;
         if (commit_req) begin
           model_next       = '{cfg: shadow_cfg, first_slot: 16'(lead_abs(cycle + 2))};
           model_table_next = shadow_table;
@@ -645,6 +709,14 @@ module tb_timing;
     model_table_cur         = '0;
     model_table_next        = '0;
     expect_done             = 1'b0;
+    expect_commit_pulse     = 1'b0;
+    expect_retire_pulse     = 1'b0;
+    last_sound              = -1000;
+    last_disabled           = 0;
+    enable_prior            = 1'b0;
+    hold_cycles             = 0;
+    hold_windows            = 0;
+    retire_pulses           = 0;
 
     // Reset ends, model starts in the first cycle after it
     repeat (3) @(negedge clk);
@@ -788,6 +860,9 @@ module tb_timing;
         TRX_EN, TRX_EN ? seed % 14 : 0, TRX_EN ? (seed * 3) % 7 : 0, cycle, checked_boundaries,
         checked_symbols, commit_cycles.size(), alarm_count[0], alarm_count[1], alarm_count[2],
         errors);
+    $display("DL hold: %0d cycles in %0d windows, %0d retirements", hold_cycles, hold_windows,
+             retire_pulses);
+    if (TRX_EN && (hold_windows == 0 || retire_pulses == 0)) fail("no DL hold window or retirement seen");
     if (errors != 0 || checked_symbols == 0) begin
       $display("TEST FAILED tb_timing errors=%0d", errors);
       $error("tb_timing FAILED");

@@ -29,6 +29,7 @@ module cm_timing
     output logic [SYMBOL_W-1:0] tim_ing_dl_symbol,
     output logic [ABS_SLOT_W-1:0] tim_ing_dl_abs_slot,
     output cm_sym_type_e tim_ing_dl_sym_type,
+    output logic tim_ing_dl_hold,
     // slot boundaries
     output logic tim_ws_ul_slot_start,
     output logic [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot,
@@ -38,6 +39,8 @@ module cm_timing
     // epochs
     output cm_epoch_t tim_all_ul_epoch_cur,
     output cm_epoch_t tim_all_ul_epoch_next,
+    output logic tim_ws_epoch_commit,
+    output logic tim_ws_epoch_retire,
     // status for the register file
     output logic tim_ctl_ul_valid,
     output logic [SLOT_W-1:0] tim_ctl_ul_slot,
@@ -380,6 +383,17 @@ module cm_timing
     end
   end
 
+  // Registered beside the epochs, so each pulse marks the first cycle that shows the change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ws_epoch_commit <= 1'b0;
+      tim_ws_epoch_retire <= 1'b0;
+    end else begin
+      tim_ws_epoch_commit <= ctl_all_enable && commit_take;
+      tim_ws_epoch_retire <= ctl_all_enable && epoch_retire && !commit_take;
+    end
+  end
+
   assign tim_ctl_commit_done   = commit_done;
   assign tim_all_ul_epoch_cur  = epoch_cur;
   assign tim_all_ul_epoch_next = epoch_next;
@@ -401,6 +415,33 @@ module cm_timing
   logic [    SLOT_W-1:0] dl_slot_s1;
   logic [  SYMBOL_W-1:0] dl_symbol_s1;
   logic [ABS_SLOT_W-1:0] dl_abs_s1;
+  logic                  hold_near_s1;
+  logic [    SLOT_W-1:0] coming_slot_s1;
+  logic [  SYMBOL_W-1:0] coming_symbol_s1;
+  logic [ABS_SLOT_W-1:0] coming_abs_s1;
+
+  // UL symbol that follows the counters, for the DL hold lead
+  logic                  ul_long_symbol;
+  logic [   CYCLE_W-1:0] hold_edge;
+  logic                  ul_last_symbol;
+
+  assign ul_long_symbol = (ul_symbol == '0) || (!scs30 && (ul_symbol == SYMBOL_W'(SYMBOLS_PER_SLOT / 2)));
+  assign hold_edge = normal_length - CYCLE_W'(DL_HOLD_LEAD) + (ul_long_symbol ? LONG_EXTRA : '0);
+  assign ul_last_symbol = (ul_symbol == LAST_SYMBOL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_near_s1     <= 1'b0;
+      coming_slot_s1   <= '0;
+      coming_symbol_s1 <= '0;
+      coming_abs_s1    <= '0;
+    end else if (TRX_EN) begin
+      hold_near_s1     <= ul_cycle >= hold_edge;
+      coming_slot_s1   <= ul_last_symbol ? ul_wrap_slot : ul_slot;
+      coming_symbol_s1 <= ul_last_symbol ? '0 : ul_symbol + SYMBOL_W'(1);
+      coming_abs_s1    <= ul_last_symbol ? ul_wrap_abs : ul_abs;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,18 +482,26 @@ module cm_timing
   // ---------------------------------------------------------------------------
   logic [ABS_SLOT_W-1:0] ul_epoch_distance;
   logic [ABS_SLOT_W-1:0] dl_epoch_distance;
+  logic [ABS_SLOT_W-1:0] coming_epoch_distance;
   logic [           1:0] ul_type_s1;
   logic [           1:0] dl_type_s1;
+  logic [           1:0] coming_type_s1;
 
   assign ul_epoch_distance = ul_abs_s1 - epoch_next.first_slot;
   assign dl_epoch_distance = dl_abs_s1 - epoch_next.first_slot;
+  assign coming_epoch_distance = coming_abs_s1 - epoch_next.first_slot;
 
   // Select by comparison, so an index past the table reads idle
   always_comb begin
     ul_type_s1 = '0;
     dl_type_s1 = '0;
+    coming_type_s1 = '0;
     for (int slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) begin
       for (int symbol = 0; symbol < SYMBOLS_PER_SLOT; symbol++) begin
+        if (TRX_EN && (coming_slot_s1 == SLOT_W'(slot)) && (coming_symbol_s1 == SYMBOL_W'(symbol))) begin
+          coming_type_s1 = coming_epoch_distance[ABS_SLOT_W-1] ? table_cur[slot][symbol] :
+              table_next[slot][symbol];
+        end
         if ((ul_slot_s1 == SLOT_W'(slot)) && (ul_symbol_s1 == SYMBOL_W'(symbol))) begin
           ul_type_s1 = ul_epoch_distance[ABS_SLOT_W-1] ? table_cur[slot][symbol] :
               table_next[slot][symbol];
@@ -500,6 +549,39 @@ module cm_timing
       tim_ing_dl_abs_slot  <= dl_abs_s1;
       tim_ing_dl_sym_type  <= TRX_EN ? cm_sym_type_e'(dl_type_s1) : SYM_IDLE;
       tim_ws_dl_slot_start <= dl_slot_start_s1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DL HOLD AROUND UL SOUNDING
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TAIL_W = $clog2(DL_HOLD_TAIL + 1);
+
+  logic              ul_sound_s1;
+  logic              hold_lead_s1;
+  logic [TAIL_W-1:0] hold_tail_left;
+
+  assign ul_sound_s1 = ul_valid_s1 && (cm_sym_type_e'(ul_type_s1) == SYM_UL_SOUND);
+  assign hold_lead_s1 = ul_valid_s1 && hold_near_s1 && (cm_sym_type_e'(coming_type_s1) == SYM_UL_SOUND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tail_left <= '0;
+    end else if (!ctl_all_enable) begin
+      hold_tail_left <= '0;
+    end else if (ul_sound_s1) begin
+      hold_tail_left <= TAIL_W'(DL_HOLD_TAIL);
+    end else if (hold_tail_left != '0) begin
+      hold_tail_left <= hold_tail_left - TAIL_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ing_dl_hold <= 1'b0;
+    end else begin
+      tim_ing_dl_hold <= TRX_EN && ctl_all_enable &&
+          (ul_sound_s1 || hold_lead_s1 || (hold_tail_left != '0));
     end
   end
 

@@ -26,7 +26,10 @@ module cm_timing_chk
     input cm_epoch_t                      tim_all_ul_epoch_next,
     input logic          [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot,
     input logic          [ABS_SLOT_W-1:0] tim_ws_dl_abs_slot,
-    input logic          [           3:0] commit_age
+    input logic          [           3:0] commit_age,
+    input logic                           tim_ing_dl_hold,
+    input logic                           tim_ws_epoch_commit,
+    input logic                           tim_ws_epoch_retire
 );
 
   logic [SLOT_W-1:0] slots;
@@ -43,7 +46,11 @@ module cm_timing_chk
     tim_ing_dl_valid |-> (tim_ing_dl_slot < slots) && (tim_ing_dl_symbol < SYMBOL_W'(SYMBOLS_PER_SLOT)));
 
   a_dl_only_in_trx :
-  assert property (@(posedge clk) disable iff (!rst_n) !TRX_EN |-> !tim_ing_dl_valid && !tim_ws_dl_slot_start);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !TRX_EN |-> !tim_ing_dl_valid && !tim_ws_dl_slot_start && !tim_ing_dl_hold);
+
+  a_hold_needs_position :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_hold |-> $past(ctl_all_enable));
 
   // BOUNDARIES
   a_slot_start_is_symbol_zero :
@@ -111,6 +118,18 @@ module cm_timing_chk
   )) && (tim_all_ul_epoch_next.cfg == $past(
       ctl_tim_epoch_cfg
   )) && (tim_all_ul_epoch_next.first_slot == '0));
+
+  a_epoch_pulses_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tim_ws_epoch_commit && tim_ws_epoch_retire));
+
+  a_commit_pulse_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ws_epoch_commit |-> tim_ctl_commit_done);
+
+  a_retire_moves_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_ws_epoch_retire |-> (tim_all_ul_epoch_cur == tim_all_ul_epoch_next) && $stable(
+      tim_all_ul_epoch_next
+  ));
 
   a_age_range :
   assert property (@(posedge clk) disable iff (!rst_n) commit_age <= 4'd8);
