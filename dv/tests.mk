@@ -510,6 +510,23 @@ sva_weights_TOP := tb_weights
 sva_weights_SEED := 1
 sva_weights_ARGS := dv/formal/cm_weight_store_sva.sv
 
+# WEIGHT STORE, TRX64 (DL activation, calibration tables, soft reset between the two activations)
+TESTS += weights_trx64 weights_trx64_random_state sva_weights_trx64
+weights_trx64_FILES := dv/weights/tb_weights.f
+weights_trx64_TOP := tb_weights
+weights_trx64_SEED := 5
+weights_trx64_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) $(call SIM_PARAM,TRX_EN=1)
+weights_trx64_random_state_FILES := dv/weights/tb_weights.f
+weights_trx64_random_state_TOP := tb_weights
+weights_trx64_random_state_SEED := 6
+weights_trx64_random_state_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) $(call SIM_PARAM,TRX_EN=1) \
+  $(call SIM_RANDOM_INIT,cm_weight_store,6)
+sva_weights_trx64_FILES := dv/weights/tb_weights.f
+sva_weights_trx64_TOP := tb_weights
+sva_weights_trx64_SEED := 3
+sva_weights_trx64_ARGS := dv/formal/cm_weight_store_sva.sv $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) \
+  $(call SIM_PARAM,TRX_EN=1)
+
 # INGRESS DIRECTED CASES (deskew classification, realignment mark)
 TESTS += ingress_cases
 ingress_cases_FILES := dv/ingress/tb_ingress_cases.f

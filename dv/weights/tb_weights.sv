@@ -1,18 +1,25 @@
-// Weight store activation, bank ownership, deadline and soft reset cases.
+// Weight store activation, bank ownership, deadline, soft reset and calibration cases.
 module tb_weights;
   import cm_pkg::*;
 
   parameter int unsigned N_ANT = 16;
   parameter int unsigned N_BEAM = N_ANT / 4;
+  parameter bit TRX_EN = 1'b0;
 
   localparam int unsigned N_COL = N_ANT / 2;
   localparam int unsigned SLOT_CYCLES = 300;
   localparam int unsigned JOB_OFFSET = 20;  // cycles into the slot after the occasion before jobs start
+  localparam int unsigned DL_ADVANCE = 60;  // DL boundary this many cycles ahead of the UL one
+  localparam int unsigned DL_START = SLOT_CYCLES - DL_ADVANCE;
+  localparam int unsigned COMMIT_SPACING = 8;  // leading boundaries between commits
+  localparam logic [CPX_W-1:0] CAL_ONE = 32'h0000_4000;
 
   typedef logic [CPX_W-1:0] cpx_t;
 
   typedef struct {
+    cm_dir_e                dir;
     int unsigned            slot;
+    longint unsigned        cycle;   // also live for every read from this cycle on (0 for none)
     logic [SUBBAND_MAX-1:0] mask;
     int unsigned            set_id;
   } activation_t;
@@ -22,10 +29,22 @@ module tb_weights;
     int unsigned d_delay;
     logic [SUBBAND_MAX-1:0] keep;
     int unsigned hold_slot;  // complete no earlier than this slot (0 for at once)
+    int unsigned hold_cycle;  // and no earlier than this cycle of it
     bit reset_after;  // soft reset once the set is complete
-    bit at_boundary;  // complete exactly in the cycle of the hold slot's pulse
+    bit at_boundary;  // complete exactly in the cycle of the hold slot's UL pulse
+    bit at_dl_boundary;  // complete exactly in the cycle of the hold slot's DL pulse
     int unsigned start_slot;  // first job no earlier than this slot (0 for the next one)
   } occasion_t;
+
+  typedef struct {
+    bit          valid;
+    cm_dir_e     dir;
+    int unsigned subband;
+    int unsigned slot;
+    logic        half;
+    int unsigned set_id;
+    cpx_t        cal[N_COL];
+  } read_t;
 
   // DUT
   logic clk = 1'b0;
@@ -33,20 +52,33 @@ module tb_weights;
 
   always #5 clk = ~clk;
 
+  logic                                              ctl_all_enable;
   logic                                              ctl_all_soft_reset;
   logic                                              sel_ws_wr_valid;
   logic      [  SUBBAND_W-1:0]                       sel_ws_wr_subband;
   logic                                              sel_ws_wr_bank;
   logic      [            3:0]                       sel_ws_wr_beam;
   logic      [      N_ANT-1:0][CPX_W-1:0]            sel_ws_wr_weights;
+  logic                                              ctl_ws_cal_wr_valid;
+  logic      [            5:0]                       ctl_ws_cal_antenna;
+  logic      [  SUBBAND_W-1:0]                       ctl_ws_cal_subband;
+  logic      [      CPX_W-1:0]                       ctl_ws_cal_data;
   logic                                              mac_ws_rd_valid;
   logic      [  SUBBAND_W-1:0]                       mac_ws_rd_subband;
   logic      [ ABS_SLOT_W-1:0]                       mac_ws_rd_abs_slot;
   logic                                              mac_ws_rd_half;
+  cm_dir_e                                           mac_ws_rd_dir;
   logic      [     N_BEAM-1:0][N_COL-1:0][CPX_W-1:0] ws_mac_weight;
+  logic      [      N_COL-1:0][CPX_W-1:0]            ws_mac_cal;
   logic                                              mac_ws_ul_idle;
+  logic                                              mac_ws_dl_idle;
   logic                                              tim_ws_ul_slot_valid;
   logic      [ ABS_SLOT_W-1:0]                       tim_ws_ul_abs_slot;
+  logic                                              tim_ws_dl_slot_start;
+  logic      [ ABS_SLOT_W-1:0]                       tim_ws_dl_abs_slot;
+  logic                                              tim_ws_epoch_commit;
+  logic                                              tim_ws_epoch_retire;
+  cm_epoch_t                                         tim_all_ul_epoch_next;
   logic                                              seq_ws_job_valid;
   logic      [ ABS_SLOT_W-1:0]                       seq_ws_job_abs_slot;
   logic      [            2:0]                       seq_ws_job_d_delay;
@@ -62,46 +94,65 @@ module tb_weights;
 
   cm_weight_store #(
       .N_ANT (N_ANT),
-      .N_BEAM(N_BEAM)
+      .N_BEAM(N_BEAM),
+      .TRX_EN(TRX_EN)
   ) u_ws (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctl_all_soft_reset  (ctl_all_soft_reset),
-      .sel_ws_wr_valid     (sel_ws_wr_valid),
-      .sel_ws_wr_subband   (sel_ws_wr_subband),
-      .sel_ws_wr_bank      (sel_ws_wr_bank),
-      .sel_ws_wr_beam      (sel_ws_wr_beam),
-      .sel_ws_wr_weights   (sel_ws_wr_weights),
-      .mac_ws_rd_valid     (mac_ws_rd_valid),
-      .mac_ws_rd_subband   (mac_ws_rd_subband),
-      .mac_ws_rd_abs_slot  (mac_ws_rd_abs_slot),
-      .mac_ws_rd_half      (mac_ws_rd_half),
-      .ws_mac_weight       (ws_mac_weight),
-      .mac_ws_ul_idle      (mac_ws_ul_idle),
-      .tim_ws_ul_slot_valid(tim_ws_ul_slot_valid),
-      .tim_ws_ul_abs_slot  (tim_ws_ul_abs_slot),
-      .seq_ws_job_valid    (seq_ws_job_valid),
-      .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
-      .seq_ws_job_d_delay  (seq_ws_job_d_delay),
-      .ws_seq_bank_free    (ws_seq_bank_free),
-      .ws_seq_bank         (ws_seq_bank),
-      .seq_ws_set_valid    (seq_ws_set_valid),
-      .seq_ws_set_abs_slot (seq_ws_set_abs_slot),
-      .seq_ws_set_d_delay  (seq_ws_set_d_delay),
-      .seq_ws_set_mask     (seq_ws_set_mask),
-      .seq_ws_set_keep     (seq_ws_set_keep),
-      .ws_ctl_alarm        (ws_ctl_alarm),
-      .ws_ctl_quiet        (ws_ctl_quiet)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_all_enable       (ctl_all_enable),
+      .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .sel_ws_wr_valid      (sel_ws_wr_valid),
+      .sel_ws_wr_subband    (sel_ws_wr_subband),
+      .sel_ws_wr_bank       (sel_ws_wr_bank),
+      .sel_ws_wr_beam       (sel_ws_wr_beam),
+      .sel_ws_wr_weights    (sel_ws_wr_weights),
+      .ctl_ws_cal_wr_valid  (ctl_ws_cal_wr_valid),
+      .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
+      .ctl_ws_cal_subband   (ctl_ws_cal_subband),
+      .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .mac_ws_rd_valid      (mac_ws_rd_valid),
+      .mac_ws_rd_subband    (mac_ws_rd_subband),
+      .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),
+      .mac_ws_rd_half       (mac_ws_rd_half),
+      .mac_ws_rd_dir        (mac_ws_rd_dir),
+      .ws_mac_weight        (ws_mac_weight),
+      .ws_mac_cal           (ws_mac_cal),
+      .mac_ws_ul_idle       (mac_ws_ul_idle),
+      .mac_ws_dl_idle       (mac_ws_dl_idle),
+      .tim_ws_ul_slot_valid (tim_ws_ul_slot_valid),
+      .tim_ws_ul_abs_slot   (tim_ws_ul_abs_slot),
+      .tim_ws_dl_slot_start (tim_ws_dl_slot_start),
+      .tim_ws_dl_abs_slot   (tim_ws_dl_abs_slot),
+      .tim_ws_epoch_commit  (tim_ws_epoch_commit),
+      .tim_ws_epoch_retire  (tim_ws_epoch_retire),
+      .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+      .seq_ws_job_valid     (seq_ws_job_valid),
+      .seq_ws_job_abs_slot  (seq_ws_job_abs_slot),
+      .seq_ws_job_d_delay   (seq_ws_job_d_delay),
+      .ws_seq_bank_free     (ws_seq_bank_free),
+      .ws_seq_bank          (ws_seq_bank),
+      .seq_ws_set_valid     (seq_ws_set_valid),
+      .seq_ws_set_abs_slot  (seq_ws_set_abs_slot),
+      .seq_ws_set_d_delay   (seq_ws_set_d_delay),
+      .seq_ws_set_mask      (seq_ws_set_mask),
+      .seq_ws_set_keep      (seq_ws_set_keep),
+      .ws_ctl_alarm         (ws_ctl_alarm),
+      .ws_ctl_quiet         (ws_ctl_quiet)
   );
 
   // EXPECTATIONS
-  // Each scenario lists the slot at which each set must go live; the reads are checked against it.
+  // Each scenario lists the slot at which each set must go live in each direction; the reads are
+  // checked against it.
   activation_t activations[$];
   occasion_t occasions[$];
   int unsigned current_slot;
   int unsigned slot_cycle;
+  int unsigned dl_slot;  // slot number of the DL timeline
+  int unsigned dl_cycle;  // cycles since the last DL pulse
+  longint unsigned cycle_count;
   int unsigned errors;
   int unsigned reads_checked;
+  int unsigned dl_reads_checked;
   int unsigned alarms_seen;
   int unsigned alarms_expected;
   int unsigned first_write_slot[int unsigned];  // per set, slot of its first write
@@ -111,43 +162,97 @@ module tb_weights;
     return {8'(set_id), 8'(subband), 8'(beam), 8'(antenna)};
   endfunction
 
-  function automatic int unsigned expected_set(int unsigned slot, int unsigned subband);
+  function automatic int unsigned expected_set(cm_dir_e dir, int unsigned slot,
+                                               int unsigned subband, longint unsigned cycle);
     int unsigned set_id;
+    int unsigned best_slot;
     set_id = 0;
+    best_slot = 0;
     foreach (activations[i]) begin
-      if (activations[i].slot <= slot && activations[i].mask[subband])
+      if (activations[i].dir == dir && activations[i].mask[subband] && activations[i].slot >= best_slot
+          && (activations[i].slot <= slot
+          || (activations[i].cycle != 0 && activations[i].cycle <= cycle))) begin
         set_id = activations[i].set_id;
+        best_slot = activations[i].slot;
+      end
     end
     return set_id;
   endfunction
 
-  function automatic void expect_live(int unsigned slot, logic [SUBBAND_MAX-1:0] mask,
-                                      int unsigned set_id);
+  function automatic void expect_in(cm_dir_e dir, int unsigned slot, logic [SUBBAND_MAX-1:0] mask,
+                                    int unsigned set_id, longint unsigned cycle = 0);
     activation_t activation;
+    activation.dir    = dir;
     activation.slot   = slot;
+    activation.cycle  = cycle;
     activation.mask   = mask;
     activation.set_id = set_id;
     activations.push_back(activation);
   endfunction
 
+  // A set that goes live in the same slot in both directions.
+  function automatic void expect_live(int unsigned slot, logic [SUBBAND_MAX-1:0] mask,
+                                      int unsigned set_id);
+    expect_in(DIR_UL, slot, mask, set_id);
+    expect_in(DIR_DL, slot, mask, set_id);
+  endfunction
+
   function automatic void add_occasion(
       int unsigned slot, int unsigned d_delay, logic [SUBBAND_MAX-1:0] keep, int unsigned hold_slot,
-      bit reset_after, bit at_boundary = 0, int unsigned start_slot = 0);
+      bit reset_after, bit at_boundary = 0, int unsigned start_slot = 0,
+      int unsigned hold_cycle = 50, bit at_dl_boundary = 0);
     occasion_t occasion;
     occasion.slot = slot;
     occasion.d_delay = d_delay;
     occasion.keep = keep;
     occasion.hold_slot = hold_slot;
+    occasion.hold_cycle = hold_cycle;
     occasion.reset_after = reset_after;
     occasion.at_boundary = at_boundary;
+    occasion.at_dl_boundary = at_dl_boundary;
     occasion.start_slot = start_slot;
     occasions.push_back(occasion);
   endfunction
 
   // SLOT TIMING
+  // The DL timeline enters slot k + 1 DL_ADVANCE cycles before the UL timeline does. Two cycles
+  // before each leading boundary the epoch is committed or retired, as the timing unit does.
+  int unsigned leading_boundaries;  // since the last commit
+  bit commit_wanted;
+  int unsigned commits_seen;
+  int unsigned retires_seen;
+  int unsigned commit_percent;
+
+  task automatic epoch_step();
+    if (leading_boundaries >= COMMIT_SPACING && commit_wanted) begin
+      tim_ws_epoch_commit = 1'b1;
+      leading_boundaries  = 0;
+      commit_wanted       = 0;
+    end else if (leading_boundaries >= COMMIT_SPACING) begin
+      tim_ws_epoch_retire = 1'b1;
+    end
+  endtask
+
+  task automatic dl_pulse(int unsigned slot);
+    tim_ws_dl_slot_start = 1'b1;
+    tim_ws_dl_abs_slot   = 16'(slot);
+    dl_slot              = slot;
+    dl_cycle             = 0;
+  endtask
+
+  int dl_inject;  // slot of an extra DL pulse, as a realignment gives (-1 for none)
+
   task automatic run_slots(int unsigned last_slot);
     while (current_slot < last_slot) begin
       @(negedge clk);
+      tim_ws_dl_slot_start = 1'b0;
+      tim_ws_epoch_commit  = 1'b0;
+      tim_ws_epoch_retire  = 1'b0;
+      dl_cycle++;
+      if (dl_inject >= 0) begin
+        dl_pulse(dl_inject);
+        dl_inject = -1;
+      end
       if (slot_cycle == SLOT_CYCLES - 1) begin
         slot_cycle = 0;
         current_slot++;
@@ -157,68 +262,184 @@ module tb_weights;
         slot_cycle++;
         tim_ws_ul_slot_valid = 1'b0;
       end
+      if (TRX_EN && ctl_all_enable) begin
+        if (slot_cycle == DL_START - 2) begin
+          if ($urandom_range(0, 99) < commit_percent) commit_wanted = 1;
+          epoch_step();
+        end
+        if (slot_cycle == DL_START) begin
+          dl_pulse(current_slot + 1);
+          leading_boundaries++;
+        end
+      end
     end
   endtask
 
   // READS
-  // Most reads carry the current slot. For a few cycles after each boundary some carry the
-  // previous slot, as vectors still in the ingress buffer would.
-  int unsigned pending_set;
-  int unsigned pending_subband;
-  int unsigned pending_slot;
-  int unsigned read_slot;  // slot of the request before it is cut to 16 bits
-  logic pending_half;
-  bit pending_valid;
-
+  // Most reads carry the current slot of their direction. For a few cycles after each boundary some
+  // carry the previous slot, as vectors still in the ingress buffer would.
   int unsigned read_percent;
-  bit new_read_seen;  // vectors are in order, so no older slot follows a read of the current one
-  int unsigned read_slot_seen;
+  bit hold_reads;
+  bit new_read_seen[2];  // vectors are in order, so no older slot follows a read of the current one
+  int unsigned read_slot_seen[2];
+  int unsigned read_slot;  // slot of the request before it is cut to 16 bits
+  bit read_is_dl;
 
   always @(negedge clk) begin
-    if (current_slot != read_slot_seen) new_read_seen = 0;
-    read_slot_seen = current_slot;
-    if (rst_n && !ctl_all_soft_reset && current_slot > 0 && $urandom_range(
+    cm_dir_e     dir;
+    int unsigned now;
+    int unsigned since;
+    dir   = (TRX_EN && $urandom_range(0, 1) == 1) ? DIR_DL : DIR_UL;
+    now   = (dir == DIR_DL) ? dl_slot : current_slot;
+    since = (dir == DIR_DL) ? dl_cycle : slot_cycle;
+    if (now != read_slot_seen[dir]) new_read_seen[dir] = 0;
+    read_slot_seen[dir] = now;
+    if (rst_n && !ctl_all_soft_reset && !hold_reads && current_slot > 0 && $urandom_range(
             0, 99
         ) < read_percent) begin
       int unsigned slot;
-      slot = current_slot;
-      if (slot_cycle < 6 && !new_read_seen && $urandom_range(0, 1) == 1) slot = current_slot - 1;
-      if (slot == current_slot) new_read_seen = 1;
+      slot = now;
+      if (since < 6 && !new_read_seen[dir] && $urandom_range(0, 1) == 1) slot = now - 1;
+      if (slot == now) new_read_seen[dir] = 1;
       mac_ws_rd_valid    <= 1'b1;
       mac_ws_rd_subband  <= 2'($urandom_range(0, 3));
       mac_ws_rd_abs_slot <= 16'(slot);
+      mac_ws_rd_dir      <= dir;
       read_slot          <= slot;
       mac_ws_rd_half     <= 1'($urandom_range(0, 1));
+      read_is_dl         <= dir == DIR_DL;
     end else begin
       mac_ws_rd_valid <= 1'b0;
+      read_is_dl      <= 1'b0;
     end
   end
 
-  assign mac_ws_ul_idle = !mac_ws_rd_valid && (slot_cycle > 8);
+  assign mac_ws_ul_idle = !(mac_ws_rd_valid && !read_is_dl) && (slot_cycle > 8);
+  assign mac_ws_dl_idle = !(mac_ws_rd_valid && read_is_dl) && (dl_cycle > 8);
+
+  // CALIBRATION MODEL
+  // Shadow, next and current tables kept apart from the design and moved by the same pulses.
+  cpx_t model_shadow[SUBBAND_MAX][N_ANT];
+  cpx_t model_next[SUBBAND_MAX][N_ANT];
+  cpx_t model_cur[SUBBAND_MAX][N_ANT];
+  int unsigned cal_reads_split;  // reads while the two tables of their subband differ
+  int unsigned cal_entries_set;  // calibration entries compared that were not 1.0
+
+  task automatic cal_reset();
+    foreach (model_shadow[subband, antenna]) begin
+      model_shadow[subband][antenna] = CAL_ONE;
+      model_next[subband][antenna]   = CAL_ONE;
+      model_cur[subband][antenna]    = CAL_ONE;
+    end
+  endtask
+
+  function automatic bit slot_at_or_after(int unsigned slot, logic [ABS_SLOT_W-1:0] first);
+    logic [ABS_SLOT_W-1:0] distance;
+    distance = 16'(slot) - first;
+    return distance < 16'h8000;
+  endfunction
+
+  // READ PIPELINE AND MODEL STEP
+  read_t read_s1;
+  read_t read_s2;
 
   always @(posedge clk) begin
-    if (pending_valid) begin
+    read_t request;
+    cpx_t  shadow_before[SUBBAND_MAX][N_ANT];
+    cpx_t  next_before  [SUBBAND_MAX][N_ANT];
+
+    // compare the read issued two cycles ago
+    if (read_s2.valid) begin
       for (int beam = 0; beam < N_BEAM; beam++) begin
         for (int col = 0; col < N_COL; col++) begin
           cpx_t expected;
-          expected = (pending_set == 0) ? '0 :
-              pattern(pending_set, pending_subband, beam, pending_half * N_COL + col);
+          expected = (read_s2.set_id == 0) ? '0 :
+              pattern(read_s2.set_id, read_s2.subband, beam, read_s2.half * N_COL + col);
           if (ws_mac_weight[beam][col] !== expected) begin
             $error(
-                "slot %0d read of slot %0d subband %0d beam %0d col %0d: %h, expected set %0d (%h)",
-                current_slot, pending_slot, pending_subband, beam, col, ws_mac_weight[beam][col],
-                pending_set, expected);
+                "slot %0d %s read of slot %0d subband %0d beam %0d col %0d: %h, expected set %0d (%h)",
+                current_slot, read_s2.dir.name(), read_s2.slot, read_s2.subband, beam, col,
+                ws_mac_weight[beam][col], read_s2.set_id, expected);
             errors++;
           end
         end
       end
+      for (int col = 0; col < N_COL; col++) begin
+        if (ws_mac_cal[col] !== read_s2.cal[col]) begin
+          $error("slot %0d %s read of slot %0d subband %0d calibration col %0d: %h, expected %h",
+                 current_slot, read_s2.dir.name(), read_s2.slot, read_s2.subband, col,
+                 ws_mac_cal[col], read_s2.cal[col]);
+          errors++;
+        end
+        if (read_s2.cal[col] != CAL_ONE) cal_entries_set++;
+      end
       reads_checked++;
+      if (read_s2.dir == DIR_DL) dl_reads_checked++;
     end
-    pending_valid   <= rst_n && mac_ws_rd_valid;
-    pending_subband <= mac_ws_rd_subband;
-    pending_slot    <= read_slot;
-    pending_half    <= mac_ws_rd_half;
-    pending_set     <= expected_set(read_slot, mac_ws_rd_subband);
+    read_s2         = read_s1;
+
+    // take the new request with its expected set and calibration row
+    request.valid   = rst_n && mac_ws_rd_valid;
+    request.dir     = TRX_EN ? mac_ws_rd_dir : DIR_UL;
+    request.subband = mac_ws_rd_subband;
+    request.slot    = read_slot;
+    request.half    = mac_ws_rd_half;
+    request.set_id  = expected_set(request.dir, read_slot, mac_ws_rd_subband, cycle_count);
+    if (request.valid) begin
+      bit use_next;
+      bit split;
+      use_next = slot_at_or_after(read_slot, tim_all_ul_epoch_next.first_slot);
+      split = 0;
+      for (int col = 0; col < N_COL; col++) begin
+        int antenna;
+        antenna = request.half * N_COL + col;
+        if (!TRX_EN) request.cal[col] = CAL_ONE;
+        else if (use_next) request.cal[col] = model_next[request.subband][antenna];
+        else request.cal[col] = model_cur[request.subband][antenna];
+        if (model_next[request.subband][antenna] != model_cur[request.subband][antenna]) split = 1;
+      end
+      if (split) cal_reads_split++;
+    end
+    read_s1 = request;
+
+    // calibration tables, epochs and cycle count
+    if (rst_n) begin
+      shadow_before = model_shadow;
+      next_before   = model_next;
+      if (ctl_ws_cal_wr_valid && ctl_ws_cal_antenna < N_ANT) begin
+        model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna] = ctl_ws_cal_data;
+      end
+      if (!ctl_all_enable) begin
+        model_next = shadow_before;
+        model_cur  = shadow_before;
+        tim_all_ul_epoch_next.first_slot <= '0;
+      end else if (tim_ws_epoch_commit) begin
+        model_next = shadow_before;
+        model_cur  = next_before;
+        tim_all_ul_epoch_next.first_slot <= 16'(current_slot + 1);
+        commits_seen++;
+      end else if (tim_ws_epoch_retire) begin
+        model_cur = next_before;
+        retires_seen++;
+      end
+    end
+    cycle_count <= cycle_count + 1;
+  end
+
+  always @(negedge rst_n) cal_reset();
+
+  // Random calibration writes in every cycle class, enabled or not.
+  int unsigned cal_write_percent;
+
+  always @(negedge clk) begin
+    if (rst_n && $urandom_range(0, 99) < cal_write_percent) begin
+      ctl_ws_cal_wr_valid <= 1'b1;
+      ctl_ws_cal_antenna  <= 6'($urandom_range(0, 63));
+      ctl_ws_cal_subband  <= 2'($urandom_range(0, 3));
+      ctl_ws_cal_data     <= $urandom;
+    end else begin
+      ctl_ws_cal_wr_valid <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -229,14 +450,22 @@ module tb_weights;
   end
 
   // SEQUENCER
+  longint unsigned reset_cycle;  // first cycle of the last soft reset
+
   task automatic soft_reset();
+    hold_reads = 1;
+    @(negedge clk);
     ctl_all_soft_reset = 1'b1;
-    repeat (2) @(negedge clk);
+    @(posedge clk);
+    reset_cycle = cycle_count;
+    @(negedge clk);
+    @(negedge clk);
     if (!ws_ctl_quiet) begin
       $error("weight store not quiet in soft reset");
       errors++;
     end
     ctl_all_soft_reset = 1'b0;
+    hold_reads = 0;
   endtask
 
   task automatic run_occasion(occasion_t occasion);
@@ -267,8 +496,11 @@ module tb_weights;
     end
     if (occasion.at_boundary) begin
       do @(posedge tim_ws_ul_slot_valid); while (tim_ws_ul_abs_slot != 16'(occasion.hold_slot));
+    end else if (occasion.at_dl_boundary) begin
+      do @(posedge tim_ws_dl_slot_start); while (tim_ws_dl_abs_slot != 16'(occasion.hold_slot));
     end else begin
-      while (current_slot < occasion.hold_slot || (occasion.hold_slot != 0 && slot_cycle < 50)) begin
+      while (current_slot < occasion.hold_slot ||
+             (occasion.hold_slot != 0 && slot_cycle < occasion.hold_cycle)) begin
         @(negedge clk);
       end
     end
@@ -285,6 +517,10 @@ module tb_weights;
 
   task automatic run_sequencer();
     while (occasions.size() != 0) run_occasion(occasions.pop_front());
+  endtask
+
+  task automatic wait_until(int unsigned slot, int unsigned cycle);
+    while (current_slot < slot || (current_slot == slot && slot_cycle < cycle)) @(negedge clk);
   endtask
 
   task automatic check_alarms(string scenario);
@@ -307,21 +543,49 @@ module tb_weights;
   initial begin
     errors = 0;
     read_percent = 40;
+    hold_reads = 0;
     reads_checked = 0;
+    dl_reads_checked = 0;
     alarms_seen = 0;
     alarms_expected = 0;
     current_slot = 0;
     slot_cycle = 0;
-    pending_valid = 0;
+    dl_slot = 0;
+    dl_cycle = 0;
+    cycle_count = 0;
+    dl_inject = -1;
+    leading_boundaries = COMMIT_SPACING;
+    commit_wanted = 0;
+    commits_seen = 0;
+    retires_seen = 0;
+    commit_percent = 15;
+    cal_write_percent = TRX_EN ? 5 : 0;
+    cal_reads_split = 0;
+    cal_entries_set = 0;
+    read_s1.valid = 0;
+    read_s2.valid = 0;
+    cal_reset();
     rst_n = 1'b0;
+    ctl_all_enable = 1'b0;
     ctl_all_soft_reset = 1'b0;
     sel_ws_wr_valid = 1'b0;
     sel_ws_wr_subband = '0;
     sel_ws_wr_bank = 1'b0;
     sel_ws_wr_beam = '0;
     sel_ws_wr_weights = '0;
+    ctl_ws_cal_wr_valid = 1'b0;
+    ctl_ws_cal_antenna = '0;
+    ctl_ws_cal_subband = '0;
+    ctl_ws_cal_data = '0;
+    mac_ws_rd_valid = 1'b0;
+    mac_ws_rd_dir = DIR_UL;
     tim_ws_ul_slot_valid = 1'b0;
     tim_ws_ul_abs_slot = '0;
+    tim_ws_dl_slot_start = 1'b0;
+    tim_ws_dl_abs_slot = '0;
+    tim_ws_epoch_commit = 1'b0;
+    tim_ws_epoch_retire = 1'b0;
+    tim_all_ul_epoch_next = '0;
     seq_ws_job_valid = 1'b0;
     seq_ws_job_abs_slot = '0;
     seq_ws_job_d_delay = '0;
@@ -332,6 +596,10 @@ module tb_weights;
     seq_ws_set_keep = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // While disabled the calibration tables follow the shadow table.
+    repeat (40) @(negedge clk);
+    ctl_all_enable = 1'b1;
 
     // Sounding in every slot at D = 2: each set goes live two slots after its occasion.
     for (int unsigned slot = 10; slot < 20; slot++) begin
@@ -344,7 +612,8 @@ module tb_weights;
     join
     check_alarms("every slot, D = 2");
 
-    // D = 4 with an occasion every two slots: the next set waits for the pending bank.
+    // D = 4 with an occasion every two slots: the next set waits for the pending bank until the
+    // older set is live in every direction.
     for (int unsigned slot = 30; slot < 38; slot += 2) begin
       add_occasion(slot, 4, '0, 0, 0);
       expect_live(slot + 4, '1, slot);
@@ -404,7 +673,7 @@ module tb_weights;
     join
     check_alarms("soft reset");
 
-    // A set completed in the very cycle of its go-live pulse is late by one slot.
+    // A set completed in the very cycle of its UL go-live pulse is late by one slot.
     add_occasion(90, 2, '0, 92, 0, 1);
     expect_live(93, '1, 90);
     alarms_expected++;
@@ -451,8 +720,80 @@ module tb_weights;
     join
     check_alarms("job started late");
 
-    // The absolute slot number wraps from 65535 to 0 while sets wait and go live.
+    if (TRX_EN) begin
+      // Complete in the cycle of the DL go-live pulse: late for DL, which is judged first, and on
+      // time for UL, whose boundary comes later in the same slot.
+      add_occasion(150, 2, '0, 152, 0, 0, 0, 50, 1);
+      expect_in(DIR_UL, 152, '1, 150);
+      expect_in(DIR_DL, 153, '1, 150);
+      alarms_expected++;
+      fork
+        run_slots(155);
+        run_sequencer();
+      join
+      check_alarms("complete on the DL boundary");
+
+      // Live in DL only, then a soft reset: UL follows at once, and later sets are on time.
+      add_occasion(160, 2, '0, 0, 0);
+      add_occasion(163, 2, '0, 0, 0);
+      add_occasion(164, 2, '0, 0, 0);
+      expect_live(162, '1, 160);
+      expect_live(165, '1, 163);
+      expect_live(166, '1, 164);
+      fork
+        run_slots(168);
+        run_sequencer();
+        begin
+          wait_until(161, DL_START + 20);
+          soft_reset();
+          expect_in(DIR_UL, 162, '1, 160, reset_cycle + 1);
+        end
+      join
+      check_alarms("soft reset between DL and UL activation");
+
+      // Live in UL only (late for DL), then a soft reset: DL follows at once.
+      add_occasion(170, 2, '0, 171, 0, 0, 0, DL_START + 10);
+      add_occasion(174, 2, '0, 0, 0);
+      expect_in(DIR_UL, 172, '1, 170);
+      expect_in(DIR_DL, 173, '1, 170);
+      expect_live(176, '1, 174);
+      alarms_expected++;
+      fork
+        run_slots(178);
+        run_sequencer();
+        begin
+          wait_until(172, 100);
+          soft_reset();
+          expect_in(DIR_DL, 173, '1, 170, reset_cycle + 1);
+        end
+      join
+      check_alarms("soft reset between UL and DL activation");
+
+      // A realignment moves the DL timeline back to a slot it had entered and forward again. The
+      // repeated numbers are no boundaries, so DL vectors of the older slot keep the old set.
+      add_occasion(180, 2, '0, 0, 0);
+      expect_live(182, '1, 180);
+      fork
+        run_slots(184);
+        run_sequencer();
+        begin
+          wait_until(181, DL_START + 10);
+          dl_inject = 181;
+          wait_until(181, DL_START + 40);
+          dl_inject = 182;
+        end
+      join
+      check_alarms("DL boundary to a slot already entered");
+    end
+
+    // The absolute slot number wraps from 65535 to 0 while sets wait and go live. The block is
+    // disabled for a moment first, as a restart of the slot count needs.
+    ctl_all_enable = 1'b0;
+    repeat (2) @(negedge clk);
     current_slot = 65528;
+    dl_slot = current_slot;
+    slot_cycle = 0;
+    ctl_all_enable = 1'b1;
     add_occasion(65531, 2, '0, 0, 0);
     add_occasion(65534, 4, '0, 0, 0);
     expect_live(65533, '1, 65531);
@@ -467,7 +808,15 @@ module tb_weights;
       $error("no read compared");
       errors++;
     end
-    $display("%0d reads compared, %0d alarms, %0d errors", reads_checked, alarms_seen, errors);
+    if (TRX_EN && (dl_reads_checked == 0 || commits_seen < 3 || retires_seen == 0 ||
+                   cal_reads_split == 0 || cal_entries_set == 0)) begin
+      $error(
+          "calibration not exercised: %0d DL reads, %0d commits, %0d retires, %0d split reads, %0d entries set",
+          dl_reads_checked, commits_seen, retires_seen, cal_reads_split, cal_entries_set);
+      errors++;
+    end
+    $display("%0d reads compared (%0d DL), %0d alarms, %0d commits, %0d split reads, %0d errors",
+             reads_checked, dl_reads_checked, alarms_seen, commits_seen, cal_reads_split, errors);
     if (errors == 0) $display("TEST PASSED tb_weights checks=%0d", reads_checked);
     else begin
       $display("TEST FAILED tb_weights errors=%0d", errors);

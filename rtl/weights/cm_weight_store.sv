@@ -1,15 +1,18 @@
-// Double-buffered weight banks with in-band activation at UL slot boundaries.
+// Double-buffered weight banks with in-band activation per direction, and the calibration tables.
 module cm_weight_store
   import cm_pkg::*;
 #(
     parameter int unsigned N_ANT = 64,
     parameter int unsigned N_BEAM = 16,
+    parameter bit TRX_EN = 1'b0,
     localparam int unsigned N_COL = N_ANT / 2,
     localparam int unsigned BEAM_W = 4,
-    localparam int unsigned BEAM_INDEX_W = $clog2(N_BEAM)
+    localparam int unsigned BEAM_INDEX_W = $clog2(N_BEAM),
+    localparam int unsigned N_DIR = TRX_EN ? 2 : 1
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
+    input  logic                                              ctl_all_enable,
     input  logic                                              ctl_all_soft_reset,
     // SELECTOR WRITES
     input  logic                                              sel_ws_wr_valid,
@@ -17,16 +20,29 @@ module cm_weight_store
     input  logic                                              sel_ws_wr_bank,
     input  logic      [     BEAM_W-1:0]                       sel_ws_wr_beam,
     input  logic      [      N_ANT-1:0][CPX_W-1:0]            sel_ws_wr_weights,
+    // CALIBRATION WRITES
+    input  logic                                              ctl_ws_cal_wr_valid,
+    input  logic      [            5:0]                       ctl_ws_cal_antenna,
+    input  logic      [  SUBBAND_W-1:0]                       ctl_ws_cal_subband,
+    input  logic      [      CPX_W-1:0]                       ctl_ws_cal_data,
     // MAC READS
     input  logic                                              mac_ws_rd_valid,
     input  logic      [  SUBBAND_W-1:0]                       mac_ws_rd_subband,
     input  logic      [ ABS_SLOT_W-1:0]                       mac_ws_rd_abs_slot,
     input  logic                                              mac_ws_rd_half,
+    input  cm_dir_e                                           mac_ws_rd_dir,
     output logic      [     N_BEAM-1:0][N_COL-1:0][CPX_W-1:0] ws_mac_weight,
+    output logic      [      N_COL-1:0][CPX_W-1:0]            ws_mac_cal,
     input  logic                                              mac_ws_ul_idle,
-    // SLOT BOUNDARIES
+    input  logic                                              mac_ws_dl_idle,
+    // SLOT BOUNDARIES AND EPOCHS
     input  logic                                              tim_ws_ul_slot_valid,
     input  logic      [ ABS_SLOT_W-1:0]                       tim_ws_ul_abs_slot,
+    input  logic                                              tim_ws_dl_slot_start,
+    input  logic      [ ABS_SLOT_W-1:0]                       tim_ws_dl_abs_slot,
+    input  logic                                              tim_ws_epoch_commit,
+    input  logic                                              tim_ws_epoch_retire,
+    input  cm_epoch_t                                         tim_all_ul_epoch_next,
     // JOB SEQUENCER
     input  logic                                              seq_ws_job_valid,
     input  logic      [ ABS_SLOT_W-1:0]                       seq_ws_job_abs_slot,
@@ -42,6 +58,9 @@ module cm_weight_store
     output cm_alarm_t                                         ws_ctl_alarm,
     output logic                                              ws_ctl_quiet
 );
+
+  localparam int unsigned LEAD = N_DIR - 1;  // DL leads in TRX
+  localparam logic [CPX_W-1:0] CAL_ONE = CPX_W'(32'h0000_4000);  // 1.0 + j0 in Q2.14
 
   // Non-negative 16-bit modular distance, so slot comparisons survive the wrap.
   function automatic logic slot_reached(logic [ABS_SLOT_W-1:0] slot, logic [ABS_SLOT_W-1:0] target);
@@ -91,39 +110,102 @@ module cm_weight_store
     end
   end
 
-  // POINTERS AND SWITCH RECORD
-  logic [SUBBAND_MAX-1:0] active;
-  logic                   switch_valid;
-  logic [ ABS_SLOT_W-1:0] switch_slot;
-  logic [SUBBAND_MAX-1:0] switch_mask;
-  logic                   released;
+  // SLOT BOUNDARIES
+  // A realignment can move the DL timeline back to a slot number it has already entered. Only a DL
+  // boundary to a number after the last one counted is taken, so a repeated number changes nothing.
+  logic [N_DIR-1:0]                 boundary;
+  logic [N_DIR-1:0][ABS_SLOT_W-1:0] boundary_slot;
+  logic [N_DIR-1:0][ABS_SLOT_W-1:0] last_slot;
+  logic [N_DIR-1:0]                 idle;
+
+  assign boundary[0]      = tim_ws_ul_slot_valid;
+  assign boundary_slot[0] = tim_ws_ul_abs_slot;
+  assign idle[0]          = mac_ws_ul_idle;
+
+  if (TRX_EN) begin : g_dl_boundary
+    logic dl_seen;
+    logic dl_after;
+
+    assign dl_after = tim_ws_dl_abs_slot != last_slot[1] && slot_reached(
+        tim_ws_dl_abs_slot, last_slot[1]
+    );
+    assign boundary[1] = tim_ws_dl_slot_start && (!dl_seen || dl_after);
+    assign boundary_slot[1] = tim_ws_dl_abs_slot;
+    assign idle[1] = mac_ws_dl_idle;
+
+    // Absolute slots restart from 0 when the block is enabled.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dl_seen <= 1'b0;
+      end else if (!ctl_all_enable) begin
+        dl_seen <= 1'b0;
+      end else if (boundary[1]) begin
+        dl_seen <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_last_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_slot[dir] <= '0;
+      end else if (boundary[dir]) begin
+        last_slot[dir] <= boundary_slot[dir];
+      end
+    end
+  end
+
+  // POINTERS AND SWITCH RECORDS
+  logic [N_DIR-1:0][SUBBAND_MAX-1:0] active;
+  logic [N_DIR-1:0] switch_valid;
+  logic [N_DIR-1:0][ABS_SLOT_W-1:0] switch_slot;
+  logic [N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask;
+  logic [N_DIR-1:0] released;
 
   // SET STATE
-  logic                   build_valid;
-  logic [ ABS_SLOT_W-1:0] build_go_live;
-  logic                   build_alarmed;
-  logic                   pend_valid;
-  logic [ ABS_SLOT_W-1:0] pend_go_live;
+  logic build_valid;
+  logic [ABS_SLOT_W-1:0] build_go_live;
+  logic build_alarmed;
+  logic pend_valid;
+  logic [ABS_SLOT_W-1:0] pend_go_live;
   logic [SUBBAND_MAX-1:0] pend_mask;
-  logic [ ABS_SLOT_W-1:0] ul_slot;
+  logic [N_DIR-1:0] pend_live;  // pending set already live in that direction
 
-  logic                   go_live;
-  logic                   boundary_late;
-  logic [ ABS_SLOT_W-1:0] slot_now;
-  logic [ ABS_SLOT_W-1:0] job_go_live;
-  logic                   job_late;
-  logic                   read_new;
+  logic [N_DIR-1:0] go_live;
+  logic [N_DIR-1:0] catch_up;
+  logic [N_DIR-1:0] read_new;
+  logic live_everywhere;
+  logic boundary_late;
+  logic [ABS_SLOT_W-1:0] slot_now;
+  logic [ABS_SLOT_W-1:0] job_go_live;
+  logic job_late;
+  cm_dir_e read_dir;
 
-  assign go_live = tim_ws_ul_slot_valid && pend_valid && !ctl_all_soft_reset && slot_reached(
-      tim_ws_ul_abs_slot, pend_go_live
+  assign read_dir = TRX_EN ? mac_ws_rd_dir : DIR_UL;
+
+  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_decide
+    assign go_live[dir] = boundary[dir] && pend_valid && !pend_live[dir] && !ctl_all_soft_reset
+        && slot_reached(
+        boundary_slot[dir], pend_go_live
+    );
+
+    // A soft reset that finds the set live in one direction only makes it live in the other.
+    assign catch_up[dir] = ctl_all_soft_reset && pend_valid && !pend_live[dir] && pend_live != '0;
+
+    assign read_new[dir] = mac_ws_rd_valid && read_dir == cm_dir_e'(dir) && slot_reached(
+        mac_ws_rd_abs_slot, switch_slot[dir]
+    );
+  end
+
+  assign live_everywhere = pend_valid && (pend_live | go_live) == '1;
+
+  // The deadline is judged on the leading direction, whose boundary comes first.
+  assign boundary_late = boundary[LEAD] && build_valid && !build_alarmed && slot_reached(
+      boundary_slot[LEAD], build_go_live
   );
-  assign boundary_late = tim_ws_ul_slot_valid && build_valid && !build_alarmed && slot_reached(
-      tim_ws_ul_abs_slot, build_go_live
-  );
-  assign slot_now = tim_ws_ul_slot_valid ? tim_ws_ul_abs_slot : ul_slot;
+  assign slot_now = boundary[LEAD] ? boundary_slot[LEAD] : last_slot[LEAD];
   assign job_go_live = seq_ws_job_abs_slot + ABS_SLOT_W'(seq_ws_job_d_delay);
   assign job_late = seq_ws_job_valid && !build_valid && slot_reached(slot_now, job_go_live);
-  assign read_new = mac_ws_rd_valid && slot_reached(mac_ws_rd_abs_slot, switch_slot);
 
   // A set that keeps every subband switches nothing, so it never waits. Its jobs did not wait for a
   // bank either, so it may complete while an older set is still pending.
@@ -131,32 +213,30 @@ module cm_weight_store
 
   assign set_switch = seq_ws_set_mask & ~seq_ws_set_keep;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ul_slot <= '0;
-    end else if (tim_ws_ul_slot_valid) begin
-      ul_slot <= tim_ws_ul_abs_slot;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active       <= '0;
-      switch_valid <= 1'b0;
-      switch_slot  <= '0;
-      switch_mask  <= '0;
-      released     <= 1'b1;
-    end else if (go_live) begin
-      active       <= active ^ pend_mask;
-      switch_valid <= 1'b1;
-      switch_slot  <= tim_ws_ul_abs_slot;
-      switch_mask  <= pend_mask;
-      released     <= 1'b0;
-    end else if (tim_ws_ul_slot_valid) begin
-      switch_valid <= 1'b0;
-      released     <= 1'b1;
-    end else if (ctl_all_soft_reset || read_new || mac_ws_ul_idle) begin
-      released <= 1'b1;
+  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_pointer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active[dir]       <= '0;
+        switch_valid[dir] <= 1'b0;
+        switch_slot[dir]  <= '0;
+        switch_mask[dir]  <= '0;
+        released[dir]     <= 1'b1;
+      end else if (go_live[dir]) begin
+        active[dir]       <= active[dir] ^ pend_mask;
+        switch_valid[dir] <= 1'b1;
+        switch_slot[dir]  <= boundary_slot[dir];
+        switch_mask[dir]  <= pend_mask;
+        released[dir]     <= 1'b0;
+      end else if (catch_up[dir]) begin
+        active[dir]       <= active[dir] ^ pend_mask;
+        switch_valid[dir] <= 1'b0;
+        released[dir]     <= 1'b1;
+      end else if (boundary[dir]) begin
+        switch_valid[dir] <= 1'b0;
+        released[dir]     <= 1'b1;
+      end else if (ctl_all_soft_reset || read_new[dir] || idle[dir]) begin
+        released[dir] <= 1'b1;
+      end
     end
   end
 
@@ -182,48 +262,171 @@ module cm_weight_store
       pend_valid   <= 1'b0;
       pend_go_live <= '0;
       pend_mask    <= '0;
-    end else if (ctl_all_soft_reset || go_live) begin
+      pend_live    <= '0;
+    end else if (ctl_all_soft_reset || live_everywhere) begin
       pend_valid <= 1'b0;
+      pend_live  <= '0;
     end else if (seq_ws_set_valid && set_switch != '0) begin
       pend_valid   <= 1'b1;
       pend_go_live <= seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
       pend_mask    <= set_switch;
+      pend_live    <= '0;
+    end else if (go_live != '0) begin
+      pend_live <= pend_live | go_live;
     end
   end
 
   // BANK OWNERSHIP
   for (genvar subband = 0; subband < SUBBAND_MAX; subband++) begin : g_owner
-    assign ws_seq_bank_free[subband] = !pend_valid && !(switch_mask[subband] && switch_valid && !released);
-    assign ws_seq_bank[subband] = !active[subband];
+    logic [N_DIR-1:0] old_open;
+    logic [N_DIR-1:0] pointer;
+
+    for (genvar dir = 0; dir < N_DIR; dir++) begin : g_dir
+      assign old_open[dir] = switch_mask[dir][subband] && switch_valid[dir] && !released[dir];
+      assign pointer[dir]  = active[dir][subband];
+    end
+
+    assign ws_seq_bank_free[subband] = !pend_valid && old_open == '0
+        && (pointer == '0 || pointer == '1);
+    assign ws_seq_bank[subband] = !active[0][subband];
   end
 
-  // READ
-  // A read in the cycle of a boundary pulse already sees that boundary's switch.
-  logic [SUBBAND_MAX-1:0] read_active;
-  logic                   read_switched;
-  logic [ ABS_SLOT_W-1:0] read_switch_slot;
-  logic [SUBBAND_MAX-1:0] read_switch_mask;
-  logic [ ABS_SLOT_W-1:0] read_distance;
-  logic                   read_old;
-  logic                   read_bank;
-  logic                   read_loaded;
+  // READ, FIRST STAGE
+  // The bank is chosen in the request cycle and registered, so that the wide multiplexer of the
+  // second stage has flops on its select lines. A read in the cycle of a boundary pulse already sees
+  // that boundary's switch. Both slot comparisons run beside the go-live decision, which only picks
+  // between them, to keep the port-to-flop path short.
+  logic [ABS_SLOT_W-1:0] live_distance;
+  logic [ABS_SLOT_W-1:0] record_distance;
+  logic                  old_if_live;
+  logic                  old_if_record;
+  logic                  read_bank;
 
-  assign read_active = go_live ? active ^ pend_mask : active;
-  assign read_switched = go_live || (switch_valid && !tim_ws_ul_slot_valid);
-  assign read_switch_slot = go_live ? tim_ws_ul_abs_slot : switch_slot;
-  assign read_switch_mask = go_live ? pend_mask : switch_mask;
-  assign read_distance = mac_ws_rd_abs_slot - read_switch_slot;
-  assign read_old         = read_switched && read_switch_mask[mac_ws_rd_subband] && read_distance[ABS_SLOT_W-1];
-  assign read_bank = read_active[mac_ws_rd_subband] ^ read_old;
-  assign read_loaded = loaded[mac_ws_rd_subband][read_bank];
+  assign live_distance = mac_ws_rd_abs_slot - boundary_slot[read_dir];
+  assign record_distance = mac_ws_rd_abs_slot - switch_slot[read_dir];
+  assign old_if_live = pend_mask[mac_ws_rd_subband] && live_distance[ABS_SLOT_W-1];
+  assign old_if_record = switch_valid[read_dir] && !boundary[read_dir]
+      && switch_mask[read_dir][mac_ws_rd_subband] && record_distance[ABS_SLOT_W-1];
+  assign read_bank = go_live[read_dir]
+      ? active[read_dir][mac_ws_rd_subband] ^ pend_mask[mac_ws_rd_subband] ^ old_if_live
+      : active[read_dir][mac_ws_rd_subband] ^ old_if_record;
 
+  logic                 read_valid_s1;
+  logic [SUBBAND_W-1:0] read_subband_s1;
+  logic                 read_bank_s1;
+  logic                 read_half_s1;
+  logic [          1:0] read_loaded_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+    end else begin
+      read_valid_s1 <= mac_ws_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mac_ws_rd_valid) begin
+      read_subband_s1 <= mac_ws_rd_subband;
+      read_bank_s1    <= read_bank;
+      read_half_s1    <= mac_ws_rd_half;
+      read_loaded_s1  <= loaded[mac_ws_rd_subband];
+    end
+  end
+
+  // READ, SECOND STAGE
   for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_read
     always_ff @(posedge clk) begin
-      if (mac_ws_rd_valid) begin
-        ws_mac_weight[beam] <= read_loaded
-            ? bank_q[mac_ws_rd_subband][read_bank][beam][mac_ws_rd_half] : '0;
+      if (read_valid_s1) begin
+        ws_mac_weight[beam] <= read_loaded_s1[read_bank_s1]
+            ? bank_q[read_subband_s1][read_bank_s1][beam][read_half_s1] : '0;
       end
     end
+  end
+
+  // CALIBRATION TABLES
+  // The shadow table takes the register writes. Next and current move with the configuration epochs,
+  // so a vector always finds the whole table of its own epoch.
+  if (TRX_EN) begin : g_cal
+    logic [SUBBAND_MAX-1:0][N_ANT-1:0][CPX_W-1:0] cal_shadow;
+    logic [SUBBAND_MAX-1:0][N_ANT-1:0][CPX_W-1:0] cal_next;
+    logic [SUBBAND_MAX-1:0][N_ANT-1:0][CPX_W-1:0] cal_cur;
+    logic                                         read_epoch_next;
+    logic [      N_ANT-1:0][CPX_W-1:0]            read_table;
+    logic [      N_COL-1:0][CPX_W-1:0]            cal_s1;
+
+    for (genvar subband = 0; subband < SUBBAND_MAX; subband++) begin : g_cal_subband
+      for (genvar antenna = 0; antenna < N_ANT; antenna++) begin : g_cal_antenna
+        logic entry_write;
+
+        assign entry_write = ctl_ws_cal_wr_valid && ctl_ws_cal_subband == SUBBAND_W'(subband)
+            && ctl_ws_cal_antenna == 6'(antenna);
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cal_shadow[subband][antenna] <= CAL_ONE;
+          end else if (entry_write) begin
+            cal_shadow[subband][antenna] <= ctl_ws_cal_data;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cal_next <= {(SUBBAND_MAX * N_ANT) {CAL_ONE}};
+      end else if (!ctl_all_enable || tim_ws_epoch_commit) begin
+        cal_next <= cal_shadow;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cal_cur <= {(SUBBAND_MAX * N_ANT) {CAL_ONE}};
+      end else if (!ctl_all_enable) begin
+        cal_cur <= cal_shadow;
+      end else if (tim_ws_epoch_commit || tim_ws_epoch_retire) begin
+        cal_cur <= cal_next;
+      end
+    end
+
+    // The epoch is chosen against the epoch registers of the request cycle, the same cycle whose
+    // tables are read, because both move together at a commit.
+    logic unused_epoch_cfg;
+
+    assign unused_epoch_cfg = ^tim_all_ul_epoch_next.cfg;
+    assign read_epoch_next = slot_reached(mac_ws_rd_abs_slot, tim_all_ul_epoch_next.first_slot);
+    assign read_table = read_epoch_next ? cal_next[mac_ws_rd_subband] : cal_cur[mac_ws_rd_subband];
+
+    always_ff @(posedge clk) begin
+      if (mac_ws_rd_valid) begin
+        cal_s1 <= mac_ws_rd_half ? read_table[N_ANT-1:N_COL] : read_table[N_COL-1:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_valid_s1) begin
+        ws_mac_cal <= cal_s1;
+      end
+    end
+  end else begin : g_no_cal
+    logic unused_dl;
+
+    assign ws_mac_cal = {N_COL{CAL_ONE}};
+    assign unused_dl = ^{
+        ctl_all_enable,
+        ctl_ws_cal_wr_valid,
+        ctl_ws_cal_antenna,
+        ctl_ws_cal_subband,
+        ctl_ws_cal_data,
+        mac_ws_rd_dir,
+        mac_ws_dl_idle,
+        tim_ws_dl_slot_start,
+        tim_ws_dl_abs_slot,
+        tim_ws_epoch_commit,
+        tim_ws_epoch_retire,
+        tim_all_ul_epoch_next
+    };
   end
 
   // ALARMS AND QUIET
