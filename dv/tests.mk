@@ -179,6 +179,26 @@ mac_random_state_SEED := 3
 mac_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) \
   $(call SIM_RANDOM_INIT,cm_mac_array,3) $(call SIM_RANDOM_INIT,cm_weight_store,3)
 
+# MAC ARRAY AND WEIGHT STORE, TRX (precode bit-exact, UL ahead of DL, DL drops)
+TESTS += mac_trx64 mac_trx16 mac_trx_random_state sva_mac_trx64
+mac_trx64_FILES := dv/mac/tb_mac.f
+mac_trx64_TOP := tb_mac
+mac_trx64_SEED := 5
+mac_trx64_ARGS := $(call SIM_PARAM,TRX_EN=1)
+mac_trx16_FILES := dv/mac/tb_mac.f
+mac_trx16_TOP := tb_mac
+mac_trx16_SEED := 6
+mac_trx16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) $(call SIM_PARAM,TRX_EN=1)
+mac_trx_random_state_FILES := dv/mac/tb_mac.f
+mac_trx_random_state_TOP := tb_mac
+mac_trx_random_state_SEED := 7
+mac_trx_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) $(call SIM_PARAM,TRX_EN=1) \
+  $(call SIM_RANDOM_INIT,cm_mac_array,7) $(call SIM_RANDOM_INIT,cm_weight_store,7)
+sva_mac_trx64_FILES := dv/mac/tb_mac.f
+sva_mac_trx64_TOP := tb_mac
+sva_mac_trx64_SEED := 8
+sva_mac_trx64_ARGS := dv/formal/cm_mac_sched_sva.sv dv/formal/cm_weight_store_sva.sv $(call SIM_PARAM,TRX_EN=1)
+
 TESTS += weights_ul16 weights_ul64 weights_random_state
 weights_ul16_FILES := dv/weights/tb_weights.f
 weights_ul16_TOP := tb_weights

@@ -19,6 +19,7 @@ rtl/mac/cm_mac_array.sv
 rtl/mac/cm_mac_cell.sv
 rtl/mac/cm_mac_drain.sv
 rtl/mac/cm_mac_row.sv
+rtl/mac/cm_mac_col.sv
 rtl/mac/cm_mac_sched.sv
 rtl/weights/cm_weight_store.sv
 rtl/egress/cm_egress.sv

@@ -1,19 +1,23 @@
-// MAC array and weight store under random combine, covariance and drop traffic.
+// MAC array and weight store under random combine, covariance, precode and drop traffic.
 module tb_mac;
   import cm_pkg::*;
 
   parameter int unsigned N_ANT = 64;
   parameter int unsigned N_BEAM = N_ANT / 4;
+  parameter bit TRX_EN = 1'b0;
   parameter int unsigned MIX_ITEMS = 160;  // random segments per traffic phase
 
   localparam int unsigned N_COL = N_ANT / 2;
   localparam int unsigned ENTRIES = N_ANT * (N_ANT + 1) / 2;
   localparam int unsigned BEATS = (ENTRIES + 15) / 16;
   localparam int unsigned L_MAC = 9;
+  localparam int unsigned L_MAC_DL = 10;
   localparam int unsigned KEEP_SUBBAND = 3;  // keeps set A when set B goes live
+  localparam int unsigned LAST_PULSED_SLOT = 5;  // later slots get no boundary pulse
 
   typedef logic [CPX_W-1:0] cpx_t;
   typedef logic [N_ANT-1:0][CPX_W-1:0] vec_data_t;
+  typedef logic [N_BEAM-1:0][CPX_W-1:0] layer_data_t;
 
   typedef struct {
     cm_vec_desc_t desc;
@@ -25,6 +29,17 @@ module tb_mac;
     cm_vec_desc_t                 desc;
     logic [N_BEAM-1:0][CPX_W-1:0] beams;
   } beam_exp_t;
+
+  typedef struct {
+    cm_vec_desc_t desc;
+    layer_data_t layers;
+    int unsigned  release_slot;  // offered once the slot pulse of this slot has been given, 0 at once
+  } dl_item_t;
+
+  typedef struct {
+    cm_vec_desc_t desc;
+    vec_data_t    antennas;
+  } dl_exp_t;
 
   typedef struct {
     logic [SUBBAND_W-1:0]  subband;
@@ -51,8 +66,26 @@ module tb_mac;
   logic         [  SUBBAND_W-1:0]                             mac_ws_rd_subband;
   logic         [ ABS_SLOT_W-1:0]                             mac_ws_rd_abs_slot;
   logic                                                       mac_ws_rd_half;
+  cm_dir_e                                                    mac_ws_rd_dir;
   logic         [     N_BEAM-1:0][      N_COL-1:0][CPX_W-1:0] ws_mac_weight;
+  logic         [      N_COL-1:0][      CPX_W-1:0]            ws_mac_cal;
   logic                                                       mac_ws_ul_idle;
+  logic                                                       mac_ws_dl_idle;
+  logic                                                       dl_mac_vec_valid;
+  logic                                                       mac_dl_vec_ready;
+  cm_vec_desc_t                                               dl_mac_vec_desc;
+  layer_data_t                                                dl_mac_vec_data;
+  logic                                                       mac_egr_dl_valid;
+  cm_vec_desc_t                                               mac_egr_dl_desc;
+  vec_data_t                                                  mac_egr_dl_data;
+  logic                                                       ctl_ws_cal_wr_valid;
+  logic         [            5:0]                             ctl_ws_cal_antenna;
+  logic         [  SUBBAND_W-1:0]                             ctl_ws_cal_subband;
+  cpx_t                                                       ctl_ws_cal_data;
+  logic                                                       tim_ws_dl_slot_start;
+  logic         [ ABS_SLOT_W-1:0]                             tim_ws_dl_abs_slot;
+  logic                                                       tim_ws_epoch_commit;
+  logic                                                       tim_ws_epoch_retire;
   logic                                                       mac_egr_beam_valid;
   cm_vec_desc_t                                               mac_egr_beam_desc;
   logic         [     N_BEAM-1:0][      CPX_W-1:0]            mac_egr_beam_data;
@@ -88,7 +121,8 @@ module tb_mac;
 
   cm_mac_array #(
       .N_ANT (N_ANT),
-      .N_BEAM(N_BEAM)
+      .N_BEAM(N_BEAM),
+      .TRX_EN(TRX_EN)
   ) u_mac (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -100,15 +134,25 @@ module tb_mac;
       .mac_ing_vec_ready       (mac_ing_vec_ready),
       .ing_mac_vec_desc        (ing_mac_vec_desc),
       .ing_mac_vec_data        (ing_mac_vec_data),
+      .dl_mac_vec_valid        (dl_mac_vec_valid),
+      .mac_dl_vec_ready        (mac_dl_vec_ready),
+      .dl_mac_vec_desc         (dl_mac_vec_desc),
+      .dl_mac_vec_data         (dl_mac_vec_data),
       .mac_ws_rd_valid         (mac_ws_rd_valid),
       .mac_ws_rd_subband       (mac_ws_rd_subband),
       .mac_ws_rd_abs_slot      (mac_ws_rd_abs_slot),
       .mac_ws_rd_half          (mac_ws_rd_half),
+      .mac_ws_rd_dir           (mac_ws_rd_dir),
       .ws_mac_weight           (ws_mac_weight),
+      .ws_mac_cal              (ws_mac_cal),
       .mac_ws_ul_idle          (mac_ws_ul_idle),
+      .mac_ws_dl_idle          (mac_ws_dl_idle),
       .mac_egr_beam_valid      (mac_egr_beam_valid),
       .mac_egr_beam_desc       (mac_egr_beam_desc),
       .mac_egr_beam_data       (mac_egr_beam_data),
+      .mac_egr_dl_valid        (mac_egr_dl_valid),
+      .mac_egr_dl_desc         (mac_egr_dl_desc),
+      .mac_egr_dl_data         (mac_egr_dl_data),
       .mac_cov_drain_valid     (mac_cov_drain_valid),
       .cov_mac_drain_ready     (cov_mac_drain_ready),
       .mac_cov_drain_subband   (mac_cov_drain_subband),
@@ -123,36 +167,50 @@ module tb_mac;
 
   cm_weight_store #(
       .N_ANT (N_ANT),
-      .N_BEAM(N_BEAM)
+      .N_BEAM(N_BEAM),
+      .TRX_EN(TRX_EN)
   ) u_ws (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctl_all_soft_reset  (ctl_all_soft_reset),
-      .sel_ws_wr_valid     (sel_ws_wr_valid),
-      .sel_ws_wr_subband   (sel_ws_wr_subband),
-      .sel_ws_wr_bank      (sel_ws_wr_bank),
-      .sel_ws_wr_beam      (sel_ws_wr_beam),
-      .sel_ws_wr_weights   (sel_ws_wr_weights),
-      .mac_ws_rd_valid     (mac_ws_rd_valid),
-      .mac_ws_rd_subband   (mac_ws_rd_subband),
-      .mac_ws_rd_abs_slot  (mac_ws_rd_abs_slot),
-      .mac_ws_rd_half      (mac_ws_rd_half),
-      .ws_mac_weight       (ws_mac_weight),
-      .mac_ws_ul_idle      (mac_ws_ul_idle),
-      .tim_ws_ul_slot_valid(tim_ws_ul_slot_valid),
-      .tim_ws_ul_abs_slot  (tim_ws_ul_abs_slot),
-      .seq_ws_job_valid    (seq_ws_job_valid),
-      .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
-      .seq_ws_job_d_delay  (seq_ws_job_d_delay),
-      .ws_seq_bank_free    (ws_seq_bank_free),
-      .ws_seq_bank         (ws_seq_bank),
-      .seq_ws_set_valid    (seq_ws_set_valid),
-      .seq_ws_set_abs_slot (seq_ws_set_abs_slot),
-      .seq_ws_set_d_delay  (seq_ws_set_d_delay),
-      .seq_ws_set_mask     (seq_ws_set_mask),
-      .seq_ws_set_keep     (seq_ws_set_keep),
-      .ws_ctl_alarm        (ws_ctl_alarm),
-      .ws_ctl_quiet        (ws_ctl_quiet)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_all_enable       (ctl_all_enable),
+      .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .sel_ws_wr_valid      (sel_ws_wr_valid),
+      .sel_ws_wr_subband    (sel_ws_wr_subband),
+      .sel_ws_wr_bank       (sel_ws_wr_bank),
+      .sel_ws_wr_beam       (sel_ws_wr_beam),
+      .sel_ws_wr_weights    (sel_ws_wr_weights),
+      .ctl_ws_cal_wr_valid  (ctl_ws_cal_wr_valid),
+      .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
+      .ctl_ws_cal_subband   (ctl_ws_cal_subband),
+      .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .mac_ws_rd_valid      (mac_ws_rd_valid),
+      .mac_ws_rd_subband    (mac_ws_rd_subband),
+      .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),
+      .mac_ws_rd_half       (mac_ws_rd_half),
+      .mac_ws_rd_dir        (mac_ws_rd_dir),
+      .ws_mac_weight        (ws_mac_weight),
+      .ws_mac_cal           (ws_mac_cal),
+      .mac_ws_ul_idle       (mac_ws_ul_idle),
+      .mac_ws_dl_idle       (mac_ws_dl_idle),
+      .tim_ws_ul_slot_valid (tim_ws_ul_slot_valid),
+      .tim_ws_ul_abs_slot   (tim_ws_ul_abs_slot),
+      .tim_ws_dl_slot_start (tim_ws_dl_slot_start),
+      .tim_ws_dl_abs_slot   (tim_ws_dl_abs_slot),
+      .tim_ws_epoch_commit  (tim_ws_epoch_commit),
+      .tim_ws_epoch_retire  (tim_ws_epoch_retire),
+      .tim_all_ul_epoch_next(epoch_next),
+      .seq_ws_job_valid     (seq_ws_job_valid),
+      .seq_ws_job_abs_slot  (seq_ws_job_abs_slot),
+      .seq_ws_job_d_delay   (seq_ws_job_d_delay),
+      .ws_seq_bank_free     (ws_seq_bank_free),
+      .ws_seq_bank          (ws_seq_bank),
+      .seq_ws_set_valid     (seq_ws_set_valid),
+      .seq_ws_set_abs_slot  (seq_ws_set_abs_slot),
+      .seq_ws_set_d_delay   (seq_ws_set_d_delay),
+      .seq_ws_set_mask      (seq_ws_set_mask),
+      .seq_ws_set_keep      (seq_ws_set_keep),
+      .ws_ctl_alarm         (ws_ctl_alarm),
+      .ws_ctl_quiet         (ws_ctl_quiet)
   );
 
   // REFERENCE STATE
@@ -163,9 +221,23 @@ module tb_mac;
   cm_epoch_cfg_t cfg_next;
   localparam logic [ABS_SLOT_W-1:0] NEXT_FIRST_SLOT = 16'd4;
 
-  item_t              stim           [$];
-  beam_exp_t          beam_queue     [$];
-  run_exp_t           run_queue      [$];
+  item_t              stim              [          $];
+  dl_item_t           dl_stim           [          $];
+  dl_exp_t            dl_queue          [          $];
+  longint             dl_take_cycles    [          $];
+  cpx_t               cal_a             [SUBBAND_MAX] [N_ANT];  // epoch cur
+  cpx_t               cal_b             [SUBBAND_MAX] [N_ANT];  // epoch next
+  bit                 cal_cleared;
+  int unsigned        dl_drops_expected;
+  int unsigned        dl_drops_seen;
+  int unsigned        dl_checked;
+  int unsigned        dl_sum_saturated;
+  int unsigned        dl_cal_saturated;
+  int unsigned        dl_masked_layers;
+  int unsigned        contended;
+  int unsigned        last_pulse_slot;
+  beam_exp_t          beam_queue        [          $];
+  run_exp_t           run_queue         [          $];
   int unsigned        drops_expected;
   int unsigned        drops_seen;
   int unsigned        beams_checked;
@@ -291,6 +363,78 @@ module tb_mac;
     endcase
   endfunction
 
+  function automatic cpx_t cal_of(int unsigned subband, int unsigned abs_slot,
+                                  int unsigned antenna);
+    if (cal_cleared) return 32'h0000_4000;
+    return (abs_slot >= NEXT_FIRST_SLOT) ? cal_b[subband][antenna] : cal_a[subband][antenna];
+  endfunction
+
+  function automatic longint clamp16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  // Antennas of one DL vector: conjugate weights summed over the layers of the epoch, rounded and
+  // saturated by dl_shift, then multiplied by the Q2.14 calibration factor and rounded again.
+  function automatic void expect_antennas(dl_item_t item);
+    dl_exp_t       expected;
+    cm_epoch_cfg_t cfg;
+    int unsigned   shift;
+    cfg = (item.desc.abs_slot >= NEXT_FIRST_SLOT) ? cfg_next : cfg_cur;
+    shift = 12 + cfg.dl_shift;
+    expected.desc = item.desc;
+    if (cfg.n_beam < N_BEAM) dl_masked_layers++;
+    for (int antenna = 0; antenna < N_ANT; antenna++) begin
+      longint acc_re;
+      longint acc_im;
+      longint p_re;
+      longint p_im;
+      longint c_re;
+      longint c_im;
+      longint x_re;
+      longint x_im;
+      cpx_t   cal;
+      acc_re = 0;
+      acc_im = 0;
+      for (int layer = 0; layer < int'(cfg.n_beam) && layer < N_BEAM; layer++) begin
+        cpx_t weight;
+        weight = weight_of(item.desc.tag.subband, item.desc.abs_slot, layer, antenna);
+        acc_re += longint'(re_of(
+            weight
+        )) * re_of(
+            item.layers[layer]
+        ) + longint'(im_of(
+            weight
+        )) * im_of(
+            item.layers[layer]
+        );
+        acc_im += longint'(re_of(
+            weight
+        )) * im_of(
+            item.layers[layer]
+        ) - longint'(im_of(
+            weight
+        )) * re_of(
+            item.layers[layer]
+        );
+      end
+      p_re = (acc_re + (64'sd1 <<< (shift - 1))) >>> shift;
+      p_im = (acc_im + (64'sd1 <<< (shift - 1))) >>> shift;
+      if (p_re != clamp16(p_re) || p_im != clamp16(p_im)) dl_sum_saturated++;
+      p_re = clamp16(p_re);
+      p_im = clamp16(p_im);
+      cal  = cal_of(item.desc.tag.subband, item.desc.abs_slot, antenna);
+      c_re = re_of(cal);
+      c_im = im_of(cal);
+      x_re = (p_re * c_re - p_im * c_im + 8192) >>> 14;
+      x_im = (p_re * c_im + p_im * c_re + 8192) >>> 14;
+      if (x_re != clamp16(x_re) || x_im != clamp16(x_im)) dl_cal_saturated++;
+      expected.antennas[antenna] = {16'(clamp16(x_im)), 16'(clamp16(x_re))};
+    end
+    dl_queue.push_back(expected);
+  endfunction
+
   // STIMULUS
   function automatic cpx_t random_sample(int unsigned scale);
     logic signed [15:0] value_re;
@@ -344,6 +488,55 @@ module tb_mac;
     stim.push_back(item);
   endfunction
 
+  function automatic layer_data_t random_layers();
+    layer_data_t layers;
+    bit          full_scale;
+    int unsigned scale;
+    full_scale = $urandom_range(0, 5) == 0;
+    scale = $urandom_range(0, 6);
+    for (int layer = 0; layer < N_BEAM; layer++) begin
+      if (full_scale) begin
+        layers[layer][15:0]  = $urandom_range(0, 1) ? 16'h8000 : 16'h7fff;
+        layers[layer][31:16] = $urandom_range(0, 1) ? 16'h8000 : 16'h7fff;
+      end else begin
+        layers[layer] = random_sample(scale);
+      end
+    end
+    return layers;
+  endfunction
+
+  // A DL vector whose symbol type is not SYM_DL is dropped by the scheduler.
+  function automatic void push_dl(cm_sym_type_e sym_type, int unsigned subband,
+                                  int unsigned abs_slot, int unsigned release_slot);
+    dl_item_t item;
+    if (!TRX_EN) return;
+    item.desc = '0;
+    item.desc.tag.slot = 5'(abs_slot % 20);
+    item.desc.tag.symbol = 4'($urandom());
+    item.desc.tag.subband = 2'(subband);
+    item.desc.tag.subcarrier = 12'($urandom());
+    item.desc.last = $urandom_range(0, 15) == 0;
+    item.desc.sym_type = sym_type;
+    item.desc.abs_slot = 16'(abs_slot);
+    item.desc.arrival = 16'($urandom());
+    item.layers = random_layers();
+    item.release_slot = release_slot;
+    if (sym_type == SYM_DL) expect_antennas(item);
+    else dl_drops_expected++;
+    dl_stim.push_back(item);
+  endfunction
+
+  function automatic void gen_dl(int unsigned abs_slot, int unsigned count,
+                                 int unsigned release_slot);
+    for (int i = 0; i < count; i++) begin
+      int unsigned kind;
+      kind = $urandom_range(0, 15);
+      push_dl(
+          (kind == 0) ? SYM_UL_DATA : (kind == 1) ? SYM_IDLE : (kind == 2) ? SYM_UL_SOUND : SYM_DL,
+          $urandom_range(0, 3), abs_slot, release_slot);
+    end
+  endfunction
+
   // One traffic phase in one slot: data bursts, sounding runs and vectors to drop.
   function automatic void gen_mix(int unsigned abs_slot, int unsigned segments,
                                   int unsigned boundary);
@@ -376,6 +569,7 @@ module tb_mac;
         pulse = 0;
       end
     end
+    gen_dl(abs_slot, segments / 2, (abs_slot <= LAST_PULSED_SLOT) ? abs_slot : 0);
   endfunction
 
   // DRIVERS
@@ -396,22 +590,63 @@ module tb_mac;
     offer_cycle <= cycle;
   end
 
+  // Both directions change slot together here, so one weight schedule serves UL and DL.
   task automatic slot_pulse(int unsigned abs_slot);
     tim_ws_ul_slot_valid = 1'b1;
     tim_ws_ul_abs_slot   = 16'(abs_slot);
+    tim_ws_dl_slot_start = 1'b1;
+    tim_ws_dl_abs_slot   = 16'(abs_slot);
     @(negedge clk);
     tim_ws_ul_slot_valid = 1'b0;
+    tim_ws_dl_slot_start = 1'b0;
+    last_pulse_slot = abs_slot;
   endtask
 
   bit abort_drive;
 
   task automatic drive_stimulus();
+    fork
+      drive_ul();
+      drive_dl();
+    join
+  endtask
+
+  int unsigned dl_gap_percent;
+  logic        dl_offer_taken;
+
+  always @(posedge clk) dl_offer_taken <= dl_mac_vec_valid && mac_dl_vec_ready;
+
+  // DL vectors of a slot are offered only after that slot's boundary, as the DL ingress would.
+  task automatic drive_dl();
+    dl_item_t item;
+    while (dl_stim.size() != 0 && !abort_drive) begin
+      item = dl_stim.pop_front();
+      while (item.release_slot > last_pulse_slot && !abort_drive) begin
+        dl_mac_vec_valid = 1'b0;
+        @(negedge clk);
+      end
+      while ($urandom_range(
+          0, 99
+      ) < dl_gap_percent && !abort_drive) begin
+        dl_mac_vec_valid = 1'b0;
+        @(negedge clk);
+      end
+      dl_mac_vec_valid = 1'b1;
+      dl_mac_vec_desc  = item.desc;
+      dl_mac_vec_data  = item.layers;
+      do @(negedge clk); while (!dl_offer_taken && !abort_drive);
+    end
+    // An aborted offer stays up until the hardware reset takes it down.
+    if (!abort_drive) dl_mac_vec_valid = 1'b0;
+  endtask
+
+  task automatic drive_ul();
     item_t item;
     while (stim.size() != 0 && !abort_drive) begin
       item = stim.pop_front();
       while ($urandom_range(
           0, 99
-      ) < gap_percent) begin
+      ) < gap_percent && !abort_drive) begin
         ing_mac_vec_valid = 1'b0;
         @(negedge clk);
       end
@@ -427,7 +662,7 @@ module tb_mac;
       last_accept_cycle = offer_cycle;
       accept_count++;
     end
-    ing_mac_vec_valid = 1'b0;
+    if (!abort_drive) ing_mac_vec_valid = 1'b0;
   endtask
 
   always @(negedge clk) begin
@@ -487,6 +722,49 @@ module tb_mac;
           end
         end
         beams_checked++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dl_mac_vec_valid && mac_dl_vec_ready) begin
+      if (dl_mac_vec_desc.sym_type == SYM_DL) dl_take_cycles.push_back(cycle);
+      if (ing_mac_vec_valid) begin
+        $error("DL vector taken while a UL vector is offered");
+        errors++;
+      end
+    end
+    if (rst_n && dl_mac_vec_valid && ing_mac_vec_valid && mac_ing_vec_ready) contended++;
+    if (rst_n && mac_ctl_alarm.dl_sched_drop) dl_drops_seen++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && mac_egr_dl_valid) begin
+      if (dl_queue.size() == 0) begin
+        $error("DL antenna beat with nothing expected");
+        errors++;
+      end else begin
+        dl_exp_t expected;
+        longint  taken;
+        expected = dl_queue.pop_front();
+        taken = dl_take_cycles.pop_front();
+        if (cycle - taken != L_MAC_DL) begin
+          $error("DL beat %0d cycles after its take, expected %0d", cycle - taken, L_MAC_DL);
+          errors++;
+        end
+        if (mac_egr_dl_desc !== expected.desc) begin
+          $error("DL descriptor %h, expected %h", mac_egr_dl_desc, expected.desc);
+          errors++;
+        end
+        for (int antenna = 0; antenna < N_ANT; antenna++) begin
+          if (mac_egr_dl_data[antenna] !== expected.antennas[antenna]) begin
+            $error("DL slot %0d subband %0d antenna %0d: %h, expected %h", expected.desc.abs_slot,
+                   expected.desc.tag.subband, antenna, mac_egr_dl_data[antenna],
+                   expected.antennas[antenna]);
+            errors++;
+          end
+        end
+        dl_checked++;
       end
     end
   end
@@ -569,6 +847,85 @@ module tb_mac;
     end
   endtask
 
+  // CALIBRATION
+  // Factors span the whole Q2.14 range, so that the calibrated product saturates now and then.
+  function automatic cpx_t random_cal();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 32'h0000_4000;
+      1: return {16'($urandom_range(0, 65535)), 16'($urandom_range(0, 65535))};
+      default: return random_sample($urandom_range(0, 2));
+    endcase
+  endfunction
+
+  task automatic write_cal(ref cpx_t table_data[SUBBAND_MAX][N_ANT]);
+    for (int subband = 0; subband < SUBBAND_MAX; subband++) begin
+      for (int antenna = 0; antenna < N_ANT; antenna++) begin
+        table_data[subband][antenna] = random_cal();
+        ctl_ws_cal_wr_valid          = 1'b1;
+        ctl_ws_cal_subband           = 2'(subband);
+        ctl_ws_cal_antenna           = 6'(antenna);
+        ctl_ws_cal_data              = table_data[subband][antenna];
+        @(negedge clk);
+      end
+    end
+    ctl_ws_cal_wr_valid = 1'b0;
+  endtask
+
+  // DL throughput alone, and beside UL combine offered every 4 cycles.
+  task automatic measure_dl(int unsigned count);
+    longint first;
+    longint span;
+    dl_gap_percent = 0;
+    for (int i = 0; i < count; i++) push_dl(SYM_DL, i % 4, 6, 0);
+    @(negedge clk);
+    first = cycle;
+    drive_dl();
+    span = cycle - first;
+    $display("throughput SYM_DL: %0d vectors in %0d cycles", count, span);
+    if (span > longint'(2 * count + 1)) begin
+      $error("DL throughput: %0d cycles for %0d vectors, expected 2 a vector", span, count);
+      errors++;
+    end
+  endtask
+
+  task automatic measure_mixed(int unsigned count);
+    longint first;
+    longint span;
+    int unsigned ul_taken;
+    ul_taken = 0;
+    gap_percent = 0;
+    dl_gap_percent = 0;
+    for (int i = 0; i < count; i++) push_dl(SYM_DL, i % 4, 6, 0);
+    for (int i = 0; i < count; i++) push_item(SYM_UL_DATA, i % 4, 6, 1'b0, 0);
+    @(negedge clk);
+    first = cycle;
+    fork
+      drive_dl();
+      begin
+        item_t item;
+        while (stim.size() != 0) begin
+          item = stim.pop_front();
+          ing_mac_vec_valid = 1'b1;
+          ing_mac_vec_desc = item.desc;
+          ing_mac_vec_data = item.data;
+          do @(negedge clk); while (!offer_taken);
+          ing_mac_vec_valid = 1'b0;
+          ul_taken++;
+          repeat (3) @(negedge clk);
+        end
+      end
+    join
+    span = cycle - first;
+    $display("throughput mixed: %0d UL and %0d DL vectors in %0d cycles", count, count, span);
+    if (span > longint'(4 * count + 4)) begin
+      $error("mixed throughput: %0d cycles for %0d UL and %0d DL vectors, expected 4 a pair", span,
+             count, count);
+      errors++;
+    end
+  endtask
+
   // WATCHDOG
   // A lost handshake or a bank that is never freed would otherwise hang the run.
   initial begin
@@ -590,7 +947,17 @@ module tb_mac;
     full_scale_only = 0;
     weights_cleared = 0;
     gap_percent = 30;
+    dl_gap_percent = 40;
     drain_ready_percent = 70;
+    cal_cleared = 0;
+    dl_drops_expected = 0;
+    dl_drops_seen = 0;
+    dl_checked = 0;
+    dl_sum_saturated = 0;
+    dl_cal_saturated = 0;
+    dl_masked_layers = 0;
+    contended = 0;
+    last_pulse_slot = 0;
     rst_n = 1'b0;
     ctl_all_enable = 1'b1;
     ctl_all_soft_reset = 1'b0;
@@ -604,6 +971,17 @@ module tb_mac;
     sel_ws_wr_weights = '0;
     tim_ws_ul_slot_valid = 1'b0;
     tim_ws_ul_abs_slot = '0;
+    tim_ws_dl_slot_start = 1'b0;
+    tim_ws_dl_abs_slot = '0;
+    tim_ws_epoch_commit = 1'b0;
+    tim_ws_epoch_retire = 1'b0;
+    dl_mac_vec_valid = 1'b0;
+    dl_mac_vec_desc = '0;
+    dl_mac_vec_data = '0;
+    ctl_ws_cal_wr_valid = 1'b0;
+    ctl_ws_cal_antenna = '0;
+    ctl_ws_cal_subband = '0;
+    ctl_ws_cal_data = '0;
     seq_ws_job_valid = 1'b0;
     seq_ws_job_abs_slot = '0;
     seq_ws_job_d_delay = '0;
@@ -626,9 +1004,11 @@ module tb_mac;
     cfg_cur = '0;
     cfg_cur.n_beam = 5'(N_BEAM);
     cfg_cur.out_shift = 3'($urandom_range(0, 7));
+    cfg_cur.dl_shift = 3'($urandom_range(0, 7));
     cfg_next = '0;
     cfg_next.n_beam = 5'($urandom_range(1, N_BEAM - 1));
     cfg_next.out_shift = 3'($urandom_range(0, 7));
+    cfg_next.dl_shift = 3'($urandom_range(0, 3));
     epoch_cur = '{cfg: cfg_cur, first_slot: 16'd0};
     epoch_next = '{cfg: cfg_next, first_slot: NEXT_FIRST_SLOT};
     $display("epochs: slots below 4 use %0d beams shift %0d, later %0d beams shift %0d",
@@ -637,6 +1017,20 @@ module tb_mac;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // Calibration of the current epoch is written while disabled, that of the next epoch after
+    // enable, then committed.
+    if (TRX_EN) begin
+      ctl_all_enable = 1'b0;
+      write_cal(cal_a);
+      repeat (2) @(negedge clk);
+      ctl_all_enable = 1'b1;
+      write_cal(cal_b);
+      tim_ws_epoch_commit = 1'b1;
+      @(negedge clk);
+      tim_ws_epoch_commit = 1'b0;
+      $display("epochs: DL shift %0d, later %0d", cfg_cur.dl_shift, cfg_next.dl_shift);
+    end
 
     // Before any set is live every beam is zero.
     slot_pulse(1);
@@ -690,16 +1084,22 @@ module tb_mac;
     join
     rst_n = 1'b0;
     ing_mac_vec_valid = 1'b0;
+    dl_mac_vec_valid = 1'b0;
     $display("hardware reset with %0d vectors unsent, %0d beams and %0d runs outstanding",
              stim.size(), beam_queue.size(), run_queue.size());
     stim.delete();
     beam_queue.delete();
     run_queue.delete();
+    dl_stim.delete();
+    dl_queue.delete();
+    dl_take_cycles.delete();
+    cal_cleared = 1;
     drain_beat = 0;
     run_open = 0;
     abort_drive = 0;
     repeat (3) @(negedge clk);
     drops_expected = drops_seen;
+    dl_drops_expected = dl_drops_seen;
     weights_cleared = 1;
     rst_n = 1'b1;
     gen_mix(7, MIX_ITEMS / 4, 0);
@@ -708,6 +1108,10 @@ module tb_mac;
     // Throughput at the full rate.
     measure(SYM_UL_DATA, 64, 2);
     measure(SYM_UL_SOUND, 48, 4);
+    if (TRX_EN) begin
+      measure_dl(64);
+      measure_mixed(48);
+    end
 
     close_run();
     repeat (BEATS * 2 + 200) @(negedge clk);
@@ -731,9 +1135,33 @@ module tb_mac;
       $error("nothing compared: %0d beam beats, %0d runs", beams_checked, runs_checked);
       errors++;
     end
+    if (dl_queue.size() != 0) begin
+      $error("%0d DL antenna beats never came", dl_queue.size());
+      errors++;
+    end
+    if (dl_drops_seen != dl_drops_expected) begin
+      $error("%0d DL drops counted, expected %0d", dl_drops_seen, dl_drops_expected);
+      errors++;
+    end
+    // The TRX run must have met every case it is there for.
+    if (TRX_EN && (dl_checked == 0 || dl_drops_seen == 0 || dl_sum_saturated == 0
+        || dl_cal_saturated == 0 || dl_masked_layers == 0 || contended == 0)) begin
+      $error(
+          "TRX cases missed: %0d DL beats, %0d DL drops, %0d sum and %0d calibration saturations, %0d vectors with unused layers, %0d contended boundaries",
+          dl_checked, dl_drops_seen, dl_sum_saturated, dl_cal_saturated, dl_masked_layers,
+          contended);
+      errors++;
+    end
+    if (!TRX_EN && (dl_checked != 0 || dl_drops_seen != 0)) begin
+      $error("DL activity in a UL build");
+      errors++;
+    end
     $display("cycles run: %0d", cycle);
     $display("compared %0d beam beats, %0d covariance runs (%0d beats), %0d drops; %0d errors",
              beams_checked, runs_checked, beats_checked, drops_seen, errors);
+    $display(
+        "DL: %0d antenna beats, %0d drops, %0d sum and %0d calibration saturations, %0d contended boundaries",
+        dl_checked, dl_drops_seen, dl_sum_saturated, dl_cal_saturated, contended);
     if (errors == 0) $display("TEST PASSED tb_mac checks=%0d", beams_checked);
     else begin
       $display("TEST FAILED tb_mac errors=%0d", errors);

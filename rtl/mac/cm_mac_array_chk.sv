@@ -11,10 +11,16 @@ module cm_mac_array_chk
     input logic                                          ing_mac_vec_valid,
     input logic                                          mac_ing_vec_ready,
     input cm_vec_desc_t                                  ing_mac_vec_desc,
+    input logic                                          dl_mac_vec_valid,
+    input logic                                          mac_dl_vec_ready,
+    input cm_vec_desc_t                                  dl_mac_vec_desc,
     input logic                                          mac_ws_rd_valid,
     input logic                                          mac_ws_rd_half,
+    input cm_dir_e                                       mac_ws_rd_dir,
     input logic                                          mac_egr_beam_valid,
     input cm_vec_desc_t                                  mac_egr_beam_desc,
+    input logic                                          mac_egr_dl_valid,
+    input cm_vec_desc_t                                  mac_egr_dl_desc,
     input logic                                          mac_cov_drain_valid,
     input logic                                          cov_mac_drain_ready,
     input logic         [         11:0]                  mac_cov_drain_entry_base,
@@ -22,12 +28,14 @@ module cm_mac_array_chk
     input logic                                          mac_cov_drain_last,
     input logic                                          mac_cov_run_end,
     input logic                                          sched_drop,
+    input logic                                          dl_sched_drop,
     input logic                                          mul_valid_s1,
     input logic                                          mul_cov_s1,
     input logic         [          1:0]                  mul_step_s1
 );
 
   localparam int unsigned L_MAC = 9;
+  localparam int unsigned L_MAC_DL = 10;
   localparam int unsigned ENTRIES = N_ANT * (N_ANT + 1) / 2;
   localparam int unsigned LAST_BASE = ((ENTRIES + COV_LANES - 1) / COV_LANES - 1) * COV_LANES;
 
@@ -40,6 +48,14 @@ module cm_mac_array_chk
   assign take_data  = accept && ing_mac_vec_desc.sym_type == SYM_UL_DATA;
   assign take_sound = accept && ing_mac_vec_desc.sym_type == SYM_UL_SOUND;
   assign take_other = accept && !take_data && !take_sound;
+
+  logic accept_dl;
+  logic take_precode;
+  logic take_dl_other;
+
+  assign accept_dl     = dl_mac_vec_valid && mac_dl_vec_ready;
+  assign take_precode  = accept_dl && dl_mac_vec_desc.sym_type == SYM_DL;
+  assign take_dl_other = accept_dl && !take_precode;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,14 +70,30 @@ module cm_mac_array_chk
   ));
 
   a_no_take_in_soft_reset :
-  assert property (ctl_all_soft_reset |-> !mac_ing_vec_ready);
+  assert property (ctl_all_soft_reset |-> !mac_ing_vec_ready && !mac_dl_vec_ready);
+
+  a_dl_offer_held :
+  assert property (disable iff (!rst_n || ctl_all_soft_reset)
+      dl_mac_vec_valid && !mac_dl_vec_ready |=> dl_mac_vec_valid && $stable(
+      dl_mac_vec_desc
+  ));
+
+  // UL AHEAD OF DL
+  a_ul_first :
+  assert property (mac_dl_vec_ready |-> !ing_mac_vec_valid);
+
+  a_one_take :
+  assert property (!(accept && accept_dl));
 
   // ONE OPERATION AT A TIME
   a_combine_atomic :
-  assert property (take_data |=> !mac_ing_vec_ready);
+  assert property (take_data |=> !mac_ing_vec_ready && !mac_dl_vec_ready);
 
   a_cov_atomic :
-  assert property (take_sound |=> !mac_ing_vec_ready [* 3]);
+  assert property (take_sound |=> (!mac_ing_vec_ready && !mac_dl_vec_ready) [* 3]);
+
+  a_precode_atomic :
+  assert property (take_precode |=> !mac_ing_vec_ready && !mac_dl_vec_ready);
 
   // NO DROP, REPEAT OR REORDER
   a_beam_follows :
@@ -72,8 +104,26 @@ module cm_mac_array_chk
   a_beam_has_source :
   assert property (mac_egr_beam_valid |-> $past(take_data, L_MAC));
 
+  a_dl_follows :
+  assert property (take_precode |-> ##L_MAC_DL mac_egr_dl_valid && mac_egr_dl_desc == $past(
+      dl_mac_vec_desc, L_MAC_DL
+  ));
+
+  a_dl_has_source :
+  assert property (mac_egr_dl_valid |-> $past(take_precode, L_MAC_DL));
+
+  // WEIGHT READS
+  // Two cycles of read latency: the first half is requested as the vector is taken.
   a_weight_reads :
-  assert property (take_data |=> mac_ws_rd_valid && !mac_ws_rd_half ##1 mac_ws_rd_valid && mac_ws_rd_half);
+  assert property (take_data |-> mac_ws_rd_valid && !mac_ws_rd_half && mac_ws_rd_dir == DIR_UL
+      ##1 mac_ws_rd_valid && mac_ws_rd_half && mac_ws_rd_dir == DIR_UL);
+
+  a_dl_weight_reads :
+  assert property (take_precode |-> mac_ws_rd_valid && !mac_ws_rd_half && mac_ws_rd_dir == DIR_DL
+      ##1 mac_ws_rd_valid && mac_ws_rd_half && mac_ws_rd_dir == DIR_DL);
+
+  a_read_has_source :
+  assert property (mac_ws_rd_valid && !mac_ws_rd_half |-> take_data || take_precode);
 
   a_cov_steps :
   assert property (take_sound |-> ##2
@@ -91,6 +141,12 @@ module cm_mac_array_chk
 
   a_drop_has_source :
   assert property (sched_drop |-> $past(take_other));
+
+  a_dl_drop_counted :
+  assert property (take_dl_other |=> dl_sched_drop);
+
+  a_dl_drop_has_source :
+  assert property (dl_sched_drop |-> $past(take_dl_other));
 
   // DRAIN
   a_copy_into_empty :
@@ -124,10 +180,16 @@ bind cm_mac_array cm_mac_array_chk #(
     .ing_mac_vec_valid       (ing_mac_vec_valid),
     .mac_ing_vec_ready       (mac_ing_vec_ready),
     .ing_mac_vec_desc        (ing_mac_vec_desc),
+    .dl_mac_vec_valid        (dl_mac_vec_valid),
+    .mac_dl_vec_ready        (mac_dl_vec_ready),
+    .dl_mac_vec_desc         (dl_mac_vec_desc),
     .mac_ws_rd_valid         (mac_ws_rd_valid),
     .mac_ws_rd_half          (mac_ws_rd_half),
+    .mac_ws_rd_dir           (mac_ws_rd_dir),
     .mac_egr_beam_valid      (mac_egr_beam_valid),
     .mac_egr_beam_desc       (mac_egr_beam_desc),
+    .mac_egr_dl_valid        (mac_egr_dl_valid),
+    .mac_egr_dl_desc         (mac_egr_dl_desc),
     .mac_cov_drain_valid     (mac_cov_drain_valid),
     .cov_mac_drain_ready     (cov_mac_drain_ready),
     .mac_cov_drain_entry_base(mac_cov_drain_entry_base),
@@ -135,6 +197,7 @@ bind cm_mac_array cm_mac_array_chk #(
     .mac_cov_drain_last      (mac_cov_drain_last),
     .mac_cov_run_end         (mac_cov_run_end),
     .sched_drop              (mac_ctl_alarm.sched_drop),
+    .dl_sched_drop           (mac_ctl_alarm.dl_sched_drop),
     .mul_valid_s1            (mul_valid_s1),
     .mul_cov_s1              (mul_cov_s1),
     .mul_step_s1             (mul_step_s1)

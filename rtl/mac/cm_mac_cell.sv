@@ -14,6 +14,7 @@ module cm_mac_cell
     input  logic                            mul_valid_s1,
     input  logic                            mul_cov_s1,    // covariance, else combine
     input  logic [      1:0]                mul_step_s1,   // half or covariance step
+    input  logic                            mul_dl_s1,     // precode: layer ROW of the DL vector
     input  logic [N_ANT-1:0][    CPX_W-1:0] vec_s1,
     input  logic [CPX_W-1:0]                weight_s1,
     // ACCUMULATE STAGE
@@ -56,6 +57,7 @@ module cm_mac_cell
   always_comb begin
     operand_a = vec_s1[mul_step_s1[0]?N_COL+COL : COL];
     operand_b = weight_s1;
+    if (mul_dl_s1) operand_a = vec_s1[ROW];
     if (mul_cov_s1) begin
       case (mul_step_s1)
         2'd0: begin

@@ -7,8 +7,8 @@ module cm_mac_row
 ) (
     input  logic                              clk,
     input  logic [N_COL-1:0][3:0][PROD_W-1:0] prod_s2,
-    input  logic                              tree_en_s2,    // combine products valid
-    input  logic                              tree_en_s3,
+    input  logic                              prod_en_s2,    // combine or precode products valid
+    input  logic                              tree_en_s3,    // combine products valid
     input  logic                              tree_en_s4,
     input  logic                              hold_en_s5,    // first half leaves the tree
     input  logic                              sum_en_s5,     // second half leaves the tree
@@ -16,121 +16,100 @@ module cm_mac_row
     input  logic                              out_en_s6,
     input  logic [      2:0]                  out_shift_s6,
     input  logic                              beam_on_s6,    // beam index below n_beam
+    output logic [N_COL-1:0][3:0][PROD_W-1:0] prod_s3,       // to the column trees
     output logic [CPX_W-1:0]                  beam_s7
 );
 
   localparam int unsigned TREE_IN = 32;  // columns padded with zeros in smaller builds
-  localparam int unsigned C1_W = PROD_W + 2;
-  localparam int unsigned C2_W = C1_W + 2;
-  localparam int unsigned C3_W = C2_W + 2;
+  localparam int unsigned GROUP = 4;  // columns per first-level sum
+  localparam int unsigned C4_N = TREE_IN / GROUP;
+  localparam int unsigned C4_W = PROD_W + 3;
+  localparam int unsigned C5_W = C4_W + 3;
   localparam int unsigned ROUND_BASE = 12;
 
-  // CELL SUMS, FIRST LEVEL
-  // Each term is conj(w) * y: re = m0 + m1, im = m2 - m3.
-  logic signed [TREE_IN-1:0][PROD_W:0] term_re;
-  logic signed [TREE_IN-1:0][PROD_W:0] term_im;
+  // PRODUCT REGISTERS
+  // The products cross the array from the cells, so they are registered here before any adder.
+  always_ff @(posedge clk) begin
+    if (prod_en_s2) prod_s3 <= prod_s2;
+  end
+
+  logic signed [TREE_IN-1:0][3:0][PROD_W-1:0] tree_in;
 
   always_comb begin
-    for (int col = 0; col < TREE_IN; col++) begin
-      term_re[col] = '0;
-      term_im[col] = '0;
-      if (col < N_COL) begin
-        term_re[col] = (PROD_W + 1)'($signed(prod_s2[col][0])) +
-            (PROD_W + 1)'($signed(prod_s2[col][1]));
-        term_im[col] = (PROD_W + 1)'($signed(prod_s2[col][2])) -
-            (PROD_W + 1)'($signed(prod_s2[col][3]));
+    tree_in = '0;
+    for (int col = 0; col < N_COL; col++) tree_in[col] = prod_s3[col];
+  end
+
+  // FIRST LEVEL, FOUR COLUMNS
+  // Each column term is conj(w) * y: re = m0 + m1, im = m2 - m3.
+  logic signed [C4_N-1:0][C4_W-1:0] c4_re;
+  logic signed [C4_N-1:0][C4_W-1:0] c4_im;
+  logic signed [C4_N-1:0][C4_W-1:0] c4_re_s4;
+  logic signed [C4_N-1:0][C4_W-1:0] c4_im_s4;
+
+  always_comb begin
+    c4_re = '0;
+    c4_im = '0;
+    for (int i = 0; i < C4_N; i++) begin
+      for (int j = 0; j < GROUP; j++) begin
+        c4_re[i] = c4_re[i] + C4_W'($signed(tree_in[GROUP*i+j][0])) +
+            C4_W'($signed(tree_in[GROUP*i+j][1]));
+        c4_im[i] = c4_im[i] + C4_W'($signed(tree_in[GROUP*i+j][2])) -
+            C4_W'($signed(tree_in[GROUP*i+j][3]));
       end
     end
   end
-
-  logic signed [15:0][C1_W-1:0] c1_re_s3;
-  logic signed [15:0][C1_W-1:0] c1_im_s3;
-
-  always_ff @(posedge clk) begin
-    if (tree_en_s2) begin
-      for (int i = 0; i < 16; i++) begin
-        c1_re_s3[i] <= C1_W'($signed(term_re[2*i])) + C1_W'($signed(term_re[2*i+1]));
-        c1_im_s3[i] <= C1_W'($signed(term_im[2*i])) + C1_W'($signed(term_im[2*i+1]));
-      end
-    end
-  end
-
-  // SECOND LEVEL, FOUR TO ONE
-  logic signed [3:0][C2_W-1:0] c2_re_s4;
-  logic signed [3:0][C2_W-1:0] c2_im_s4;
 
   always_ff @(posedge clk) begin
     if (tree_en_s3) begin
-      for (int i = 0; i < 4; i++) begin
-        c2_re_s4[i] <= C2_W'($signed(
-            c1_re_s3[4*i]
-        )) + C2_W'($signed(
-            c1_re_s3[4*i+1]
-        )) + C2_W'($signed(
-            c1_re_s3[4*i+2]
-        )) + C2_W'($signed(
-            c1_re_s3[4*i+3]
-        ));
-        c2_im_s4[i] <= C2_W'($signed(
-            c1_im_s3[4*i]
-        )) + C2_W'($signed(
-            c1_im_s3[4*i+1]
-        )) + C2_W'($signed(
-            c1_im_s3[4*i+2]
-        )) + C2_W'($signed(
-            c1_im_s3[4*i+3]
-        ));
-      end
+      c4_re_s4 <= c4_re;
+      c4_im_s4 <= c4_im;
     end
   end
 
-  // THIRD LEVEL, FOUR TO ONE
-  logic signed [C3_W-1:0] c3_re_s5;
-  logic signed [C3_W-1:0] c3_im_s5;
+  // SECOND LEVEL, EIGHT TO ONE
+  logic signed [C5_W-1:0] c5_re;
+  logic signed [C5_W-1:0] c5_im;
+  logic signed [C5_W-1:0] c5_re_s5;
+  logic signed [C5_W-1:0] c5_im_s5;
+
+  always_comb begin
+    c5_re = '0;
+    c5_im = '0;
+    for (int i = 0; i < C4_N; i++) begin
+      c5_re = c5_re + C5_W'($signed(c4_re_s4[i]));
+      c5_im = c5_im + C5_W'($signed(c4_im_s4[i]));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tree_en_s4) begin
-      c3_re_s5 <= C3_W'($signed(
-          c2_re_s4[0]
-      )) + C3_W'($signed(
-          c2_re_s4[1]
-      )) + C3_W'($signed(
-          c2_re_s4[2]
-      )) + C3_W'($signed(
-          c2_re_s4[3]
-      ));
-      c3_im_s5 <= C3_W'($signed(
-          c2_im_s4[0]
-      )) + C3_W'($signed(
-          c2_im_s4[1]
-      )) + C3_W'($signed(
-          c2_im_s4[2]
-      )) + C3_W'($signed(
-          c2_im_s4[3]
-      ));
+      c5_re_s5 <= c5_re;
+      c5_im_s5 <= c5_im;
     end
   end
 
   // HALF SUM AND ROUNDING
-  logic signed [C3_W-1:0] half_re_s6;
-  logic signed [C3_W-1:0] half_im_s6;
+  // The first half takes the rounding constant as it is held, so the second half adds two operands.
   logic signed [COMBINE_ACC_W-1:0] round_s5;
+  logic signed [COMBINE_ACC_W-1:0] hold_re_s6;
+  logic signed [COMBINE_ACC_W-1:0] hold_im_s6;
   logic signed [COMBINE_ACC_W-1:0] acc_re_s6;
   logic signed [COMBINE_ACC_W-1:0] acc_im_s6;
-
-  always_ff @(posedge clk) begin
-    if (hold_en_s5) begin
-      half_re_s6 <= c3_re_s5;
-      half_im_s6 <= c3_im_s5;
-    end
-  end
 
   assign round_s5 = COMBINE_ACC_W'(1) <<< (ROUND_BASE - 1 + int'(out_shift_s5));
 
   always_ff @(posedge clk) begin
+    if (hold_en_s5) begin
+      hold_re_s6 <= COMBINE_ACC_W'(c5_re_s5) + round_s5;
+      hold_im_s6 <= COMBINE_ACC_W'(c5_im_s5) + round_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (sum_en_s5) begin
-      acc_re_s6 <= COMBINE_ACC_W'(half_re_s6) + COMBINE_ACC_W'(c3_re_s5) + round_s5;
-      acc_im_s6 <= COMBINE_ACC_W'(half_im_s6) + COMBINE_ACC_W'(c3_im_s5) + round_s5;
+      acc_re_s6 <= COMBINE_ACC_W'(c5_re_s5) + hold_re_s6;
+      acc_im_s6 <= COMBINE_ACC_W'(c5_im_s5) + hold_im_s6;
     end
   end
 

@@ -1,7 +1,9 @@
 // Vector scheduler of the MAC array: one operation at a time, atomic over its cycles.
 module cm_mac_sched
   import cm_pkg::*;
-(
+#(
+    parameter bit TRX_EN = 1'b0
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          ctl_all_enable,
@@ -13,8 +15,13 @@ module cm_mac_sched
     input  logic         [  SYMBOL_W-1:0] head_symbol,
     input  logic         [ABS_SLOT_W-1:0] head_abs_slot,
     input  logic                          head_last,
+    input  logic                          dl_mac_vec_valid,
+    output logic                          mac_dl_vec_ready,
+    input  cm_sym_type_e                  dl_head_sym_type,
     // ISSUE
     output logic                          accept,
+    output logic                          accept_dl,
+    output logic                          issue_dl_s0,         // precode, else UL
     output logic                          issue_valid_s0,
     output logic                          issue_cov_s0,
     output logic         [           1:0] issue_step_s0,
@@ -26,6 +33,7 @@ module cm_mac_sched
     input  logic                          drain_busy,
     input  logic                          drain_done,          // last beat of a run taken
     output logic                          drop_pulse,
+    output logic                          dl_drop_pulse,
     output logic                          sched_busy
 );
 
@@ -70,12 +78,29 @@ module cm_mac_sched
   assign close_alone = sched_free && ing_mac_vec_valid && need_close && self_close && !reserved;
   assign close_prev = close_alone || (accept && need_close);
 
+  // DL VECTORS
+  // A DL vector is taken only at a boundary where no UL vector is offered. It neither opens nor
+  // closes a covariance run.
+  logic dl_precode;
+
+  assign dl_precode = (dl_head_sym_type == SYM_DL);
+
+  if (TRX_EN) begin : g_dl
+    assign mac_dl_vec_ready = sched_free && !ing_mac_vec_valid;
+  end else begin : g_ul
+    assign mac_dl_vec_ready = 1'b0;
+  end
+
+  assign accept_dl = dl_mac_vec_valid && mac_dl_vec_ready;
+
   // OPERATION LENGTH
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_count <= '0;
     end else if (accept) begin
       busy_count <= head_sound ? 2'd3 : head_data ? 2'd1 : 2'd0;
+    end else if (accept_dl) begin
+      busy_count <= dl_precode ? 2'd1 : 2'd0;
     end else if (busy_count != '0) begin
       busy_count <= busy_count - 2'd1;
     end
@@ -146,15 +171,24 @@ module cm_mac_sched
     if (!rst_n) begin
       issue_valid_s0  <= 1'b0;
       issue_cov_s0    <= 1'b0;
+      issue_dl_s0     <= 1'b0;
       issue_step_s0   <= '0;
       issue_last_step <= '0;
       issue_first_s0  <= 1'b0;
     end else if (accept && (head_sound || head_data)) begin
       issue_valid_s0  <= 1'b1;
       issue_cov_s0    <= head_sound;
+      issue_dl_s0     <= 1'b0;
       issue_step_s0   <= '0;
       issue_last_step <= head_sound ? 2'd3 : 2'd1;
       issue_first_s0  <= !continues;
+    end else if (accept_dl && dl_precode) begin
+      issue_valid_s0  <= 1'b1;
+      issue_cov_s0    <= 1'b0;
+      issue_dl_s0     <= 1'b1;
+      issue_step_s0   <= '0;
+      issue_last_step <= 2'd1;
+      issue_first_s0  <= 1'b0;
     end else if (issue_valid_s0 && issue_step_s0 != issue_last_step) begin
       issue_step_s0 <= issue_step_s0 + 2'd1;
     end else begin
@@ -165,9 +199,11 @@ module cm_mac_sched
   // DROP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_pulse <= 1'b0;
+      drop_pulse    <= 1'b0;
+      dl_drop_pulse <= 1'b0;
     end else begin
-      drop_pulse <= accept && !head_sound && !head_data;
+      drop_pulse    <= accept && !head_sound && !head_data;
+      dl_drop_pulse <= accept_dl && !dl_precode;
     end
   end
 
