@@ -9,8 +9,9 @@ TOP := cm_top
 RTL_F := rtl/cm_top.f
 MACRO_F := rtl/cm_macros_sim.f
 CHK_F := rtl/cm_chk.f
-BUILDS := ul64 ul16
+BUILDS := ul64 ul16 trx64
 PARAMS_ul64 := N_ANT=64 N_BEAM=16 TRX_EN=0
+PARAMS_trx64 := N_ANT=64 N_BEAM=16 TRX_EN=1
 PARAMS_ul16 := N_ANT=16 N_BEAM=4 TRX_EN=0
 
 include tools/sim.mk

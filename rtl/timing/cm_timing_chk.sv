@@ -45,9 +45,11 @@ module cm_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_ing_dl_valid |-> (tim_ing_dl_slot < slots) && (tim_ing_dl_symbol < SYMBOL_W'(SYMBOLS_PER_SLOT)));
 
-  a_dl_only_in_trx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !TRX_EN |-> !tim_ing_dl_valid && !tim_ws_dl_slot_start && !tim_ing_dl_hold);
+  if (!TRX_EN) begin : g_ul_only
+    a_no_dl_in_ul :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !tim_ing_dl_valid && !tim_ws_dl_slot_start && !tim_ing_dl_hold);
+  end
 
   a_hold_needs_position :
   assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_hold |-> $past(ctl_all_enable));

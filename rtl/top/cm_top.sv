@@ -1,4 +1,4 @@
-// Coleraine-MIMO top level: uplink eigenbeamforming receiver.
+// Coleraine-MIMO top level: uplink eigenbeamforming receiver with the downlink precoder of the TRX build.
 module cm_top
   import cm_pkg::*;
 #(
@@ -27,16 +27,16 @@ module cm_top
     output logic                    m_beam_tlast,
 
     // DL LAYERS AND ANTENNAS
-    input  logic                              s_dl_tvalid,
-    output logic                              s_dl_tready,
-    input  logic [        N_BEAM*CPX_W-1:0]   s_dl_tdata,
-    input  logic [               TAG_W-1:0]   s_dl_tuser,
-    input  logic                              s_dl_tlast,
-    output logic [N_PORT-1:0]                 m_dl_tvalid,
-    input  logic [N_PORT-1:0]                 m_dl_tready,
-    output logic [N_PORT-1:0][  BEAT_W-1:0]   m_dl_tdata,
-    output logic [N_PORT-1:0][   TAG_W-1:0]   m_dl_tuser,
-    output logic [N_PORT-1:0]                 m_dl_tlast,
+    input  logic                                s_dl_tvalid,
+    output logic                                s_dl_tready,
+    input  logic [N_BEAM*CPX_W-1:0]             s_dl_tdata,
+    input  logic [       TAG_W-1:0]             s_dl_tuser,
+    input  logic                                s_dl_tlast,
+    output logic [      N_PORT-1:0]             m_dl_tvalid,
+    input  logic [      N_PORT-1:0]             m_dl_tready,
+    output logic [      N_PORT-1:0][BEAT_W-1:0] m_dl_tdata,
+    output logic [      N_PORT-1:0][ TAG_W-1:0] m_dl_tuser,
+    output logic [      N_PORT-1:0]             m_dl_tlast,
 
     // APB4
     input  logic        apb_psel,
@@ -87,6 +87,8 @@ module cm_top
     SRC_COVARIANCE,
     SRC_REPORT,
     SRC_REPORT_HOLD,
+    SRC_DL_INGRESS,
+    SRC_DL_EGRESS,
     SRC_COUNT
   } alarm_source_e;
 
@@ -103,6 +105,8 @@ module cm_top
     QUIET_EIGVEC,
     QUIET_SELECTOR,
     QUIET_REPORT,
+    QUIET_DL_INGRESS,
+    QUIET_DL_EGRESS,
     QUIET_COUNT
   } quiet_source_e;
 
@@ -120,149 +124,168 @@ module cm_top
   // ---------------------------------------------------------------------------
   // INTERCONNECT
   // ---------------------------------------------------------------------------
-  logic                                                                ctl_all_enable;
-  logic                                                                ctl_all_soft_reset;
-  cm_static_cfg_t                                                      ctl_all_static;
-  logic           [                 11:0]                              ctl_tim_pulse_window;
-  cm_epoch_cfg_t                                                       ctl_tim_epoch_cfg;
-  logic           [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] ctl_tim_sym_table;
-  logic                                                                ctl_tim_commit_req;
-  logic                                                                ctl_ws_cal_wr_valid;
-  logic           [                  5:0]                              ctl_ws_cal_antenna;
-  logic           [        SUBBAND_W-1:0]                              ctl_ws_cal_subband;
-  logic           [                 31:0]                              ctl_ws_cal_data;
-  logic           [                 31:0]                              ctl_rpt_ring_base;
-  logic           [                 15:0]                              ctl_rpt_ring_size;
-  logic           [                 15:0]                              ctl_rpt_rd_ptr;
-  logic                                                                ctl_rpt_ring_clear;
-  logic           [                 15:0]                              rpt_ctl_wr_ptr;
+  logic ctl_all_enable;
+  logic ctl_all_soft_reset;
+  cm_static_cfg_t ctl_all_static;
+  logic [11:0] ctl_tim_pulse_window;
+  cm_epoch_cfg_t ctl_tim_epoch_cfg;
+  logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] ctl_tim_sym_table;
+  logic ctl_tim_commit_req;
+  logic ctl_ws_cal_wr_valid;
+  logic [5:0] ctl_ws_cal_antenna;
+  logic [SUBBAND_W-1:0] ctl_ws_cal_subband;
+  logic [31:0] ctl_ws_cal_data;
+  logic [31:0] ctl_rpt_ring_base;
+  logic [15:0] ctl_rpt_ring_size;
+  logic [15:0] ctl_rpt_rd_ptr;
+  logic ctl_rpt_ring_clear;
+  logic [15:0] rpt_ctl_wr_ptr;
 
-  cm_alarm_t      [            SRC_COUNT-1:0]                          all_ctl_alarm;
-  logic           [          QUIET_COUNT-1:0]                          all_ctl_quiet;
+  cm_alarm_t [SRC_COUNT-1:0] all_ctl_alarm;
+  logic [QUIET_COUNT-1:0] all_ctl_quiet;
 
-  logic                                                                tim_ctl_commit_done;
-  logic                                                                tim_ing_ul_valid;
-  logic                                                                tim_ing_ul_sym_start;
-  logic           [               SLOT_W-1:0]                          tim_ing_ul_slot;
-  logic           [             SYMBOL_W-1:0]                          tim_ing_ul_symbol;
-  logic           [           ABS_SLOT_W-1:0]                          tim_ing_ul_abs_slot;
-  cm_sym_type_e                                                        tim_ing_ul_sym_type;
-  logic                                                                tim_ws_ul_slot_start;
-  logic           [           ABS_SLOT_W-1:0]                          tim_ws_ul_abs_slot;
-  logic                                                                tim_all_realign;
-  cm_epoch_t                                                           tim_all_ul_epoch_cur;
-  cm_epoch_t                                                           tim_all_ul_epoch_next;
-  logic                                                                tim_ctl_ul_valid;
-  logic           [               SLOT_W-1:0]                          tim_ctl_ul_slot;
-  logic           [             SYMBOL_W-1:0]                          tim_ctl_ul_symbol;
-  logic           [                  9:0]                              tim_ctl_ul_frame;
-  logic           [           ABS_SLOT_W-1:0]                          tim_ctl_ul_abs_slot;
-  logic           [           ABS_SLOT_W-1:0]                          tim_ctl_dl_abs_slot;
+  logic tim_ctl_commit_done;
+  logic tim_ing_ul_valid;
+  logic tim_ing_ul_sym_start;
+  logic [SLOT_W-1:0] tim_ing_ul_slot;
+  logic [SYMBOL_W-1:0] tim_ing_ul_symbol;
+  logic [ABS_SLOT_W-1:0] tim_ing_ul_abs_slot;
+  cm_sym_type_e tim_ing_ul_sym_type;
+  logic tim_ws_ul_slot_start;
+  logic [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot;
+  logic tim_all_realign;
+  cm_epoch_t tim_all_ul_epoch_cur;
+  cm_epoch_t tim_all_ul_epoch_next;
+  logic tim_ctl_ul_valid;
+  logic [SLOT_W-1:0] tim_ctl_ul_slot;
+  logic [SYMBOL_W-1:0] tim_ctl_ul_symbol;
+  logic [9:0] tim_ctl_ul_frame;
+  logic [ABS_SLOT_W-1:0] tim_ctl_ul_abs_slot;
+  logic [ABS_SLOT_W-1:0] tim_ctl_dl_abs_slot;
+  logic tim_ing_dl_valid;
+  logic tim_ing_dl_sym_start;
+  logic [SLOT_W-1:0] tim_ing_dl_slot;
+  logic [SYMBOL_W-1:0] tim_ing_dl_symbol;
+  logic [ABS_SLOT_W-1:0] tim_ing_dl_abs_slot;
+  cm_sym_type_e tim_ing_dl_sym_type;
+  logic tim_ing_dl_hold;
+  logic tim_ws_dl_slot_start;
+  logic [ABS_SLOT_W-1:0] tim_ws_dl_abs_slot;
+  logic tim_ws_epoch_commit;
+  logic tim_ws_epoch_retire;
 
-  logic                                                                ing_mac_vec_valid;
-  logic                                                                mac_ing_vec_ready;
-  cm_vec_desc_t                                                        ing_mac_vec_desc;
-  logic           [                N_ANT-1:0][           CPX_W-1:0]    ing_mac_vec_data;
+  logic dl_mac_vec_valid;
+  logic mac_dl_vec_ready;
+  cm_vec_desc_t dl_mac_vec_desc;
+  logic [N_BEAM-1:0][CPX_W-1:0] dl_mac_vec_data;
+  logic mac_egr_dl_valid;
+  cm_vec_desc_t mac_egr_dl_desc;
+  logic [N_ANT-1:0][CPX_W-1:0] mac_egr_dl_data;
 
-  logic                                                                mac_ws_rd_valid;
-  logic           [            SUBBAND_W-1:0]                          mac_ws_rd_subband;
-  logic           [           ABS_SLOT_W-1:0]                          mac_ws_rd_abs_slot;
-  logic                                                                mac_ws_rd_half;
-  logic           [               N_BEAM-1:0][           N_COL-1:0][CPX_W-1:0] ws_mac_weight;
-  logic                                                                mac_ws_ul_idle;
-  logic                                                                mac_egr_beam_valid;
-  cm_vec_desc_t                                                        mac_egr_beam_desc;
-  logic           [               N_BEAM-1:0][           CPX_W-1:0]    mac_egr_beam_data;
-  logic                                                                mac_cov_drain_valid;
-  logic                                                                cov_mac_drain_ready;
-  logic           [            SUBBAND_W-1:0]                          mac_cov_drain_subband;
-  logic           [           ABS_SLOT_W-1:0]                          mac_cov_drain_abs_slot;
-  logic           [                     11:0]                          mac_cov_drain_entry_base;
-  logic                                                                mac_cov_drain_last;
-  logic           [            COV_LANES-1:0][      COV_LANE_W-1:0]    mac_cov_drain_entry;
-  logic                                                                mac_cov_run_end;
+  logic ing_mac_vec_valid;
+  logic mac_ing_vec_ready;
+  cm_vec_desc_t ing_mac_vec_desc;
+  logic [N_ANT-1:0][CPX_W-1:0] ing_mac_vec_data;
 
-  logic                                                                cov_seq_occ_valid;
-  logic                                                                seq_cov_occ_take;
-  logic                                                                cov_seq_occ_bank;
-  logic           [           ABS_SLOT_W-1:0]                          cov_seq_occ_abs_slot;
-  cm_epoch_cfg_t                                                       cov_seq_occ_cfg;
-  logic                                                                seq_cov_avg_start;
-  logic                                                                seq_cov_avg_bank;
-  logic           [            SUBBAND_W-1:0]                          seq_cov_avg_subband;
-  logic           [                      3:0]                          seq_cov_avg_k;
-  logic                                                                seq_cov_avg_release;
-  logic                                                                cov_seq_avg_done;
-  logic                                                                cov_seq_avg_restart;
-  logic signed    [              TRACE_W-1:0]                          cov_seq_trace;
-  logic                                                                nrm_cov_rd_valid;
-  logic           [            SUBBAND_W-1:0]                          nrm_cov_rd_subband;
-  logic           [                      7:0]                          nrm_cov_rd_word;
-  logic           [          2*COV_LANES-1:0][      COV_LANE_W-1:0]    cov_nrm_rd_data;
+  logic mac_ws_rd_valid;
+  logic [SUBBAND_W-1:0] mac_ws_rd_subband;
+  logic [ABS_SLOT_W-1:0] mac_ws_rd_abs_slot;
+  logic mac_ws_rd_half;
+  logic [N_BEAM-1:0][N_COL-1:0][CPX_W-1:0] ws_mac_weight;
+  logic mac_ws_ul_idle;
+  logic mac_egr_beam_valid;
+  cm_vec_desc_t mac_egr_beam_desc;
+  logic [N_BEAM-1:0][CPX_W-1:0] mac_egr_beam_data;
+  logic mac_cov_drain_valid;
+  logic cov_mac_drain_ready;
+  logic [SUBBAND_W-1:0] mac_cov_drain_subband;
+  logic [ABS_SLOT_W-1:0] mac_cov_drain_abs_slot;
+  logic [11:0] mac_cov_drain_entry_base;
+  logic mac_cov_drain_last;
+  logic [COV_LANES-1:0][COV_LANE_W-1:0] mac_cov_drain_entry;
+  logic mac_cov_run_end;
 
-  logic                                                                seq_nrm_start;
-  logic           [            SUBBAND_W-1:0]                          seq_nrm_subband;
-  logic signed    [              TRACE_W-1:0]                          seq_nrm_trace;
-  logic           [                      3:0]                          seq_nrm_sweeps;
-  logic                                                                nrm_seq_done;
-  logic signed    [                      6:0]                          nrm_seq_shift;
-  logic                                                                nrm_seq_no_energy;
-  logic                                                                nrm_jac_load_valid;
-  cm_jac_load_t                                                        nrm_jac_load;
-  logic                                                                nrm_jac_start;
-  logic           [                      3:0]                          nrm_jac_sweeps;
+  logic cov_seq_occ_valid;
+  logic seq_cov_occ_take;
+  logic cov_seq_occ_bank;
+  logic [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot;
+  cm_epoch_cfg_t cov_seq_occ_cfg;
+  logic seq_cov_avg_start;
+  logic seq_cov_avg_bank;
+  logic [SUBBAND_W-1:0] seq_cov_avg_subband;
+  logic [3:0] seq_cov_avg_k;
+  logic seq_cov_avg_release;
+  logic cov_seq_avg_done;
+  logic cov_seq_avg_restart;
+  logic signed [TRACE_W-1:0] cov_seq_trace;
+  logic nrm_cov_rd_valid;
+  logic [SUBBAND_W-1:0] nrm_cov_rd_subband;
+  logic [7:0] nrm_cov_rd_word;
+  logic [2*COV_LANES-1:0][COV_LANE_W-1:0] cov_nrm_rd_data;
 
-  logic                                                                jac_busy;
-  logic                                                                jac_sel_done;
-  logic           [                N_ANT-1:0][         JAC_A_W-1:0]    jac_sel_diag;
-  logic                                                                jac_eig_start;
-  logic                                                                jac_eig_rot_valid;
-  cm_jac_rot_t    [              N_ANT/2-1:0]                          jac_eig_rot;
-  logic                                                                eig_jac_step_done;
-  logic           [                      5:0]                          sel_eig_rd_col;
-  cm_jac_cpx_t    [                N_ANT-1:0]                          eig_sel_col;
+  logic seq_nrm_start;
+  logic [SUBBAND_W-1:0] seq_nrm_subband;
+  logic signed [TRACE_W-1:0] seq_nrm_trace;
+  logic [3:0] seq_nrm_sweeps;
+  logic nrm_seq_done;
+  logic signed [6:0] nrm_seq_shift;
+  logic nrm_seq_no_energy;
+  logic nrm_jac_load_valid;
+  cm_jac_load_t nrm_jac_load;
+  logic nrm_jac_start;
+  logic [3:0] nrm_jac_sweeps;
 
-  logic                                                                seq_ws_job_valid;
-  logic           [           ABS_SLOT_W-1:0]                          seq_ws_job_abs_slot;
-  logic           [                      2:0]                          seq_ws_job_d_delay;
-  logic           [          SUBBAND_MAX-1:0]                          ws_seq_bank_free;
-  logic           [          SUBBAND_MAX-1:0]                          ws_seq_bank;
-  logic                                                                seq_ws_set_valid;
-  logic           [           ABS_SLOT_W-1:0]                          seq_ws_set_abs_slot;
-  logic           [                      2:0]                          seq_ws_set_d_delay;
-  logic           [          SUBBAND_MAX-1:0]                          seq_ws_set_mask;
-  logic           [          SUBBAND_MAX-1:0]                          seq_ws_set_keep;
+  logic jac_busy;
+  logic jac_sel_done;
+  logic [N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
+  logic jac_eig_start;
+  logic jac_eig_rot_valid;
+  cm_jac_rot_t [N_ANT/2-1:0] jac_eig_rot;
+  logic eig_jac_step_done;
+  logic [5:0] sel_eig_rd_col;
+  cm_jac_cpx_t [N_ANT-1:0] eig_sel_col;
 
-  logic                                                                seq_sel_start;
-  logic           [            SUBBAND_W-1:0]                          seq_sel_subband;
-  logic                                                                seq_sel_bank;
-  logic           [                      4:0]                          seq_sel_n_beam;
-  logic                                                                seq_sel_write;
-  logic           [           ABS_SLOT_W-1:0]                          seq_sel_abs_slot;
-  logic signed    [                      6:0]                          seq_sel_shift;
-  logic           [                      3:0]                          seq_sel_sweeps;
-  logic                                                                seq_sel_no_energy;
-  logic                                                                seq_sel_restart;
-  logic                                                                sel_seq_done;
+  logic seq_ws_job_valid;
+  logic [ABS_SLOT_W-1:0] seq_ws_job_abs_slot;
+  logic [2:0] seq_ws_job_d_delay;
+  logic [SUBBAND_MAX-1:0] ws_seq_bank_free;
+  logic [SUBBAND_MAX-1:0] ws_seq_bank;
+  logic seq_ws_set_valid;
+  logic [ABS_SLOT_W-1:0] seq_ws_set_abs_slot;
+  logic [2:0] seq_ws_set_d_delay;
+  logic [SUBBAND_MAX-1:0] seq_ws_set_mask;
+  logic [SUBBAND_MAX-1:0] seq_ws_set_keep;
 
-  logic                                                                sel_ws_wr_valid;
-  logic           [            SUBBAND_W-1:0]                          sel_ws_wr_subband;
-  logic                                                                sel_ws_wr_bank;
-  logic           [                      3:0]                          sel_ws_wr_beam;
-  logic           [                N_ANT-1:0][           CPX_W-1:0]    sel_ws_wr_weights;
+  logic seq_sel_start;
+  logic [SUBBAND_W-1:0] seq_sel_subband;
+  logic seq_sel_bank;
+  logic [4:0] seq_sel_n_beam;
+  logic seq_sel_write;
+  logic [ABS_SLOT_W-1:0] seq_sel_abs_slot;
+  logic signed [6:0] seq_sel_shift;
+  logic [3:0] seq_sel_sweeps;
+  logic seq_sel_no_energy;
+  logic seq_sel_restart;
+  logic sel_seq_done;
 
-  logic                                                                sel_rpt_valid;
-  logic           [           ABS_SLOT_W-1:0]                          sel_rpt_abs_slot;
-  logic           [            SUBBAND_W-1:0]                          sel_rpt_subband;
-  logic signed    [                      6:0]                          sel_rpt_shift;
-  logic           [                      3:0]                          sel_rpt_sweeps;
-  logic                                                                sel_rpt_no_energy;
-  logic                                                                sel_rpt_restart;
-  logic           [                N_ANT-1:0][         JAC_A_W-1:0]    sel_rpt_eigenvalues;
-  logic                                                                hold_rpt_valid;
-  logic                                                                rpt_hold_ready;
-  logic           [                     63:0]                          hold_rpt_header;
-  logic           [                N_ANT-1:0][         JAC_A_W-1:0]    hold_rpt_eigen;
+  logic sel_ws_wr_valid;
+  logic [SUBBAND_W-1:0] sel_ws_wr_subband;
+  logic sel_ws_wr_bank;
+  logic [3:0] sel_ws_wr_beam;
+  logic [N_ANT-1:0][CPX_W-1:0] sel_ws_wr_weights;
+
+  logic sel_rpt_valid;
+  logic [ABS_SLOT_W-1:0] sel_rpt_abs_slot;
+  logic [SUBBAND_W-1:0] sel_rpt_subband;
+  logic signed [6:0] sel_rpt_shift;
+  logic [3:0] sel_rpt_sweeps;
+  logic sel_rpt_no_energy;
+  logic sel_rpt_restart;
+  logic [N_ANT-1:0][JAC_A_W-1:0] sel_rpt_eigenvalues;
+  logic hold_rpt_valid;
+  logic rpt_hold_ready;
+  logic [63:0] hold_rpt_header;
+  logic [N_ANT-1:0][JAC_A_W-1:0] hold_rpt_eigen;
 
   // ---------------------------------------------------------------------------
   // CONTROL
@@ -336,19 +359,22 @@ module cm_top
       .tim_ing_ul_symbol    (tim_ing_ul_symbol),
       .tim_ing_ul_abs_slot  (tim_ing_ul_abs_slot),
       .tim_ing_ul_sym_type  (tim_ing_ul_sym_type),
-      .tim_ing_dl_valid     (),
-      .tim_ing_dl_sym_start (),
-      .tim_ing_dl_slot      (),
-      .tim_ing_dl_symbol    (),
-      .tim_ing_dl_abs_slot  (),
-      .tim_ing_dl_sym_type  (),
+      .tim_ing_dl_valid     (tim_ing_dl_valid),
+      .tim_ing_dl_sym_start (tim_ing_dl_sym_start),
+      .tim_ing_dl_slot      (tim_ing_dl_slot),
+      .tim_ing_dl_symbol    (tim_ing_dl_symbol),
+      .tim_ing_dl_abs_slot  (tim_ing_dl_abs_slot),
+      .tim_ing_dl_sym_type  (tim_ing_dl_sym_type),
+      .tim_ing_dl_hold      (tim_ing_dl_hold),
       .tim_ws_ul_slot_start (tim_ws_ul_slot_start),
       .tim_ws_ul_abs_slot   (tim_ws_ul_abs_slot),
-      .tim_ws_dl_slot_start (),
-      .tim_ws_dl_abs_slot   (),
+      .tim_ws_dl_slot_start (tim_ws_dl_slot_start),
+      .tim_ws_dl_abs_slot   (tim_ws_dl_abs_slot),
       .tim_all_realign      (tim_all_realign),
       .tim_all_ul_epoch_cur (tim_all_ul_epoch_cur),
       .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+      .tim_ws_epoch_commit  (tim_ws_epoch_commit),
+      .tim_ws_epoch_retire  (tim_ws_epoch_retire),
       .tim_ctl_ul_valid     (tim_ctl_ul_valid),
       .tim_ctl_ul_slot      (tim_ctl_ul_slot),
       .tim_ctl_ul_symbol    (tim_ctl_ul_symbol),
@@ -718,52 +744,151 @@ module cm_top
   cm_report_axi #(
       .N_ANT(N_ANT)
   ) u_report_axi (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .ctl_all_soft_reset(ctl_all_soft_reset),
-      .ctl_rpt_ring_base (ctl_rpt_ring_base),
-      .ctl_rpt_ring_size (ctl_rpt_ring_size),
-      .ctl_rpt_rd_ptr    (ctl_rpt_rd_ptr),
-      .ctl_rpt_ring_clear(ctl_rpt_ring_clear),
-      .rpt_ctl_wr_ptr    (rpt_ctl_wr_ptr),
-      .rpt_ctl_alarm     (all_ctl_alarm[SRC_REPORT]),
-      .rpt_ctl_quiet     (all_ctl_quiet[QUIET_REPORT]),
-      .tim_ctl_ul_valid  (tim_ctl_ul_valid),
-      .tim_ctl_ul_slot   (tim_ctl_ul_slot),
-      .tim_ctl_ul_frame  (tim_ctl_ul_frame),
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .ctl_all_soft_reset (ctl_all_soft_reset),
+      .ctl_rpt_ring_base  (ctl_rpt_ring_base),
+      .ctl_rpt_ring_size  (ctl_rpt_ring_size),
+      .ctl_rpt_rd_ptr     (ctl_rpt_rd_ptr),
+      .ctl_rpt_ring_clear (ctl_rpt_ring_clear),
+      .rpt_ctl_wr_ptr     (rpt_ctl_wr_ptr),
+      .rpt_ctl_alarm      (all_ctl_alarm[SRC_REPORT]),
+      .rpt_ctl_quiet      (all_ctl_quiet[QUIET_REPORT]),
+      .tim_ctl_ul_valid   (tim_ctl_ul_valid),
+      .tim_ctl_ul_slot    (tim_ctl_ul_slot),
+      .tim_ctl_ul_frame   (tim_ctl_ul_frame),
       .tim_ctl_ul_abs_slot(tim_ctl_ul_abs_slot),
-      .sel_ctl_rpt_valid (hold_rpt_valid),
-      .ctl_sel_rpt_ready (rpt_hold_ready),
-      .sel_ctl_rpt_header(hold_rpt_header),
-      .sel_ctl_rpt_eigen (hold_rpt_eigen),
-      .m_axi_awvalid     (m_axi_awvalid),
-      .m_axi_awready     (m_axi_awready),
-      .m_axi_awid        (m_axi_awid),
-      .m_axi_awaddr      (m_axi_awaddr),
-      .m_axi_awlen       (m_axi_awlen),
-      .m_axi_awsize      (m_axi_awsize),
-      .m_axi_awburst     (m_axi_awburst),
-      .m_axi_awcache     (m_axi_awcache),
-      .m_axi_awprot      (m_axi_awprot),
-      .m_axi_wvalid      (m_axi_wvalid),
-      .m_axi_wready      (m_axi_wready),
-      .m_axi_wdata       (m_axi_wdata),
-      .m_axi_wstrb       (m_axi_wstrb),
-      .m_axi_wlast       (m_axi_wlast),
-      .m_axi_bvalid      (m_axi_bvalid),
-      .m_axi_bready      (m_axi_bready),
-      .m_axi_bid         (m_axi_bid),
-      .m_axi_bresp       (m_axi_bresp)
+      .sel_ctl_rpt_valid  (hold_rpt_valid),
+      .ctl_sel_rpt_ready  (rpt_hold_ready),
+      .sel_ctl_rpt_header (hold_rpt_header),
+      .sel_ctl_rpt_eigen  (hold_rpt_eigen),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp)
   );
 
   // ---------------------------------------------------------------------------
-  // DOWNLINK PORTS
+  // DOWNLINK PATH
   // ---------------------------------------------------------------------------
-  // The downlink path is not built yet, so its ports are held idle in every build.
-  assign s_dl_tready = 1'b0;
-  assign m_dl_tvalid = '0;
-  assign m_dl_tdata  = '0;
-  assign m_dl_tuser  = '0;
-  assign m_dl_tlast  = '0;
+  if (TRX_EN) begin : g_dl
+    cm_dl_ingress #(
+        .N_BEAM(N_BEAM)
+    ) u_dl_ingress (
+        .clk                  (clk),
+        .rst_n                (core_rst_n),
+        .ctl_all_enable       (ctl_all_enable),
+        .ctl_all_soft_reset   (ctl_all_soft_reset),
+        .ctl_all_static       (ctl_all_static),
+        .s_dl_tvalid          (s_dl_tvalid),
+        .s_dl_tready          (s_dl_tready),
+        .s_dl_tdata           (s_dl_tdata),
+        .s_dl_tuser           (s_dl_tuser),
+        .s_dl_tlast           (s_dl_tlast),
+        .tim_ing_dl_valid     (tim_ing_dl_valid),
+        .tim_ing_dl_sym_start (tim_ing_dl_sym_start),
+        .tim_ing_dl_slot      (tim_ing_dl_slot),
+        .tim_ing_dl_symbol    (tim_ing_dl_symbol),
+        .tim_ing_dl_abs_slot  (tim_ing_dl_abs_slot),
+        .tim_ing_dl_sym_type  (tim_ing_dl_sym_type),
+        .tim_ing_dl_hold      (tim_ing_dl_hold),
+        .tim_all_ul_epoch_cur (tim_all_ul_epoch_cur),
+        .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+        .tim_all_realign      (tim_all_realign),
+        .dl_mac_vec_valid     (dl_mac_vec_valid),
+        .mac_dl_vec_ready     (mac_dl_vec_ready),
+        .dl_mac_vec_desc      (dl_mac_vec_desc),
+        .dl_mac_vec_data      (dl_mac_vec_data),
+        .ing_ctl_dl_alarm     (all_ctl_alarm[SRC_DL_INGRESS]),
+        .ing_ctl_dl_quiet     (all_ctl_quiet[QUIET_DL_INGRESS])
+    );
+
+    cm_dl_egress #(
+        .N_ANT(N_ANT)
+    ) u_dl_egress (
+        .clk               (clk),
+        .rst_n             (core_rst_n),
+        .ctl_all_soft_reset(ctl_all_soft_reset),
+        .ctl_all_static    (ctl_all_static),
+        .mac_egr_dl_valid  (mac_egr_dl_valid),
+        .mac_egr_dl_desc   (mac_egr_dl_desc),
+        .mac_egr_dl_data   (mac_egr_dl_data),
+        .m_dl_tvalid       (m_dl_tvalid),
+        .m_dl_tready       (m_dl_tready),
+        .m_dl_tdata        (m_dl_tdata),
+        .m_dl_tuser        (m_dl_tuser),
+        .m_dl_tlast        (m_dl_tlast),
+        .egr_ctl_dl_alarm  (all_ctl_alarm[SRC_DL_EGRESS]),
+        .egr_ctl_dl_quiet  (all_ctl_quiet[QUIET_DL_EGRESS])
+    );
+
+    // The MAC array has no DL operation in this revision, so DL vectors wait at ingress
+    logic unused_dl_vector;
+
+    assign mac_dl_vec_ready = 1'b0;
+    assign mac_egr_dl_valid = 1'b0;
+    assign mac_egr_dl_desc  = '0;
+    assign mac_egr_dl_data  = '0;
+    assign unused_dl_vector = ^{dl_mac_vec_valid, dl_mac_vec_desc, dl_mac_vec_data};
+  end else begin : g_no_dl
+    logic unused_dl;
+
+    assign s_dl_tready = 1'b0;
+    assign m_dl_tvalid = '0;
+    assign m_dl_tdata = '0;
+    assign m_dl_tuser = '0;
+    assign m_dl_tlast = '0;
+    assign all_ctl_alarm[SRC_DL_INGRESS] = '0;
+    assign all_ctl_alarm[SRC_DL_EGRESS] = '0;
+    assign all_ctl_quiet[QUIET_DL_INGRESS] = 1'b1;
+    assign all_ctl_quiet[QUIET_DL_EGRESS] = 1'b1;
+    assign dl_mac_vec_valid = 1'b0;
+    assign mac_dl_vec_ready = 1'b0;
+    assign dl_mac_vec_desc = '0;
+    assign dl_mac_vec_data = '0;
+    assign mac_egr_dl_valid = 1'b0;
+    assign mac_egr_dl_desc = '0;
+    assign mac_egr_dl_data = '0;
+    assign unused_dl = ^{
+        s_dl_tvalid,
+        s_dl_tdata,
+        s_dl_tuser,
+        s_dl_tlast,
+        m_dl_tready,
+        tim_ing_dl_valid,
+        tim_ing_dl_sym_start,
+        tim_ing_dl_slot,
+        tim_ing_dl_symbol,
+        tim_ing_dl_abs_slot,
+        tim_ing_dl_sym_type,
+        tim_ing_dl_hold,
+        dl_mac_vec_valid,
+        mac_dl_vec_ready,
+        dl_mac_vec_desc,
+        dl_mac_vec_data,
+        mac_egr_dl_valid,
+        mac_egr_dl_desc,
+        mac_egr_dl_data
+    };
+  end
+
+  // The weight store takes the DL boundaries and the epoch pulses once its DL direction is built
+  logic unused_ws_dl;
+
+  assign unused_ws_dl = ^{tim_ws_dl_slot_start, tim_ws_dl_abs_slot, tim_ws_epoch_commit, tim_ws_epoch_retire};
 
 endmodule
