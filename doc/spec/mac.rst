@@ -6,11 +6,13 @@ multiply-accumulators (CMACs), 16 by 32 in the 64-antenna builds and 4 by 8 in U
 multipliers. A scheduler takes one vector at a time from ingress and runs it through the array as one operation,
 which is atomic over its cycles. In UL data symbols the operation is a combine, which produces all beams of the
 vector. In UL sounding symbols it is a covariance update, which adds the vector's outer product into accumulators
-inside the array and moves a finished subband run to the covariance store. The downlink precode operation of the
-TRX build is specified below but not built yet.
+inside the array and moves a finished subband run to the covariance store. In the TRX build the scheduler also
+takes DL vectors of 16 layers from the DL ingress, and the precode operation turns each into 64 calibrated
+antenna samples through a second set of reduction trees, one per column.
 
 We write a complex sample as 16-bit two's complement I and Q in Q1.15, packed into 32 bits with I in bits [15:0]
-and Q in bits [31:16]. Weights, resource elements and beams all use this packing.
+and Q in bits [31:16]. Weights, resource elements, layers, beams and antenna samples all use this packing. The
+calibration factors use the same packing in Q2.14.
 
 Ports
 ~~~~~
@@ -38,10 +40,26 @@ Ports
      - in
      - ``N_ANT`` x 32
      - antenna ``a`` at bits [32a+31:32a]
+   * - ``dl_mac_vec_valid``
+     - in
+     - 1
+     - a DL vector is offered (TRX)
+   * - ``mac_dl_vec_ready``
+     - out
+     - 1
+     - the scheduler takes the offered DL vector in this cycle, always low in the UL builds
+   * - ``dl_mac_vec_desc``
+     - in
+     - ``cm_vec_desc_t``
+     - descriptor of the DL vector, with its DL symbol type and DL absolute slot
+   * - ``dl_mac_vec_data``
+     - in
+     - ``N_BEAM`` x 32
+     - layer ``l`` at bits [32l+31:32l]
    * - ``tim_all_ul_epoch_cur``, ``tim_all_ul_epoch_next``
      - in
      - ``cm_epoch_t``
-     - current and next UL configuration epoch
+     - current and next configuration epoch
    * - ``mac_ws_rd_valid``
      - out
      - 1
@@ -50,14 +68,26 @@ Ports
      - out
      - 2, 16, 1
      - subband and absolute slot of the vector, antenna half
+   * - ``mac_ws_rd_dir``
+     - out
+     - ``cm_dir_e``
+     - direction of the vector, ``DIR_DL`` for a precode read
    * - ``ws_mac_weight``
      - in
      - ``N_BEAM`` x ``N_ANT/2`` x 32
-     - weights of the requested half, one cycle after the request
+     - weights of the requested half, two cycles after the request
+   * - ``ws_mac_cal``
+     - in
+     - ``N_ANT/2`` x 32
+     - calibration factors of the requested half, beside the weights (Q2.14)
    * - ``mac_ws_ul_idle``
      - out
      - 1
-     - no UL vector is offered by ingress and no operation is in the array
+     - no UL vector is offered by ingress and no UL operation is issuing
+   * - ``mac_ws_dl_idle``
+     - out
+     - 1
+     - no DL vector is offered and no precode operation is issuing
    * - ``mac_egr_beam_valid``
      - out
      - 1
@@ -70,6 +100,18 @@ Ports
      - out
      - ``N_BEAM`` x 32
      - beam ``b`` at bits [32b+31:32b]
+   * - ``mac_egr_dl_valid``
+     - out
+     - 1
+     - antennas of one precoded DL vector (no back-pressure)
+   * - ``mac_egr_dl_desc``
+     - out
+     - ``cm_vec_desc_t``
+     - descriptor of that DL vector, unchanged
+   * - ``mac_egr_dl_data``
+     - out
+     - ``N_ANT`` x 32
+     - antenna ``a`` at bits [32a+31:32a]
    * - ``mac_cov_drain_valid``
      - out
      - 1
@@ -101,54 +143,87 @@ Ports
    * - ``mac_ctl_alarm``
      - out
      - ``cm_alarm_t``
-     - ``sched_drop`` pulses once for every dropped vector
+     - ``sched_drop`` pulses once for every dropped UL vector, ``dl_sched_drop`` for every dropped DL vector
    * - ``mac_ctl_quiet``
      - out
      - 1
      - soft reset has taken effect
 
-The array also has ``clk``, ``rst_n``, ``ctl_all_enable`` and ``ctl_all_soft_reset``.
+The array also has ``clk``, ``rst_n``, ``ctl_all_enable`` and ``ctl_all_soft_reset``, and the parameters
+``N_ANT``, ``N_BEAM`` and ``TRX_EN``. With ``TRX_EN`` clear the DL inputs are ignored, the DL outputs are zero
+and the column trees are not built.
 
 Scheduler
 ~~~~~~~~~
 
-``mac_ing_vec_ready`` is high when the block is enabled, not in soft reset, no operation is still using the array
-and none of the stalls below applies. A vector is taken in the cycle in which valid and ready are both high. The
-operation that follows depends only on the vector's symbol type.
+The scheduler starts one operation at a time, and an operation keeps the array for all of its cycles. The array
+is free at an operation boundary when the block is enabled, not in soft reset, no operation is still using the
+array and none of the covariance stalls below applies. At a free boundary the scheduler takes the UL vector if
+ingress offers one, and the DL vector otherwise. So ``mac_dl_vec_ready`` is high only when ``ing_mac_vec_valid``
+is low, and UL goes ahead of DL at every boundary. A vector is taken in the cycle in which valid and ready are
+both high. The operation that follows depends only on the port and the vector's symbol type.
 
 .. list-table::
    :header-rows: 1
 
-   * - Symbol type
+   * - Port
+     - Symbol type
      - Operation
      - Cycles
      - Output
-   * - ``SYM_UL_DATA``
+   * - UL
+     - ``SYM_UL_DATA``
      - combine
      - 2
      - one beam beat, ``L_MAC`` cycles after the vector is taken
-   * - ``SYM_UL_SOUND``
+   * - UL
+     - ``SYM_UL_SOUND``
      - covariance
      - 4
      - accumulators only, no beam beat
-   * - ``SYM_IDLE`` or ``SYM_DL``
+   * - UL
+     - ``SYM_IDLE`` or ``SYM_DL``
      - drop
      - 1
      - ``sched_drop`` pulse one cycle later
+   * - DL
+     - ``SYM_DL``
+     - precode
+     - 2
+     - one antenna beat, ``L_PRECODE`` cycles after the vector is taken
+   * - DL
+     - ``SYM_IDLE``, ``SYM_UL_DATA`` or ``SYM_UL_SOUND``
+     - drop
+     - 1
+     - ``dl_sched_drop`` pulse one cycle later
 
-A vector taken in cycle ``T`` therefore lets the next vector be taken at ``T+2`` after a combine, ``T+4`` after a
-covariance update and ``T+1`` after a drop. This gives the specified throughput of one vector every 2 cycles in
-combine and every 4 cycles in covariance mode, for 64 and 32 antennas and in UL16. In the TRX build ``SYM_DL`` is
-the precode operation of the DL input, and only ``SYM_IDLE`` is dropped there.
+A vector taken in cycle ``T`` therefore lets the next vector be taken at ``T+2`` after a combine or a precode,
+``T+4`` after a covariance update and ``T+1`` after a drop. This gives one vector every 2 cycles in combine and
+every 4 cycles in covariance mode, for 64 and 32 antennas and in UL16, and one DL vector every 2 cycles when no
+UL vector is offered. UL combine at one vector every 4 cycles leaves the other 2 cycles of every 4 to precode.
 
-The scheduler never drops, repeats or reorders a vector that it has taken. Every combined vector leaves with its
-descriptor unchanged, in the order taken.
+A DL operation neither opens nor closes a covariance run, and it never touches the accumulators. A UL vector
+waits at most for the rest of one precode (1 cycle) because of DL, which the ``L_UL`` budget of the egress
+section covers. A DL vector waits at most for the rest of the operation in progress (3 cycles after a covariance
+update) when no UL vector is offered, and it can wait as long as UL vectors keep coming. The DL input hold of the
+timing section keeps DL away from the UL sounding symbols, which use the whole array.
 
-The pipeline latency is a constant, ``L_MAC = 9``: ``mac_egr_beam_valid`` is high exactly 9 cycles after the cycle
-in which the vector was taken. The egress playout budget ``L_UL`` includes it.
+The scheduler never drops, repeats or reorders a vector that it has taken, in either direction. Every combined
+vector and every precoded vector leaves with its descriptor unchanged, in the order taken within its direction.
 
-``mac_ws_ul_idle`` is high when ``ing_mac_vec_valid`` is low and no operation is issuing, that is, from 3 cycles
-after a combine vector was taken and from 5 cycles after a covariance vector.
+The pipeline latencies are constants. ``mac_egr_beam_valid`` is high exactly ``L_MAC = 9`` cycles after the cycle
+in which a combine vector was taken, and ``mac_egr_dl_valid`` exactly ``L_PRECODE = 10`` cycles after the cycle in
+which a precode vector was taken. The egress playout budgets ``L_UL`` and ``L_DL`` include them.
+
+The weight store answers a read two cycles after the request. The scheduler requests the first half in the cycle
+in which it takes a combine or precode vector, with the subband, absolute slot and direction of that vector, and
+the second half in the next cycle. Requests never collide, because the next operation is taken two cycles later
+at the earliest. A covariance update and a drop read no weights.
+
+``mac_ws_ul_idle`` is high when ``ing_mac_vec_valid`` is low and no UL operation is issuing, that is, from 3
+cycles after a combine vector was taken and from 5 cycles after a covariance vector. ``mac_ws_dl_idle`` is the
+same for the DL port and precode, high from 3 cycles after a precode vector was taken while no DL vector is
+offered.
 
 Combine
 ~~~~~~~
@@ -174,8 +249,10 @@ on I and Q separately, with these rules:
 * Beams ``b >= n_beam`` are zero.
 
 The vector is processed in two halves, antennas 0 to ``N_ANT/2-1`` in the first cycle and the rest in the second.
-Each row sums its ``N_ANT/2`` products in a pipelined tree, and the two half sums are added before rounding. The
-scheduler reads the weights of each half from the weight store one cycle ahead (``mac_ws_rd_half`` 0, then 1).
+Each row registers its products as they arrive from the cells, because they cross the array, and then sums them
+in two levels of eight terms (four columns of two products, then eight partial sums). The rounding constant is
+added to the first half's sum while it waits, and the second half's sum is added to it. The sums are exact, so
+this order gives the same result as the formula.
 
 Covariance
 ~~~~~~~~~~
@@ -243,18 +320,85 @@ run of the specification's smallest allocation (72 vectors, 288 cycles) outlasts
 only happens for a run shortened by dropped vectors or a held ``cov_mac_drain_ready``. It delays vectors and never
 loses one.
 
-Precode (TRX build, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Precode
+~~~~~~~
 
-In a downlink symbol the array will compute ``x_a = sum_b conj(w_(b,a)) s_b`` for the ``N_BEAM`` layers ``s``,
-using the same conjugating multiplier mode as combine and the column trees, in two cycles (antenna halves), with
-the same rounding and saturation as combine. Calibration follows in egress. In the UL builds ``SYM_DL`` vectors are
-dropped as above.
+For a DL vector ``s`` of subband ``sb`` and absolute slot ``n`` the array computes every antenna
+
+.. math::
+
+   p_a = \mathrm{sat}_{16}\left(\left(\sum_{l=0}^{L-1} \overline{w_{l,a}}\, s_l + 2^{S-1}\right) \gg S\right),
+   \qquad S = 12 + \texttt{dl\_shift}
+
+.. math::
+
+   x_a = \mathrm{sat}_{16}\left(\left(p_a\, c_{a,sb} + 2^{13}\right) \gg 14\right)
+
+on I and Q separately, with these rules:
+
+* ``w`` is the weight set that the weight store selects for subband ``sb``, slot ``n`` and the DL direction. The
+  weights are those of combine, conjugated in the same way, so a beam formed on receive is sent back on the same
+  spatial signature.
+* ``L`` is ``n_beam`` of the vector's epoch, chosen by ``n`` exactly as in combine. Layers ``l >= n_beam`` are
+  cleared before the multipliers and add nothing.
+* The products and the layer sum are exact, ``acc_I = sum(wI*sI + wQ*sQ)`` and ``acc_Q = sum(wI*sQ - wQ*sI)``,
+  and rounding and saturation follow the combine rules.
+* ``c`` is the Q2.14 calibration factor of antenna ``a`` and subband ``sb`` in the vector's epoch, which the weight
+  store returns with the weights. The complex product is exact, ``xI = pI*cI - pQ*cQ`` and
+  ``xQ = pI*cQ + pQ*cI``, and each part is rounded and saturated on its own.
+* ``dl_shift`` (0 to 7) comes from the vector's epoch.
+
+Cell (``l``, ``c``) multiplies layer ``l`` by the conjugate weight of antenna ``c`` in the first cycle and of
+antenna ``N_ANT/2+c`` in the second, with the same multiplier mode as combine. Each column registers the 16 layer
+terms of its cell column, adds them with the rounding constant, shifts and saturates, and multiplies by the
+calibration factor of its antenna, so the array holds 32 calibration multipliers in the 64-antenna builds. The
+factors wait beside the sums for 5 cycles. The first half's antennas are held until the second half is done, and
+the beat carries all ``N_ANT`` antennas.
+
+The array computes every antenna of the build. In a 32-antenna run antennas 32 to 63 come from whatever weights
+the store holds for them, and DL egress does not present them.
 
 Soft reset and enable
 ~~~~~~~~~~~~~~~~~~~~~
 
-While ``ctl_all_enable`` is low or ``ctl_all_soft_reset`` is high the scheduler takes nothing. On soft reset the
-array abandons the open run and any drain that has not offered a beat, finishes a drain beat that is already
-offered (``mac_cov_drain_valid`` never falls without a transfer), lets the combine pipeline empty, and then raises
-``mac_ctl_quiet``. It keeps nothing else. Hardware reset clears the same state.
+While ``ctl_all_enable`` is low or ``ctl_all_soft_reset`` is high the scheduler takes nothing from either port.
+On soft reset the array abandons the open run and any drain that has not offered a beat, finishes a drain beat that
+is already offered (``mac_cov_drain_valid`` never falls without a transfer), lets the combine and precode
+pipelines empty, and then raises ``mac_ctl_quiet``. It keeps nothing else. Hardware reset clears the same state.
+
+Timing
+~~~~~~
+
+Every stage of the trees holds one level of adders or one multi-operand sum from registers, and the stage that
+reads the products of the cells holds at most one adder. We synthesized the units at the 64-antenna sizes at the
+slow corner (ASAP7 RVT SS, 2.713 ns) with the unit rule of the synthesis makefile, for example
+``make build/synth/ul64/cm_mac_col/netlist.v``. The whole array was not synthesized in one run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack, netlist
+     - Worst slack, estimate
+   * - ``cm_mac_row``
+     - 20,669
+     - -19.8 ps (second tree level)
+     - +13 ps
+   * - ``cm_mac_col``
+     - 9,888
+     - -44.2 ps (layer terms from the unit inputs, calibration product)
+     - +57 ps
+   * - ``cm_mac_cell``
+     - 4,043
+     - -120.5 ps (from the unit inputs)
+     - +6 ps
+   * - ``cm_mac_sched``
+     - 233
+     - +645 ps
+     - +588 ps
+
+The unit inputs carry 30% of the period as input delay, although in the array the products and operands come
+straight from registers, so the paths from the inputs are pessimistic in the netlist figure. The second level of
+the row tree and the calibration product are register to register and still miss in the netlist by 20 and 43 ps.
+
