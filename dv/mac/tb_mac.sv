@@ -215,8 +215,11 @@ module tb_mac;
 
   // REFERENCE STATE
   // Set 0 is the reset state (all zero), set A goes live at slot 2, set B at slot 5.
-  cpx_t          weight_a [SUBBAND_MAX][N_BEAM][N_ANT];
-  cpx_t          weight_b [SUBBAND_MAX][N_BEAM][N_ANT];
+  cpx_t weight_a       [SUBBAND_MAX][N_BEAM][N_ANT];
+  cpx_t weight_b       [SUBBAND_MAX][N_BEAM][N_ANT];
+  cpx_t weight_ue      [SUBBAND_MAX][N_BEAM][N_ANT];  // beam 0 matched to one UE, after the reset
+  bit   ue_set_written;
+  localparam int unsigned UE_SLOT = 10;
   cm_epoch_cfg_t cfg_cur;
   cm_epoch_cfg_t cfg_next;
   localparam logic [ABS_SLOT_W-1:0] NEXT_FIRST_SLOT = 16'd4;
@@ -263,7 +266,8 @@ module tb_mac;
 
   function automatic cpx_t weight_of(int unsigned subband, int unsigned abs_slot, int unsigned beam,
                                      int unsigned antenna);
-    if (weights_cleared) return '0;
+    if (weights_cleared)
+      return (abs_slot >= UE_SLOT && ue_set_written) ? weight_ue[subband][beam][antenna] : '0;
     if (abs_slot >= 5 && subband != KEEP_SUBBAND) return weight_b[subband][beam][antenna];
     if (abs_slot >= 2) return weight_a[subband][beam][antenna];
     return '0;
@@ -765,9 +769,13 @@ module tb_mac;
           end
         end
         dl_checked++;
+        if (capture_dl) captured.push_back(mac_egr_dl_data);
       end
     end
   end
+
+  bit          capture_dl;
+  vec_data_t   captured   [$];
 
   int unsigned drain_beat;
 
@@ -926,6 +934,107 @@ module tb_mac;
     end
   endtask
 
+  // SINGLE UE
+  // Beam 0 holds the channel h_a = j^a of one UE at amplitude 2^12, and layer 0 carries s. The UE
+  // receives sum_a h_a x_a, which is N_ANT * 2^12 * s / 2^S when the precoder conjugates the weights
+  // and zero when it does not. Other layers are zero, other beams random.
+  localparam int unsigned UE_AMPLITUDE = 4096;
+
+  function automatic cpx_t channel(int unsigned antenna);
+    case (antenna % 4)
+      0: return {16'sd0, 16'sd1};
+      1: return {16'sd1, 16'sd0};
+      2: return {16'sd0, -16'sd1};
+      default: return {-16'sd1, 16'sd0};
+    endcase
+  endfunction
+
+  task automatic single_ue();
+    cm_epoch_cfg_t cfg;
+    longint        sample_re[4];
+    longint        sample_im[4];
+    int unsigned   shift;
+    cfg   = cfg_next;
+    shift = 12 + cfg.dl_shift;
+    for (int subband = 0; subband < SUBBAND_MAX; subband++) begin
+      for (int beam = 0; beam < N_BEAM; beam++) begin
+        for (int antenna = 0; antenna < N_ANT; antenna++) begin
+          cpx_t h;
+          h = channel(antenna);
+          weight_ue[subband][beam][antenna] = (beam == 0) ?
+              {16'(im_of(h) * UE_AMPLITUDE), 16'(re_of(h) * UE_AMPLITUDE)} : random_sample(2);
+        end
+      end
+    end
+    ue_set_written = 1;
+    write_set(weight_ue, UE_SLOT - 2, '0);
+    slot_pulse(UE_SLOT);
+    sample_re  = '{16384, 0, -16384, 11585};
+    sample_im  = '{0, 16384, 0, -11585};
+    capture_dl = 1;
+    captured.delete();
+    for (int i = 0; i < 4; i++) begin
+      dl_item_t item;
+      item.desc = '0;
+      item.desc.tag.subband = 2'(i);
+      item.desc.sym_type = SYM_DL;
+      item.desc.abs_slot = 16'(UE_SLOT);
+      item.layers = '0;
+      item.layers[0] = {16'(sample_im[i]), 16'(sample_re[i])};
+      item.release_slot = 0;
+      expect_antennas(item);
+      dl_stim.push_back(item);
+    end
+    dl_gap_percent = 0;
+    drive_dl();
+    repeat (L_MAC_DL + 2) @(negedge clk);
+    capture_dl = 0;
+    if (captured.size() != 4) begin
+      $error("single UE: %0d antenna beats captured, expected 4", captured.size());
+      errors++;
+    end
+    for (int i = 0; i < captured.size(); i++) begin
+      longint rx_re;
+      longint rx_im;
+      longint want_re;
+      longint want_im;
+      rx_re = 0;
+      rx_im = 0;
+      for (int antenna = 0; antenna < N_ANT; antenna++) begin
+        cpx_t h;
+        h = channel(antenna);
+        rx_re += longint'(re_of(
+            h
+        )) * re_of(
+            captured[i][antenna]
+        ) - longint'(im_of(
+            h
+        )) * im_of(
+            captured[i][antenna]
+        );
+        rx_im += longint'(re_of(
+            h
+        )) * im_of(
+            captured[i][antenna]
+        ) + longint'(im_of(
+            h
+        )) * re_of(
+            captured[i][antenna]
+        );
+      end
+      want_re = longint'(N_ANT) * longint'(UE_AMPLITUDE) * sample_re[i] / (64'sd1 <<< shift);
+      want_im = longint'(N_ANT) * longint'(UE_AMPLITUDE) * sample_im[i] / (64'sd1 <<< shift);
+      $display("single UE %0d: received (%0d, %0d), expected (%0d, %0d) within %0d", i, rx_re,
+               rx_im, want_re, want_im, N_ANT);
+      if (rx_re - want_re > longint'(N_ANT) || want_re - rx_re > longint'(N_ANT)
+          || rx_im - want_im > longint'(N_ANT) || want_im - rx_im > longint'(N_ANT)
+          || (want_re == 0 && want_im == 0)) begin
+        $error("single UE %0d: the UE does not receive its layer at the array gain", i);
+        errors++;
+      end
+    end
+  endtask
+
   // WATCHDOG
   // A lost handshake or a bank that is never freed would otherwise hang the run.
   initial begin
@@ -950,6 +1059,8 @@ module tb_mac;
     dl_gap_percent = 40;
     drain_ready_percent = 70;
     cal_cleared = 0;
+    ue_set_written = 0;
+    capture_dl = 0;
     dl_drops_expected = 0;
     dl_drops_seen = 0;
     dl_checked = 0;
@@ -1111,6 +1222,7 @@ module tb_mac;
     if (TRX_EN) begin
       measure_dl(64);
       measure_mixed(48);
+      single_ue();
     end
 
     close_run();
