@@ -103,6 +103,7 @@ package cm_tb_test_pkg;
   class cm_tb_env;
     virtual cm_sys_if sys;
     int n_ant_build;
+    bit trx_build;  // TRX_EN of the build under test, for the BUILD register
     cm_tb_rng rng;
     cm_tb_settings settings;
     cm_model_chain model;
@@ -321,7 +322,7 @@ package cm_tb_test_pkg;
     task bring_up();
       cm_model_epoch epoch;
       expect_read(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
-      expect_read(REG_BUILD, {15'h0, 1'b0, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
+      expect_read(REG_BUILD, {15'h0, trx_build, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
       write_static();
       write_shadow();
       request_commit();

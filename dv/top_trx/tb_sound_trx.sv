@@ -36,6 +36,7 @@ module tb_sound_trx;
     dl_in.tlast = 1'b0;
     dl_out.tready = '1;
     test = new(sys, ul, beam, apb, axi, N_ANT);
+    test.env.trx_build = 1'b1;
     test.run();
     $finish;
   end

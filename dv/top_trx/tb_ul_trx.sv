@@ -26,6 +26,7 @@ module tb_ul_trx;
     dl_in.tlast = 1'b0;
     dl_out.tready = '1;
     test = new(sys, ul, beam, apb, axi, N_ANT);
+    test.env.trx_build = 1'b1;
 
     // The reset falls before the first clock edge, so that the asynchronous
     // reset acts on the random start state at once
