@@ -6,8 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/cm_pkg.sv"
 // The synchronizer's first flop takes the asynchronous reset by design and feeds the synchronized release.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/cm_reset_sync.sv"
 
-// The weight store has no calibration table yet, so the calibration writes of the control unit have no user.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top.sv" -match "*ctl_ws_cal_*"
 
 // Status outputs kept on the unit ports for checkers and later users: the covariance store closes runs by its
 // own slot timing, and nothing waits on the Jacobi array's busy flag because the sequencer waits for done.

@@ -193,6 +193,9 @@ module cm_top
   logic mac_ws_rd_half;
   logic [N_BEAM-1:0][N_COL-1:0][CPX_W-1:0] ws_mac_weight;
   logic mac_ws_ul_idle;
+  cm_dir_e mac_ws_rd_dir;
+  logic [N_COL-1:0][CPX_W-1:0] ws_mac_cal;
+  logic mac_ws_dl_idle;
   logic mac_egr_beam_valid;
   cm_vec_desc_t mac_egr_beam_desc;
   logic [N_BEAM-1:0][CPX_W-1:0] mac_egr_beam_data;
@@ -423,7 +426,8 @@ module cm_top
   // ---------------------------------------------------------------------------
   cm_mac_array #(
       .N_ANT (N_ANT),
-      .N_BEAM(N_BEAM)
+      .N_BEAM(N_BEAM),
+      .TRX_EN(TRX_EN)
   ) u_mac_array (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
@@ -435,15 +439,25 @@ module cm_top
       .mac_ing_vec_ready       (mac_ing_vec_ready),
       .ing_mac_vec_desc        (ing_mac_vec_desc),
       .ing_mac_vec_data        (ing_mac_vec_data),
+      .dl_mac_vec_valid        (dl_mac_vec_valid),
+      .mac_dl_vec_ready        (mac_dl_vec_ready),
+      .dl_mac_vec_desc         (dl_mac_vec_desc),
+      .dl_mac_vec_data         (dl_mac_vec_data),
       .mac_ws_rd_valid         (mac_ws_rd_valid),
       .mac_ws_rd_subband       (mac_ws_rd_subband),
       .mac_ws_rd_abs_slot      (mac_ws_rd_abs_slot),
       .mac_ws_rd_half          (mac_ws_rd_half),
+      .mac_ws_rd_dir           (mac_ws_rd_dir),
       .ws_mac_weight           (ws_mac_weight),
+      .ws_mac_cal              (ws_mac_cal),
       .mac_ws_ul_idle          (mac_ws_ul_idle),
+      .mac_ws_dl_idle          (mac_ws_dl_idle),
       .mac_egr_beam_valid      (mac_egr_beam_valid),
       .mac_egr_beam_desc       (mac_egr_beam_desc),
       .mac_egr_beam_data       (mac_egr_beam_data),
+      .mac_egr_dl_valid        (mac_egr_dl_valid),
+      .mac_egr_dl_desc         (mac_egr_dl_desc),
+      .mac_egr_dl_data         (mac_egr_dl_data),
       .mac_cov_drain_valid     (mac_cov_drain_valid),
       .cov_mac_drain_ready     (cov_mac_drain_ready),
       .mac_cov_drain_subband   (mac_cov_drain_subband),
@@ -461,36 +475,50 @@ module cm_top
   // ---------------------------------------------------------------------------
   cm_weight_store #(
       .N_ANT (N_ANT),
-      .N_BEAM(N_BEAM)
+      .N_BEAM(N_BEAM),
+      .TRX_EN(TRX_EN)
   ) u_weight_store (
-      .clk                 (clk),
-      .rst_n               (core_rst_n),
-      .ctl_all_soft_reset  (ctl_all_soft_reset),
-      .tim_ws_ul_slot_valid(tim_ws_ul_slot_start),
-      .tim_ws_ul_abs_slot  (tim_ws_ul_abs_slot),
-      .mac_ws_rd_valid     (mac_ws_rd_valid),
-      .mac_ws_rd_subband   (mac_ws_rd_subband),
-      .mac_ws_rd_abs_slot  (mac_ws_rd_abs_slot),
-      .mac_ws_rd_half      (mac_ws_rd_half),
-      .ws_mac_weight       (ws_mac_weight),
-      .mac_ws_ul_idle      (mac_ws_ul_idle),
-      .seq_ws_job_valid    (seq_ws_job_valid),
-      .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
-      .seq_ws_job_d_delay  (seq_ws_job_d_delay),
-      .ws_seq_bank_free    (ws_seq_bank_free),
-      .ws_seq_bank         (ws_seq_bank),
-      .seq_ws_set_valid    (seq_ws_set_valid),
-      .seq_ws_set_abs_slot (seq_ws_set_abs_slot),
-      .seq_ws_set_d_delay  (seq_ws_set_d_delay),
-      .seq_ws_set_mask     (seq_ws_set_mask),
-      .seq_ws_set_keep     (seq_ws_set_keep),
-      .sel_ws_wr_valid     (sel_ws_wr_valid),
-      .sel_ws_wr_subband   (sel_ws_wr_subband),
-      .sel_ws_wr_bank      (sel_ws_wr_bank),
-      .sel_ws_wr_beam      (sel_ws_wr_beam),
-      .sel_ws_wr_weights   (sel_ws_wr_weights),
-      .ws_ctl_alarm        (all_ctl_alarm[SRC_WEIGHTS]),
-      .ws_ctl_quiet        (all_ctl_quiet[QUIET_WEIGHTS])
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .ctl_all_enable       (ctl_all_enable),
+      .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ws_cal_wr_valid  (ctl_ws_cal_wr_valid),
+      .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
+      .ctl_ws_cal_subband   (ctl_ws_cal_subband),
+      .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .tim_ws_ul_slot_valid (tim_ws_ul_slot_start),
+      .tim_ws_ul_abs_slot   (tim_ws_ul_abs_slot),
+      .tim_ws_dl_slot_start (tim_ws_dl_slot_start),
+      .tim_ws_dl_abs_slot   (tim_ws_dl_abs_slot),
+      .tim_ws_epoch_commit  (tim_ws_epoch_commit),
+      .tim_ws_epoch_retire  (tim_ws_epoch_retire),
+      .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
+      .mac_ws_rd_valid      (mac_ws_rd_valid),
+      .mac_ws_rd_subband    (mac_ws_rd_subband),
+      .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),
+      .mac_ws_rd_half       (mac_ws_rd_half),
+      .mac_ws_rd_dir        (mac_ws_rd_dir),
+      .ws_mac_weight        (ws_mac_weight),
+      .ws_mac_cal           (ws_mac_cal),
+      .mac_ws_ul_idle       (mac_ws_ul_idle),
+      .mac_ws_dl_idle       (mac_ws_dl_idle),
+      .seq_ws_job_valid     (seq_ws_job_valid),
+      .seq_ws_job_abs_slot  (seq_ws_job_abs_slot),
+      .seq_ws_job_d_delay   (seq_ws_job_d_delay),
+      .ws_seq_bank_free     (ws_seq_bank_free),
+      .ws_seq_bank          (ws_seq_bank),
+      .seq_ws_set_valid     (seq_ws_set_valid),
+      .seq_ws_set_abs_slot  (seq_ws_set_abs_slot),
+      .seq_ws_set_d_delay   (seq_ws_set_d_delay),
+      .seq_ws_set_mask      (seq_ws_set_mask),
+      .seq_ws_set_keep      (seq_ws_set_keep),
+      .sel_ws_wr_valid      (sel_ws_wr_valid),
+      .sel_ws_wr_subband    (sel_ws_wr_subband),
+      .sel_ws_wr_bank       (sel_ws_wr_bank),
+      .sel_ws_wr_beam       (sel_ws_wr_beam),
+      .sel_ws_wr_weights    (sel_ws_wr_weights),
+      .ws_ctl_alarm         (all_ctl_alarm[SRC_WEIGHTS]),
+      .ws_ctl_quiet         (all_ctl_quiet[QUIET_WEIGHTS])
   );
 
   // ---------------------------------------------------------------------------
@@ -836,14 +864,6 @@ module cm_top
         .egr_ctl_dl_quiet  (all_ctl_quiet[QUIET_DL_EGRESS])
     );
 
-    // The MAC array has no DL operation in this revision, so DL vectors wait at ingress
-    logic unused_dl_vector;
-
-    assign mac_dl_vec_ready = 1'b0;
-    assign mac_egr_dl_valid = 1'b0;
-    assign mac_egr_dl_desc  = '0;
-    assign mac_egr_dl_data  = '0;
-    assign unused_dl_vector = ^{dl_mac_vec_valid, dl_mac_vec_desc, dl_mac_vec_data};
   end else begin : g_no_dl
     logic unused_dl;
 
@@ -857,12 +877,8 @@ module cm_top
     assign all_ctl_quiet[QUIET_DL_INGRESS] = 1'b1;
     assign all_ctl_quiet[QUIET_DL_EGRESS] = 1'b1;
     assign dl_mac_vec_valid = 1'b0;
-    assign mac_dl_vec_ready = 1'b0;
     assign dl_mac_vec_desc = '0;
     assign dl_mac_vec_data = '0;
-    assign mac_egr_dl_valid = 1'b0;
-    assign mac_egr_dl_desc = '0;
-    assign mac_egr_dl_data = '0;
     assign unused_dl = ^{
         s_dl_tvalid,
         s_dl_tdata,
@@ -876,19 +892,11 @@ module cm_top
         tim_ing_dl_abs_slot,
         tim_ing_dl_sym_type,
         tim_ing_dl_hold,
-        dl_mac_vec_valid,
         mac_dl_vec_ready,
-        dl_mac_vec_desc,
-        dl_mac_vec_data,
         mac_egr_dl_valid,
         mac_egr_dl_desc,
         mac_egr_dl_data
     };
   end
-
-  // The weight store takes the DL boundaries and the epoch pulses once its DL direction is built
-  logic unused_ws_dl;
-
-  assign unused_ws_dl = ^{tim_ws_dl_slot_start, tim_ws_dl_abs_slot, tim_ws_epoch_commit, tim_ws_epoch_retire};
 
 endmodule
