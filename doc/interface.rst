@@ -46,8 +46,8 @@ One RTL source gives every build through three top-level parameters.
      - fast tests and layout
 
 ``N_BEAM`` is always ``N_ANT/4``. The MAC array has ``N_BEAM`` rows and ``N_ANT/2`` columns of complex
-multiply-accumulators. The downlink ports and the precoder of TRX64 are not built yet (see the README's known
-issues), so the TRX64 build is not offered.
+multiply-accumulators. TRX64 adds the DL layer port, the precode mode of the MAC array, the DL direction of the
+weight store with the calibration table, and the four DL antenna ports (see Downlink).
 
 We process a 32-antenna run on a 64-antenna build (static setting ``ant64`` cleared) exactly as a 64-antenna run
 whose antennas 32 to 63 are zero. Ports 2 and 3 are then ignored: their ``tready`` stays high while the block is
