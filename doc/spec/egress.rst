@@ -218,7 +218,7 @@ table lists the doubled terms.
      - 4
    * - wait behind the 7 DL vectors ahead in the ingress buffer (2 cycles each, doubled)
      - 28
-   * - MAC array, DL vector taken to antenna vector (``L_MAC_DL`` of the MAC section)
+   * - MAC array, DL vector taken to antenna vector (``L_PRECODE`` of the MAC section)
      - 10
    * - egress, antenna vector to earliest presentation
      - 4
