@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw mutant lines across the RTL units with shuf and pick each one's fault.
 
-Run once; later runs only add rows for new ids. Lines are drawn per unit so that every unit gets a share, half of
+Run once; later runs only add rows for new ids. An optional file pattern limits a unit's draw to some of its files. Lines are drawn per unit so that every unit gets a share, half of
 the rows from control logic and half from datapath logic. Each drawn line gets the first operator of the fixed list
 below that applies to it.
 """
@@ -73,7 +73,7 @@ def shuf(items, seed):
 def main():
     units = sys.argv[1:]
     if not units:
-        sys.exit("usage: draw.py UNIT:COUNT:TEST [UNIT:COUNT:TEST ...]")
+        sys.exit("usage: draw.py UNIT:COUNT:TEST[:FILES] [UNIT:COUNT:TEST[:FILES] ...]")
     seed = SEED_FILE.read_text().strip()
     existing = []
     if TABLE.exists():
@@ -83,9 +83,10 @@ def main():
     next_id = max([int(row["id"][1:]) for row in existing], default=0) + 1
     new_rows = []
     for spec in units:
-        unit, count, test = spec.split(":")
+        unit, count, test, *pattern = spec.split(":")
         count = int(count)
-        files = sorted(p for p in (ROOT / "rtl" / unit).glob("*.sv") if not p.name.endswith("_chk.sv"))
+        pattern = pattern[0] if pattern else "*.sv"
+        files = sorted(p for p in (ROOT / "rtl" / unit).glob(pattern) if not p.name.endswith("_chk.sv"))
         pool = {"control": [], "data": []}
         for path in files:
             for number, kind, name, old, new in candidate_lines(path):
@@ -94,7 +95,8 @@ def main():
                     pool[kind].append((rel, number, kind, name, old, new))
         want = {"control": (count + 1) // 2, "data": count // 2}
         for kind in ("control", "data"):
-            drawn = shuf(pool[kind], f"{seed}-{unit}-{kind}")[:want[kind]]
+            salt = unit if pattern == "*.sv" else f"{unit}-{pattern}"
+            drawn = shuf(pool[kind], f"{seed}-{salt}-{kind}")[:want[kind]]
             for rel, number, kind_name, name, old, new in drawn:
                 new_rows.append({"id": f"M{next_id:02d}", "file": rel, "line": str(number), "class": kind_name,
                                  "operator": name, "old": old.strip(), "new": new.strip(), "test": test})
