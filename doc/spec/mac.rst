@@ -217,8 +217,8 @@ which a precode vector was taken. The egress playout budgets ``L_UL`` and ``L_DL
 
 The weight store answers a read two cycles after the request. The scheduler requests the first half in the cycle
 in which it takes a combine or precode vector, with the subband, absolute slot and direction of that vector, and
-the second half in the next cycle. Requests never collide, because the next operation is taken two cycles later
-at the earliest. A covariance update and a drop read no weights.
+the second half in the next cycle. Requests never collide, because the operation after a combine or precode is
+taken two cycles after it at the earliest. A covariance update and a drop read no weights.
 
 ``mac_ws_ul_idle`` is high when ``ing_mac_vec_valid`` is low and no UL operation is issuing, that is, from 3
 cycles after a combine vector was taken and from 5 cycles after a covariance vector. ``mac_ws_dl_idle`` is the
