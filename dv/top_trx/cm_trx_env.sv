@@ -153,7 +153,8 @@ class cm_trx_env extends cm_sound_env;
     int slot;
     int symbol;
     void'(dl.position(access + 3, abs_slot, slot, symbol));
-    if (dl.slot_start(abs_slot) < access + 3) abs_slot++;
+    // DL slot 0 of the first frame starts before the frame start, so compare signed
+    if (longint'(dl.slot_start(abs_slot)) < longint'(access + 3)) abs_slot++;
     if (model.last_commit_valid && abs_slot - model.last_commit_slot < 8) abs_slot = model.last_commit_slot + 8;
     epoch.first_slot = abs_slot;
     epoch.first_cycle = dl.slot_start(abs_slot);
