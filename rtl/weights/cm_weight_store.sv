@@ -259,20 +259,28 @@ module cm_weight_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_valid   <= 1'b0;
-      pend_go_live <= '0;
-      pend_mask    <= '0;
-      pend_live    <= '0;
+      pend_valid <= 1'b0;
+      pend_live  <= '0;
     end else if (ctl_all_soft_reset || live_everywhere) begin
       pend_valid <= 1'b0;
       pend_live  <= '0;
     end else if (seq_ws_set_valid && set_switch != '0) begin
-      pend_valid   <= 1'b1;
-      pend_go_live <= seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
-      pend_mask    <= set_switch;
-      pend_live    <= '0;
+      pend_valid <= 1'b1;
+      pend_live  <= '0;
     end else if (go_live != '0) begin
       pend_live <= pend_live | go_live;
+    end
+  end
+
+  // A complete set only arrives while none is pending, so its slot and mask load without waiting for
+  // the go-live decision of the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_go_live <= '0;
+      pend_mask    <= '0;
+    end else if (seq_ws_set_valid && set_switch != '0 && !ctl_all_soft_reset) begin
+      pend_go_live <= seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
+      pend_mask    <= set_switch;
     end
   end
 
@@ -292,30 +300,23 @@ module cm_weight_store
   end
 
   // READ, FIRST STAGE
-  // The bank is chosen in the request cycle and registered, so that the wide multiplexer of the
-  // second stage has flops on its select lines. A read in the cycle of a boundary pulse already sees
-  // that boundary's switch. Both slot comparisons run beside the go-live decision, which only picks
-  // between them, to keep the port-to-flop path short.
+  // The request cycle registers the pointer, the go-live decision and both slot comparisons, so that
+  // no slot comparison lies in series with the bank select. A read in the cycle of a boundary pulse
+  // already sees that boundary's switch.
   logic [ABS_SLOT_W-1:0] live_distance;
   logic [ABS_SLOT_W-1:0] record_distance;
-  logic                  old_if_live;
-  logic                  old_if_record;
-  logic                  read_bank;
 
-  assign live_distance = mac_ws_rd_abs_slot - boundary_slot[read_dir];
+  assign live_distance   = mac_ws_rd_abs_slot - boundary_slot[read_dir];
   assign record_distance = mac_ws_rd_abs_slot - switch_slot[read_dir];
-  assign old_if_live = pend_mask[mac_ws_rd_subband] && live_distance[ABS_SLOT_W-1];
-  assign old_if_record = switch_valid[read_dir] && !boundary[read_dir]
-      && switch_mask[read_dir][mac_ws_rd_subband] && record_distance[ABS_SLOT_W-1];
-  assign read_bank = go_live[read_dir]
-      ? active[read_dir][mac_ws_rd_subband] ^ pend_mask[mac_ws_rd_subband] ^ old_if_live
-      : active[read_dir][mac_ws_rd_subband] ^ old_if_record;
 
   logic                 read_valid_s1;
   logic [SUBBAND_W-1:0] read_subband_s1;
-  logic                 read_bank_s1;
   logic                 read_half_s1;
   logic [          1:0] read_loaded_s1;
+  logic                 read_active_s1;
+  logic                 read_live_s1;  // the pending set goes live in this cycle
+  logic                 read_old_if_live_s1;  // a switch now leaves this read on the old set
+  logic                 read_old_if_record_s1;  // the last switch leaves this read on the old set
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,13 +329,22 @@ module cm_weight_store
   always_ff @(posedge clk) begin
     if (mac_ws_rd_valid) begin
       read_subband_s1 <= mac_ws_rd_subband;
-      read_bank_s1    <= read_bank;
-      read_half_s1    <= mac_ws_rd_half;
-      read_loaded_s1  <= loaded[mac_ws_rd_subband];
+      read_half_s1 <= mac_ws_rd_half;
+      read_loaded_s1 <= loaded[mac_ws_rd_subband];
+      read_active_s1 <= active[read_dir][mac_ws_rd_subband];
+      read_live_s1 <= go_live[read_dir] && pend_mask[mac_ws_rd_subband];
+      read_old_if_live_s1 <= live_distance[ABS_SLOT_W-1];
+      read_old_if_record_s1 <= switch_valid[read_dir] && !boundary[read_dir]
+          && switch_mask[read_dir][mac_ws_rd_subband] && record_distance[ABS_SLOT_W-1];
     end
   end
 
   // READ, SECOND STAGE
+  logic read_bank_s1;
+
+  assign read_bank_s1 = read_live_s1 ? !read_active_s1 ^ read_old_if_live_s1
+      : read_active_s1 ^ read_old_if_record_s1;
+
   for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_read
     always_ff @(posedge clk) begin
       if (read_valid_s1) begin

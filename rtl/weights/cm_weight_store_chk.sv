@@ -29,9 +29,9 @@ module cm_weight_store_chk
 
   localparam int unsigned LEAD = N_DIR - 1;
   localparam int unsigned D_MAX = 4;
-  // A complete set goes live within D_MAX - 1 leading boundaries, and its old banks are released by
-  // the next boundary of each direction.
-  localparam int unsigned WAIT_BOUND = D_MAX + 1;
+  // A complete set goes live within D_MAX leading boundaries, and its old banks are released by the
+  // next boundary of each direction. In TRX the first DL pulse after enable can add one boundary.
+  localparam int unsigned WAIT_BOUND = TRX_EN ? D_MAX + 2 : D_MAX + 1;
 
   default clocking cb @(posedge clk);
   endclocking
