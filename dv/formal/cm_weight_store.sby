@@ -1,13 +1,24 @@
+[tasks]
+ul
+trx
+trx_bounds
+
 [options]
-mode prove
-timeout 300
-depth 8
+ul: mode prove
+trx: mode prove
+trx_bounds: mode bmc
+trx_bounds: depth 24
+timeout 900
 
 [engines]
-abc pdr
+ul: abc pdr
+trx: abc pdr
+trx_bounds: smtbmc yices
 
 [script]
-read_slang --top cm_weight_store_formal cm_pkg.sv cm_weight_store.sv cm_weight_store_formal.sv
+ul: read_slang --top cm_weight_store_formal -G TRX_EN=0 cm_pkg.sv cm_weight_store.sv cm_weight_store_formal.sv
+trx: read_slang --top cm_weight_store_formal -G TRX_EN=1 -G BOUNDS=0 cm_pkg.sv cm_weight_store.sv cm_weight_store_formal.sv
+trx_bounds: read_slang --top cm_weight_store_formal -G TRX_EN=1 cm_pkg.sv cm_weight_store.sv cm_weight_store_formal.sv
 prep -top cm_weight_store_formal
 flatten
 async2sync

@@ -6,7 +6,9 @@ FORMAL_PROOFS := \
   cm_shadow_write: \
   cm_mac_sched:order \
   cm_mac_sched:progress \
-  cm_weight_store:
+  cm_weight_store:ul \
+  cm_weight_store:trx \
+  cm_weight_store:trx_bounds
 
 # The same commit properties with the real slot counters in place of free boundaries. The cut tasks already
 # let a boundary fall in any cycle, so these add little and take longer; FORMAL_FULL=1 adds them.
@@ -16,8 +18,9 @@ endif
 
 .PHONY: formal
 
-# Every proof is a prove-mode task, so a pass is unbounded. The line names the method, and for
-# k-induction its depth. The proofs run side by side; each .sby has its own time-out.
+# Every proof is a prove-mode task, and a pass is unbounded, but for the bounded check of the weight-store
+# lifetimes in TRX, which pdr did not finish. The line names the method, and for k-induction or a bounded
+# check its depth. The proofs run side by side; each .sby has its own time-out.
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@for proof in $(FORMAL_PROOFS); do \
@@ -32,8 +35,11 @@ formal:
 	    if grep -q "k-induction" $$log; then \
 	      depth=$$(sed -n 's/^.*induction: starting process.* -t \([0-9]*\) .*$$/\1/p' $$log | head -1); \
 	      echo "PASS $$name unbounded (k-induction, depth $$depth)"; \
-	    else \
+	    elif grep -q "abc pdr" $$log; then \
 	      echo "PASS $$name unbounded (pdr)"; \
+	    else \
+	      depth=$$(sed -n 's/^.*yosys-smtbmc .* -t \([0-9]*\) .*$$/\1/p' $$log | head -1); \
+	      echo "PASS $$name bounded (bmc, depth $$depth)"; \
 	    fi; \
 	  else \
 	    echo "FAIL $$name $$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), see $$log"; \
