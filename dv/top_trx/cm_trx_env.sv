@@ -204,6 +204,21 @@ class cm_trx_env extends cm_sound_env;
              set.live_slot, dl.slot_start(set.live_slot), model.timing.slot_start(set.live_slot));
   endtask
 
+  // A set live for DL but not yet for UL is made live for UL in the first
+  // cycle of a soft reset, with no switch record, so UL vectors of older
+  // slots that arrive after the reset use it as well
+  function void soft_reset_catch_up(longint unsigned cycle);
+    foreach (sound.sets[i]) begin
+      logic [3:0] switched = sound.sets[i].switched();
+      if (!sound.sets[i].injected || model.timing.slot_start(sound.sets[i].live_slot) <= cycle) continue;
+      for (int s = 0; s < SUBBAND_MAX; s++)
+        if (switched[s] && model.weights.live_slot[s].size() > 0)
+          model.weights.live_slot[s][model.weights.live_slot[s].size()-1] = -1000000;
+      $display("model: set of occasion %0d made live for UL by the soft reset in cycle %0d", sound.sets[i].occasion,
+               cycle);
+    end
+  endfunction
+
   // The sounding model judges the deadline and the go-live slot at UL
   // boundaries. TRX64 judges them at the DL boundary, so a set that may
   // complete between the two boundaries of a slot cannot be predicted.

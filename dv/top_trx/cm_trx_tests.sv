@@ -96,6 +96,7 @@ class cm_trx_test;
     env.dl_monitor.enabled = 0;
     env.generation++;
     env.sound.soft_reset(env.sys.cycle);
+    env.soft_reset_catch_up(access + 1);
     env.cut(access, access + 2);
     env.wait_cycles(1);
     env.dl_scoreboard.cut(access + 2, 1'b0, env.dl_out.in_progress());
