@@ -225,9 +225,10 @@ module tb_weights;
 
   task automatic epoch_step();
     if (leading_boundaries >= COMMIT_SPACING && commit_wanted) begin
-      tim_ws_epoch_commit = 1'b1;
-      leading_boundaries  = 0;
-      commit_wanted       = 0;
+      tim_ws_epoch_commit              = 1'b1;
+      tim_all_ul_epoch_next.first_slot = 16'(current_slot + 1);
+      leading_boundaries               = 0;
+      commit_wanted                    = 0;
     end else if (leading_boundaries >= COMMIT_SPACING) begin
       tim_ws_epoch_retire = 1'b1;
     end
@@ -263,7 +264,7 @@ module tb_weights;
         tim_ws_ul_slot_valid = 1'b0;
       end
       if (TRX_EN && ctl_all_enable) begin
-        if (slot_cycle == DL_START - 2) begin
+        if (slot_cycle == DL_START - 1) begin
           if ($urandom_range(0, 99) < commit_percent) commit_wanted = 1;
           epoch_step();
         end
@@ -376,7 +377,28 @@ module tb_weights;
       reads_checked++;
       if (read_s2.dir == DIR_DL) dl_reads_checked++;
     end
-    read_s2         = read_s1;
+    read_s2 = read_s1;
+
+    // calibration tables, which the design shows a cycle after the epoch pulse
+    if (rst_n) begin
+      shadow_before = model_shadow;
+      next_before   = model_next;
+      if (ctl_ws_cal_wr_valid && ctl_ws_cal_antenna < N_ANT) begin
+        model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna] = ctl_ws_cal_data;
+      end
+      if (!ctl_all_enable) begin
+        model_next = shadow_before;
+        model_cur  = shadow_before;
+        tim_all_ul_epoch_next.first_slot <= '0;
+      end else if (tim_ws_epoch_commit) begin
+        model_next = shadow_before;
+        model_cur  = next_before;
+        commits_seen++;
+      end else if (tim_ws_epoch_retire) begin
+        model_cur = next_before;
+        retires_seen++;
+      end
+    end
 
     // take the new request with its expected set and calibration row
     request.valid   = rst_n && mac_ws_rd_valid;
@@ -402,27 +424,6 @@ module tb_weights;
     end
     read_s1 = request;
 
-    // calibration tables, epochs and cycle count
-    if (rst_n) begin
-      shadow_before = model_shadow;
-      next_before   = model_next;
-      if (ctl_ws_cal_wr_valid && ctl_ws_cal_antenna < N_ANT) begin
-        model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna] = ctl_ws_cal_data;
-      end
-      if (!ctl_all_enable) begin
-        model_next = shadow_before;
-        model_cur  = shadow_before;
-        tim_all_ul_epoch_next.first_slot <= '0;
-      end else if (tim_ws_epoch_commit) begin
-        model_next = shadow_before;
-        model_cur  = next_before;
-        tim_all_ul_epoch_next.first_slot <= 16'(current_slot + 1);
-        commits_seen++;
-      end else if (tim_ws_epoch_retire) begin
-        model_cur = next_before;
-        retires_seen++;
-      end
-    end
     cycle_count <= cycle_count + 1;
   end
 

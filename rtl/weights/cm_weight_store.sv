@@ -362,8 +362,8 @@ module cm_weight_store
     logic [SUBBAND_MAX-1:0][N_ANT-1:0][CPX_W-1:0] cal_next;
     logic [SUBBAND_MAX-1:0][N_ANT-1:0][CPX_W-1:0] cal_cur;
     logic                                         read_epoch_next;
+    logic                                         read_epoch_next_s1;
     logic [      N_ANT-1:0][CPX_W-1:0]            read_table;
-    logic [      N_COL-1:0][CPX_W-1:0]            cal_s1;
 
     for (genvar subband = 0; subband < SUBBAND_MAX; subband++) begin : g_cal_subband
       for (genvar antenna = 0; antenna < N_ANT; antenna++) begin : g_cal_antenna
@@ -400,23 +400,25 @@ module cm_weight_store
       end
     end
 
-    // The epoch is chosen against the epoch registers of the request cycle, the same cycle whose
-    // tables are read, because both move together at a commit.
+    // The epoch pulses are high in the first cycle that shows the new epoch, so the tables show it one
+    // cycle later. The epoch of a read is therefore chosen in the request cycle and its table row is
+    // read in the next, which always finds the table of that epoch.
     logic unused_epoch_cfg;
 
     assign unused_epoch_cfg = ^tim_all_ul_epoch_next.cfg;
-    assign read_epoch_next = slot_reached(mac_ws_rd_abs_slot, tim_all_ul_epoch_next.first_slot);
-    assign read_table = read_epoch_next ? cal_next[mac_ws_rd_subband] : cal_cur[mac_ws_rd_subband];
+    assign read_epoch_next  = slot_reached(mac_ws_rd_abs_slot, tim_all_ul_epoch_next.first_slot);
 
     always_ff @(posedge clk) begin
       if (mac_ws_rd_valid) begin
-        cal_s1 <= mac_ws_rd_half ? read_table[N_ANT-1:N_COL] : read_table[N_COL-1:0];
+        read_epoch_next_s1 <= read_epoch_next;
       end
     end
 
+    assign read_table = read_epoch_next_s1 ? cal_next[read_subband_s1] : cal_cur[read_subband_s1];
+
     always_ff @(posedge clk) begin
       if (read_valid_s1) begin
-        ws_mac_cal <= cal_s1;
+        ws_mac_cal <= read_half_s1 ? read_table[N_ANT-1:N_COL] : read_table[N_COL-1:0];
       end
     end
   end else begin : g_no_cal
