@@ -1,11 +1,12 @@
 Weight store
 ------------
 
-The weight store (``cm_weight_store``) holds the combining weights. Every subband has two banks, 0 and 1, each of
-``N_BEAM`` beams by ``N_ANT`` antennas of Q1.15 complex weights, in flops beside the array because the array reads
-a whole half bank in every cycle. A pointer per subband and direction names the active bank. A new weight set is
-written into the inactive banks by the subspace selector and becomes active on an exact slot boundary, in band, so
-that no vector is ever combined with a mix of two sets.
+The weight store (``cm_weight_store``) holds the combining and precoding weights. Every subband has two banks, 0
+and 1, each of ``N_BEAM`` beams by ``N_ANT`` antennas of Q1.15 complex weights, in flops beside the array because
+the array reads a whole half bank in every cycle. A pointer per subband and direction names the active bank. A new
+weight set is written into the inactive banks by the subspace selector and becomes active on an exact slot
+boundary of each direction, in band, so that no vector is ever combined or precoded with a mix of two sets. In
+TRX64 the store also keeps the reciprocity calibration table.
 
 Ports
 ~~~~~
@@ -29,22 +30,50 @@ Ports
      - in
      - ``N_ANT`` x 32
      - weight of antenna ``a`` at bits [32a+31:32a]
+   * - ``ctl_ws_cal_wr_valid``, ``ctl_ws_cal_antenna``, ``ctl_ws_cal_subband``, ``ctl_ws_cal_data``
+     - in
+     - 1, 6, 2, 32
+     - write one entry of the shadow calibration table (Q2.14, I in [15:0], Q in [31:16])
    * - ``mac_ws_rd_valid``, ``mac_ws_rd_subband``, ``mac_ws_rd_abs_slot``, ``mac_ws_rd_half``
      - in
      - 1, 2, 16, 1
      - read request of the MAC array
+   * - ``mac_ws_rd_dir``
+     - in
+     - ``cm_dir_e``
+     - direction of the vector that reads (ignored in the UL builds)
    * - ``ws_mac_weight``
      - out
      - ``N_BEAM`` x ``N_ANT/2`` x 32
-     - registered, one cycle after the request: beam ``b``, column ``c`` is antenna ``half*N_ANT/2 + c``
-   * - ``mac_ws_ul_idle``
+     - valid two cycles after the request: beam ``b``, column ``c`` is antenna ``half*N_ANT/2 + c``
+   * - ``ws_mac_cal``
+     - out
+     - ``N_ANT/2`` x 32
+     - calibration of the same columns, subband and epoch, with the same latency (1.0 in the UL builds)
+   * - ``mac_ws_ul_idle``, ``mac_ws_dl_idle``
      - in
-     - 1
-     - no UL vector is offered or in the array
+     - 1, 1
+     - no vector of that direction is offered or in the array
    * - ``tim_ws_ul_slot_valid``, ``tim_ws_ul_abs_slot``
      - in
      - 1, 16
      - pulse in the first cycle of each UL slot, with that slot's absolute number
+   * - ``tim_ws_dl_slot_start``, ``tim_ws_dl_abs_slot``
+     - in
+     - 1, 16
+     - the same for the DL timeline
+   * - ``tim_ws_epoch_commit``, ``tim_ws_epoch_retire``
+     - in
+     - 1, 1
+     - pulse in the first cycle that shows the epoch registers loaded by a commit or by the retirement of cur
+   * - ``tim_all_ul_epoch_next``
+     - in
+     - ``cm_epoch_t``
+     - the next configuration epoch, for its ``first_slot``
+   * - ``ctl_all_enable``
+     - in
+     - 1
+     - enable bit of the block
    * - ``seq_ws_job_valid``, ``seq_ws_job_abs_slot``, ``seq_ws_job_d_delay``
      - in
      - 1, 16, 3
@@ -70,9 +99,9 @@ Ports
      - 1
      - soft reset has taken effect
 
-The store also has ``clk``, ``rst_n`` and ``ctl_all_soft_reset``. The TRX build will add a DL slot pulse and a
-direction bit on the read request, with the same rules per direction. It is not built yet, so the UL builds
-have one direction.
+The store also has ``clk``, ``rst_n`` and ``ctl_all_soft_reset``. The parameter ``TRX_EN`` builds the DL pointers
+and the calibration tables. In the UL builds the DL inputs, the calibration writes, the epoch pulses and the enable
+bit are unused, and every read gets the UL pointers.
 
 Reset state and writes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -84,6 +113,21 @@ The selector writes one beam a cycle. A job writes every beam of its subband (be
 zero) into the bank that ``ws_seq_bank`` names. A write to the active bank of any direction, or to the bank of a
 pending set, is an error that the checker reports. It cannot happen when the sequencer starts a job only while
 ``ws_seq_bank_free`` is high for its subband.
+
+Reads
+~~~~~
+
+A request in cycle ``r`` gets its weights and calibration in cycle ``r + 2``. The outputs hold their values until
+the next result. In cycle ``r`` the store registers the pointer of the request's direction, the go-live decision,
+the comparisons of the request's slot with the boundary and the switch record, and the epoch choice for the
+calibration. In cycle ``r + 1`` it forms the bank select from those flops and drives the multiplexer over the 16
+half banks of the subbands (16,384 bits in UL64), whose result is registered into ``ws_mac_weight``, and reads the
+calibration row. A request may be made in every cycle.
+
+Everything the bank choice depends on is sampled in the request cycle, so a switch in a later cycle does not
+affect it. The old bank of a switch is released only by a request that no longer reads it, or by an idle array, and its
+next write comes from a job that is tens of thousands of cycles long, so the second stage never reads a bank
+that is being written.
 
 Weight sets
 ~~~~~~~~~~~
@@ -102,55 +146,183 @@ not disturbed.
 Activation
 ~~~~~~~~~~
 
-Activation is decided at each slot boundary of a direction, in the cycle of ``tim_ws_ul_slot_valid`` with the new
-slot ``s``. A complete set goes live in that direction if ``s - (occasion + D)`` is non-negative as a 16-bit signed
-number. Going live flips the pointer of every switched subband and records the switch slot ``L = s`` and the
-switched subbands. A set that completes in the cycle of a boundary pulse is seen at the next boundary.
+Each direction has its own pointers, its own record of the last switch and its own release. Activation is decided
+at each slot boundary of a direction, in the cycle of its pulse with the new slot ``s``. A complete set that is not
+yet live in that direction goes live there if ``s - (occasion + D)`` is non-negative as a 16-bit signed number.
+Going live flips the pointer of every switched subband of that direction and records the switch slot ``L = s`` and
+the switched subbands. A set that completes in the cycle of a boundary pulse is seen at the next boundary of each
+direction. In TRX64 a set on time therefore goes live at the DL boundary of slot ``occasion + D`` and at the UL
+boundary of the same slot, ``dl_advance`` symbols later.
 
-The switch is applied in band. A read request for subband ``sb`` and absolute slot ``n`` gets the bank
+The switch is applied in band. A read request of direction ``d`` for subband ``sb`` and absolute slot ``n`` gets
+the bank
 
-* named by the pointer, if ``sb`` was not switched at the last boundary or ``n - L`` is non-negative;
+* named by the pointer of ``d``, if ``sb`` was not switched at the last boundary of ``d`` or ``n - L`` is
+  non-negative;
 * the other bank (the previous set), if ``sb`` was switched and ``n - L`` is negative.
 
 A read in the cycle of the boundary pulse already sees that boundary's switch. So every vector of slot ``L`` and
 later uses the new set on every subband, and a vector of an older slot still in the ingress buffer or the array
 uses the old one. The record of the last switch is dropped at the next slot boundary of the direction.
 
-The old bank stays owned until every older-slot vector of the direction has left the array: the store releases it
-at the first cycle after the boundary in which a read request with ``n - L`` non-negative is seen or
-``mac_ws_ul_idle`` is high. It never waits for a new vector, so sounding in every slot with ``D = 2`` keeps up.
-Note that a job writes its first beam tens of thousands of cycles after it starts, long after the last
+The old bank stays owned until every older-slot vector of the direction has left the array. The store releases it
+at the first cycle after the boundary in which a read request of that direction with ``n - L`` non-negative is seen
+or the direction's idle input is high. It never waits for a new vector, so sounding in every slot with ``D = 2``
+keeps up. Note that a job writes its first beam tens of thousands of cycles after it starts, long after the last
 older-slot vector has read the released bank.
+
+A realignment can pulse ``tim_ws_dl_slot_start`` with a number that the DL timeline has already entered, one lower
+after a late frame pulse and then the same number again. The store takes a DL pulse as a boundary only when its
+number is after the last DL number taken (``n - last`` between 1 and 2^15 - 1), or when it is the first pulse
+since the enable bit was set. A repeated number is ignored. It decides no activation, keeps the switch record, so
+DL vectors stamped with the older number still get the old set, and releases nothing. The old bank is still owned
+in that window, because the set is not yet live for UL, whose boundary into that slot comes later.
 
 Bank ownership
 ~~~~~~~~~~~~~~
 
-A set owns its banks from its first write until it is live in every direction and the old banks are released.
-``ws_seq_bank_free`` is high for subband ``sb`` when no complete set is waiting, the old bank of ``sb`` is
-released in every direction and the directions agree on the pointer of ``sb``. ``ws_seq_bank`` is the bank that
-no pointer names. Both come from flops and change in the cycle after a set completion, a switch or a release.
+A set owns its banks from its first write until it is live in every direction and the old banks are released in
+every direction. ``ws_seq_bank_free`` is high for subband ``sb`` when no complete set is waiting, the old bank of
+``sb`` is released in every direction and the directions agree on the pointer of ``sb``. ``ws_seq_bank`` is the
+bank that no pointer names. Both are decoded from flops and change in the cycle after a set completion, a switch or
+a release.
 
-Because a complete set blocks every later job until it is live, sets go live in occasion order whatever ``D`` was
-programmed. With ``D = 4`` and an occasion every two slots, occasion ``n+2`` waits for set ``n`` to go live at slot
-``n+4`` before it writes. With ``D`` lowered between occasions, the newer set waits behind the older one.
+Because a complete set blocks every later job until it is live everywhere, sets go live in occasion order whatever
+``D`` was programmed. With ``D = 4`` and an occasion every two slots, occasion ``n+2`` waits for set ``n`` to go live
+at the UL boundary of slot ``n+4`` before it writes. With ``D`` lowered between occasions, the newer set waits
+behind the older one.
 
 Deadline alarm
 ~~~~~~~~~~~~~~
 
-A set that is not complete at its go-live boundary pulses ``deadline`` once, in the cycle after that boundary's
-pulse. If the set's first job starts after its go-live slot has begun, the alarm pulses in the cycle after that
-job start instead. A late set goes live at the first boundary after it completes.
+The deadline is judged at the go-live boundary of the leading direction, DL in TRX64 and UL otherwise. A set that
+is not complete there pulses ``deadline`` once, in the cycle after that boundary's pulse. If the set's first job
+starts after its go-live slot has begun on the leading timeline, the alarm pulses in the cycle after that job start
+instead. A late set goes live in each direction at the first boundary of that direction after it completes. A set
+that completes between the DL and the UL boundary of its go-live slot is therefore late for DL, goes live for UL
+on time and for DL one slot later.
 
 Soft reset
 ~~~~~~~~~~
 
 A soft reset abandons a set that has not gone live in any direction, whether it is still being written or complete,
-and its banks become free. In the TRX build, a set that is live in one direction only will be made live in the
-other at once, so the two directions never stay on different sets. Pointers, bank contents and the loaded state of every bank are kept. The
-store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen.
+and its banks become free. A set that is live in one direction only is made live in the other in the first cycle of
+the soft reset, with no switch record, so the two directions never stay on different sets and no job waits for a
+bank that no set will release. Vectors of the lagging direction that are stamped with an older slot and arrive
+after the soft reset therefore use the new set. Pointers, bank contents and the loaded state of every bank are kept.
+The store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen.
 
-Calibration table (TRX build, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Calibration table
+~~~~~~~~~~~~~~~~~
 
-The TRX build will keep a per-antenna, per-subband complex calibration factor, written through the control
-registers and shadowed like the other configuration, which egress applies after the precode column sums.
+In TRX64 the store keeps one Q2.14 complex coefficient per antenna and subband in three tables: the shadow table,
+which takes the register writes, and the tables of the next and the current configuration epoch. Every entry of
+all three resets to 1.0 (``0x0000_4000``). A write to an antenna at or above ``N_ANT`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in cycle ``t``
+     - Next table at ``t + 1``
+     - Current table at ``t + 1``
+   * - enable bit clear
+     - shadow
+     - shadow
+   * - ``tim_ws_epoch_commit``
+     - shadow
+     - next
+   * - ``tim_ws_epoch_retire``
+     - unchanged
+     - next
+   * - otherwise
+     - unchanged
+     - unchanged
+
+The tables read the shadow as it was before a write in the same cycle, so a calibration write that reaches the
+store in the cycle of the commit pulse goes into the following epoch. Because the control unit registers each
+write once, this matches the commit timing of the timing section.
+
+The pulses come in the first cycle that shows the new epoch registers, and the tables load at the end of that
+cycle, one cycle after the epoch registers. A read takes the next table if its slot is at or after
+``tim_all_ul_epoch_next.first_slot`` in the request cycle, and the current one otherwise, and reads the row one
+cycle later, when the tables have caught up. A vector therefore gets the whole table of its own epoch even when a
+commit falls between its request and its result, and no DL vector ever sees half a table.
+
+Checks and results
+~~~~~~~~~~~~~~~~~~
+
+The bound checker ``cm_weight_store_chk`` asserts in every direction that no write goes to an active bank, a
+pending bank or an old bank not yet released, that a pointer changes only at a boundary of its direction or at a
+soft reset and only by the pending set, that a repeated DL number changes nothing, and that the two pointers agree
+whenever no set is pending. It also bounds the wait for a bank: ``ws_seq_bank_free`` of a subband is low across at
+most ``D_MAX + 1`` = 5 leading boundaries in the UL builds and 6 in TRX64, where the first DL pulse after the enable
+bit is set counts as a boundary whatever its number.
+
+``make formal`` checks bank ownership in three tasks of one harness. The harness lets the UL number count up by
+one at each UL pulse and the DL number stay equal to the UL number or one above it, equal when both pulse in the
+same cycle, so that late and early frame pulses are covered. The enable bit stays set, and the calibration tables
+are not part of the check. The harness takes the slot numbers the store keeps (the last numbers taken, the go-live
+slot and the switch slots) from the store rather than from copies of its own, so their arithmetic is checked by
+the unit tests only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Properties
+   * - ``ul``
+     - abc pdr, unbounded
+     - the properties of the two TRX64 tasks for one direction, with a set live within 4 UL boundaries and a job's wait for a bank
+       across at most 5
+   * - ``trx``
+     - abc pdr, unbounded
+     - TRX64: no write reaches an active, pending or unreleased bank of either direction, a set or a catch-up at
+       soft reset switches all its subbands at once and nothing else switches, both pointers agree when no set is
+       pending, and the old banks are free in the cycle after their last release
+   * - ``trx_bounds``
+     - bounded model check, depth 24 cycles
+     - TRX64: the same, and the old banks are released by the next boundary of their direction, a set goes live
+       everywhere within 5 DL boundaries (``D`` is at most 4, and the first DL pulse after enable can add one),
+       and a job waits for its bank across at most 6 DL boundaries
+
+The bounds of ``trx_bounds`` are not proved for unbounded time, because pdr did not finish them in 15 minutes.
+Within 24 cycles every cycle can carry a boundary of either timeline, so the check reaches each bound several
+times over. The same properties run as SVA in ``sva_weights`` and ``sva_weights_trx64``.
+
+The unit tests compare every read, weights and calibration, against a model in the testbench that is written from
+the rules above. In TRX64 each read takes a random direction, calibration entries are written at random in every
+cycle class, and epochs are committed and retired under traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Covers
+   * - ``weights_ul16``, ``weights_ul64``, ``weights_random_state``, ``sva_weights``
+     - UL16, UL64
+     - every slot at ``D = 2``, ``D = 4`` every two slots, ``D`` lowered, late sets, keep masks, soft reset, slot
+       number wrap
+   * - ``weights_trx64``, ``weights_trx64_random_state``, ``sva_weights_trx64``
+     - TRX64
+     - the same in both directions, a set completed on the DL go-live pulse, soft reset between the DL and UL
+       activation and between the UL and DL activation, a DL pulse back to an entered slot and repeated,
+       calibration commits while reads run
+
+Synthesis of the unit alone at UL64 sizes (the ``cm_weight_store`` rule of ``make synth-ul64``) at the slow corner
+gave the figures below. The worst path runs from the slot number of the UL boundary through the go-live comparison
+into the switch record, and every endpoint of the read multiplexer has more than 1.2 ns of slack. TRX64 was not
+synthesized with the final read stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - UL64
+   * - cells (registers)
+     - 963,652 (278,629)
+   * - worst setup slack, without wires
+     - +734.9 ps
+   * - spare time by the synthesis estimate of the layout, on the bank write enables
+     - 254 ps
