@@ -294,6 +294,17 @@ class cm_trx_test;
     env.dl_monitor.enabled = 1'b0;
     env.ul_driver.flush();
     env.dl_driver.flush();
+    // one more DL beat, offered through the reset whatever the driver held
+    begin
+      cm_dl_beat probe = new();
+      probe.cycle = env.sys.cycle;
+      probe.data = env.random_layers();
+      probe.tag = '0;
+      probe.tag.slot = SLOT_W'(2);
+      probe.tag.symbol = SYMBOL_W'(1);
+      probe.last = 1'b0;
+      env.dl_driver.add(probe);
+    end
     env.cut(reset_at, reset_at);
     env.generation++;
     env.wait_cycles(1);
