@@ -176,8 +176,9 @@ module cm_weight_store
   logic [N_DIR-1:0] read_new;
   logic live_everywhere;
   logic boundary_late;
-  logic [ABS_SLOT_W-1:0] slot_now;
   logic [ABS_SLOT_W-1:0] job_go_live;
+  logic job_late_at_boundary;
+  logic job_late_between;
   logic job_late;
   cm_dir_e read_dir;
 
@@ -203,9 +204,14 @@ module cm_weight_store
   assign boundary_late = boundary[LEAD] && build_valid && !build_alarmed && slot_reached(
       boundary_slot[LEAD], build_go_live
   );
-  assign slot_now = boundary[LEAD] ? boundary_slot[LEAD] : last_slot[LEAD];
+
+  // A job start is late against the slot of a boundary in the same cycle, else against the last one.
+  // Both comparisons run beside the DL boundary check, which only picks between them.
   assign job_go_live = seq_ws_job_abs_slot + ABS_SLOT_W'(seq_ws_job_d_delay);
-  assign job_late = seq_ws_job_valid && !build_valid && slot_reached(slot_now, job_go_live);
+  assign job_late_at_boundary = slot_reached(boundary_slot[LEAD], job_go_live);
+  assign job_late_between = slot_reached(last_slot[LEAD], job_go_live);
+  assign job_late = seq_ws_job_valid && !build_valid
+      && (boundary[LEAD] ? job_late_at_boundary : job_late_between);
 
   // A set that keeps every subband switches nothing, so it never waits. Its jobs did not wait for a
   // bank either, so it may complete while an older set is still pending.
