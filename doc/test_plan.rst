@@ -332,6 +332,78 @@ Cover points
 hits the DL bin (and the idle bin through ``trx_dl_errors``). ``cg_dl_error`` has a bin for every injected DL
 error kind, and ``cg_dl_ready`` for each DL port pattern. They are collected in Verilator like the others.
 
+Results
+~~~~~~~
+
+We ran every TRX test once with ``make test-NAME`` on the TRX64 build, two at a time on a shared machine. Each
+compared every DL vector that the model predicts, with its cycle, and every beam beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - DL vectors compared
+     - DL alarms counted and matched
+   * - ``trx_dl_random_ready``
+     - pass
+     - 1,728
+     - none
+   * - ``trx_dl_port_stalls``
+     - pass
+     - 1,728
+     - none
+   * - ``trx_dl_errors``
+     - pass
+     - 2,730
+     - 9 ``dl_tag_error``, 5 ``dl_underrun``, 864 ``dl_sched_drop``
+   * - ``trx_dl_overflow``
+     - pass
+     - 426
+     - 150 ``dl_egress_drop``
+   * - ``trx_cal_commit``
+     - pass
+     - 4,896
+     - none
+   * - ``trx_switch_hold``
+     - pass
+     - 1,752
+     - 264 ``dl_tag_error`` (vectors held past their symbol)
+   * - ``trx_reset_hw``
+     - pass
+     - 685
+     - 1 ``dl_tag_error`` and 1 ``dl_underrun`` (the beat held through the reset, taken before the frame pulse)
+   * - ``trx_reset_soft``
+     - pass
+     - 1,114
+     - 1 ``dl_tag_error`` (the first beat after the reset is not subcarrier 0)
+   * - ``trx_r3_d4_alternate``
+     - pass
+     - 576
+     - none
+   * - ``trx_r3_d_lowered``
+     - pass
+     - 1,152
+     - none (one ``deadline``)
+   * - ``trx_r5_single_ue``
+     - pass, gain 16.000 against 16.000
+     - 1,152
+     - none
+   * - ``trx_r7_soft_reset_split``
+     - pass
+     - 1,119
+     - 1 ``dl_tag_error``
+
+Every compared DL vector was non-zero except the 288 that ``trx_reset_hw`` sends after the hardware reset, when the
+weights are zero again. ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic`` and
+``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) pass on TRX64. The other 47 entries of
+``make test-trx-full`` have not been run. Three runs ended at the 900-second limit of the regression while the
+machine was short of memory, and the simulator reported an internal fault and restarted at a lower optimization
+level in two of them. ``trx_cal_commit`` passed in 120 seconds when run again. ``trx_reset_soft``,
+``trx_r7_soft_reset_split`` and ``trx_reset_hw`` were rerun with ``TEST_TIMEOUT=1800`` and took 56, 368 and 98
+seconds. Coverage of the TRX testbench has not been
+collected, because the coverage target has no TRX64 build yet.
+
 Limits
 ~~~~~~
 
