@@ -315,8 +315,9 @@ Tests
        ``conj(W)`` gives and ``W`` would not
    * - ``trx_r7_soft_reset_split``
      - elder
-     - design review R7: soft reset between the DL and the UL activation of a set, then an occasion in slot 2 that
-       goes live at slot 4 in both directions on time
+     - design review R7: soft reset between the DL and the UL activation of a set, which ends live in both
+       directions (a UL vector of slot 1 taken after the reset already uses it, as the weights section states),
+       then an occasion in slot 2 that goes live at slot 4 in both directions on time
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
