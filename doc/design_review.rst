@@ -33,8 +33,10 @@ proof target (``make formal``).
      - With ``D`` = 4 and occasions every two slots, a job overwrote the bank of a set still waiting to go live,
        and lowering ``D`` let an older set go live after a newer one.
      - high
-     - A pending set owns its bank until it is live. Jobs wait for a bank that is neither active nor pending.
-     - ``sound_d4_alternate_ul16``, ``sound_d_lowered_ul16``, ``weights_*``, proof ``cm_weight_store``
+     - A pending set owns its bank until it is live in every direction and the old bank is released in both.
+       Jobs wait for a bank that is neither active nor pending.
+     - ``sound_d4_alternate_ul16``, ``sound_d_lowered_ul16``, ``weights_*``, proof ``cm_weight_store``,
+       ``trx_r3_d4_alternate`` and ``trx_r3_d_lowered`` on TRX64
    * - R4
      - A 24-bit Jacobi word missed the accuracy targets at a 30 dB spread (6 to 11 degrees).
      - high
@@ -44,8 +46,9 @@ proof target (``make formal``).
    * - R5
      - Downlink precoding with ``W`` instead of ``conj(W)`` reaches a single user with zero gain.
      - high
-     - The precode arithmetic is specified with ``conj(W)``. The downlink path is not built yet.
-     - not covered (downlink not built)
+     - DL precodes with ``conj(W)`` through the same conjugating product as combine.
+     - ``trx_r5_single_ue`` (gain through ``h_a = j^a`` against an independent computation, beside the bit-exact
+       comparison)
    * - R6
      - A commit taken at the UL slot boundary changed the output shift of vectors still in flight.
      - high
@@ -57,7 +60,8 @@ proof target (``make formal``).
        later job waiting.
      - high
      - A soft reset makes a set that is live in one direction live in the other.
-     - rule specified. Not covered at the top level, because the downlink is not built.
+     - ``trx_r7_soft_reset_split`` (the set is live in both directions after the reset and the next occasion goes
+       live on time in both)
    * - R8
      - A late frame pulse counted air slot 0 twice, so a set went live one slot early.
      - medium
@@ -95,7 +99,7 @@ proof target (``make formal``).
      - After an early frame pulse the DL absolute slot number could stay one ahead of UL.
      - medium
      - At realignment the DL number is derived from the UL number and the static advance.
-     - ``timing_trx_*`` (the downlink datapath is not built)
+     - ``timing_trx_*``
    * - S4
      - Switching banks only at the first vector of the new slot delayed every-slot sounding at ``D`` = 2 past
        its deadline.
