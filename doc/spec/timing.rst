@@ -187,7 +187,7 @@ the first cycle in which the epoch outputs show the change (cycle ``B - 1``). ``
 commit (next moved into cur and the shadow values into next) and ``tim_ws_epoch_retire`` a boundary without a
 commit that sets cur equal to next. They are never high together. The weight store copies its shadow calibration
 table on ``tim_ws_epoch_commit`` at the end of that cycle, so a ``CAL_DATA`` write follows the same cycle rule as
-the other shadow writes above. While the enable bit is clear neither pulse is given.
+the other shadow writes above. Only a boundary taken while the enable bit is set gives a pulse.
 
 While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
 commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The
