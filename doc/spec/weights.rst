@@ -310,19 +310,25 @@ cycle class, and epochs are committed and retired under traffic.
        activation and between the UL and DL activation, a DL pulse back to an entered slot and repeated,
        calibration commits while reads run
 
-Synthesis of the unit alone at UL64 sizes (the ``cm_weight_store`` rule of ``make synth-ul64``) at the slow corner
-gave the figures below. The worst path runs from the slot number of the UL boundary through the go-live comparison
-into the switch record, and every endpoint of the read multiplexer has more than 1.2 ns of slack. TRX64 was not
-synthesized with the final read stages.
+Synthesis of the unit alone at the slow corner gave the figures below, at UL64 sizes (the ``cm_weight_store`` rule
+of ``make synth-ul64``) and in the TRX build with 64 antennas and 4 beams (the same rule with
+``UNIT_PARAMS_cm_weight_store="N_ANT=64 N_BEAM=4 TRX_EN=1"``). TRX64 with 16 beams did not finish on our machines,
+because the run ran out of memory twice. It differs from the reduced build only in the width of the banks and of the
+read multiplexer. In both builds the worst path runs from a boundary's slot number through a slot comparison into
+the pointer or deadline state, and every endpoint of the read multiplexer has more than 1.2 ns of slack in UL64.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - UL64
+     - TRX, 4 beams
    * - cells (registers)
-     - 963,652 (278,629)
+     - 963,178 (278,629)
+     - 328,380 (95,363)
    * - worst setup slack, without wires
-     - +734.9 ps
-   * - spare time by the synthesis estimate of the layout, on the bank write enables
-     - 254 ps
+     - +709.0 ps
+     - +51.6 ps
+   * - spare time by the synthesis estimate of the layout
+     - 343 ps
+     - 310 ps
