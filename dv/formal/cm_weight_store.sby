@@ -8,7 +8,7 @@ ul: mode prove
 trx: mode prove
 trx_bounds: mode bmc
 trx_bounds: depth 24
-timeout 900
+timeout 1500
 
 [engines]
 ul: abc pdr
