@@ -396,9 +396,11 @@ compared every DL vector that the model predicts, with its cycle, and every beam
      - 1 ``dl_tag_error``
 
 Every compared DL vector was non-zero except the 288 that ``trx_reset_hw`` sends after the hardware reset, when the
-weights are zero again. ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic`` and
-``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) pass on TRX64. The other 47 entries of
-``make test-trx-full`` have not been run. Three runs ended at the 900-second limit of the regression while the
+weights are zero again. On TRX64 ``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) and eleven uplink tests
+pass: ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic``, ``top_reset_soft_traffic``,
+``top_commit_before``, ``top_commit_late``, ``top_apb_rules``, ``top_egress_stall``, ``top_err_overrun``,
+``top_report_axi_error`` and ``top_ant32``. The other 39 entries of ``make test-trx-full`` have not been run to the
+end. Three runs ended at the 900-second limit of the regression while the
 machine was short of memory, and the simulator reported an internal fault and restarted at a lower optimization
 level in two of them. ``trx_cal_commit`` passed in 120 seconds when run again. ``trx_reset_soft``,
 ``trx_r7_soft_reset_split`` and ``trx_reset_hw`` were rerun with ``TEST_TIMEOUT=1800`` and took 56, 368 and 98
