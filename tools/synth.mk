@@ -21,8 +21,8 @@ ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fak
 # Jacobi and eigenvector arrays are synthesized as their shell (sequencing, exchange, scheduler and
 # drain) with the repeated element as a black box, and each element on its own. The top is
 # synthesized as glue, with the units as black boxes.
-UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc
-UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_hold cm_report_axi cm_job_seq \
+UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_mac_col cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc
+UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_seq \
   cm_normalizer cm_cov_store cm_subspace_sel cm_weight_store
 UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array
 UNITS_ul64 := $(UNITS_WHOLE) $(UNITS_SHELL) $(UNITS_ARRAY_ELEMENTS) cm_top
@@ -32,7 +32,6 @@ UNIT_TAKES_cm_control := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_timing := TRX_EN
 UNIT_TAKES_cm_ingress := N_ANT
 UNIT_TAKES_cm_egress := N_BEAM
-UNIT_TAKES_cm_report_hold := N_ANT
 UNIT_TAKES_cm_report_axi := N_ANT
 UNIT_TAKES_cm_normalizer := N_ANT
 UNIT_TAKES_cm_cov_store := N_ANT
@@ -42,8 +41,9 @@ UNIT_TAKES_cm_mac_array := N_ANT N_BEAM
 UNIT_TAKES_cm_jacobi_array := N_ANT
 UNIT_TAKES_cm_eigvec_array := N_ANT
 UNIT_TAKES_cm_mac_cell := N_ANT
+UNIT_TAKES_cm_mac_col := N_BEAM
 UNIT_TAKES_cm_top := N_ANT N_BEAM TRX_EN
-UNIT_FIXED_cm_control := N_ALARM_SRC=8 N_QUIET=12
+UNIT_FIXED_cm_control := N_ALARM_SRC=9 N_QUIET=14
 UNIT_FIXED_cm_mac_cell = ROW=$(UNIT_LAST_ROW_$(1)) COL=$(UNIT_LAST_COL_$(1))
 UNIT_FIXED_cm_jacobi_proc := ROW_BLOCK=0 COL_BLOCK=1
 UNIT_FIXED_cm_eigvec_proc := ROW_BLOCK=0 COL_BLOCK=1
@@ -55,7 +55,7 @@ UNIT_LAST_COL_ul64 := 31
 UNIT_LAST_COL_ul16 := 7
 UNIT_FIXED_cm_mac_row = N_COL=$(UNIT_N_COL_$(1))
 
-UNIT_BOXES_cm_mac_array := cm_mac_cell cm_mac_row
+UNIT_BOXES_cm_mac_array := cm_mac_cell cm_mac_row cm_mac_col
 UNIT_BOXES_cm_jacobi_array := cm_jacobi_proc cm_jacobi_proc_pair
 UNIT_BOXES_cm_eigvec_array := cm_eigvec_proc
 UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
@@ -135,7 +135,7 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 # Every UL16 unit is laid out alone from syn/config.mk, with the unit named by PNR_UNIT. The
 # netlist and constraints go in as the flow's synthesis results, so that no stage is redone.
 # The Jacobi and eigenvector arrays are laid out as their repeated processors.
-PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_hold cm_report_axi cm_egress cm_ingress \
+PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_axi cm_egress cm_ingress \
   cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_jacobi_proc_pair \
   cm_eigvec_proc cm_jacobi_proc
 
@@ -162,8 +162,7 @@ pnr-%: $(SYN_DIR)/ul16/%/netlist.v
 
 # EQUIVALENCE
 # Each routed unit netlist is proved against its RTL. The reference and the netlist lie one folder
-# below the folder the check runs in. An x of the reference (a FIFO read past its last entry, see
-# ref.findings) lets any netlist value pass.
+# below the folder the check runs in.
 eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
 
 eqcheck-%:
