@@ -202,8 +202,10 @@ From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a 
   8 sweeps, from its own section),
 * ``C_sel = S + 2 + N_BEAM * P`` to the last write, ``S`` being the sort stages (551 at 64 antennas).
 
-At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps, within the design budget of 40,000,
-and 40,692 at 10 sweeps. The count does not depend on the matrix. At 16 antennas ``C_job = 172 + C_jac``. A
+At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps and 40,692 at 10 sweeps. The count
+does not depend on the matrix. No per-job figure binds. The limit is the activation deadline: at every sweep count
+up to 10, the four jobs of an occasion whose sounding ends in symbol 13 of a 30 kHz slot ``n`` write their last
+weights before slot ``n + 2`` begins, so ``D`` = 2 holds. At 16 antennas ``C_job = 172 + C_jac``. A
 job that waits for its weight bank, or for the report writer to take the previous job's record, is longer by the
 wait.
 
