@@ -315,7 +315,9 @@ scoreboard then checks that all active ports presented it in the same cycle with
 compares all 64 antennas, and checks the presentation cycle against the later of the due cycle and the cycle
 after the previous vector's last take. The monitor also checks that ``tvalid`` never falls and the payload holds
 until each port's transfer, and that unused ports present nothing. A test fails when fewer than 100 DL vectors
-were compared, or when fewer than half of them (40% in ``trx_reset_hw``) are non-zero.
+were compared, or when fewer than half of them (40% in ``trx_reset_hw``) are non-zero. The UL beams of these
+tests are compared bit for bit as in the uplink testbench, but many of them come before the set is live in UL, so
+the uplink floor of live non-zero beams is not applied to them and the DL floor stands in its place.
 
 On ``s_dl`` the testbench checks that ``tready`` is low in every cycle that follows a cycle of the hold around a
 UL sounding symbol (128 cycles before it to 128 cycles after it), in reset, in the first cycle after a hardware

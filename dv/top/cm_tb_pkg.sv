@@ -245,6 +245,7 @@ package cm_tb_pkg;
     int compared_live_nonzero;
     bit zero_weights_allowed;  // the test also compares beats from before its first set or after a reset
     bit zero_weights_only;  // the subject of the test is the zero weights before the first set
+    bit dl_subject;  // a TRX64 downlink test, held to the non-zero floor of its DL vectors instead
     int mismatches;
     int unexpected;
     int egress_drops;  // predicted from the stall pattern
@@ -404,6 +405,9 @@ package cm_tb_pkg;
       int base = zero_weights_allowed ? compared_live : compared;
       $display("%s: %0d of %0d compared beats built from live weights, %0d of them non-zero", test_name,
                compared_live, compared, compared_live_nonzero);
+      // The UL beats of a downlink test are still compared bit for bit, but many come before the set is live in
+      // UL, so the floor is applied to the DL vectors by the DL scoreboard
+      if (dl_subject) return 1'b1;
       if (zero_weights_only) begin
         if (compared_live != 0) begin
           $error("%s: %0d beats were built from live weights in a zero-weight test", test_name, compared_live);

@@ -37,6 +37,7 @@ class cm_trx_env extends cm_sound_env;
     super.new(sys, ul, beam, apb_if, axi_if, 64, seed);
     dl = new(model);
     dl_scoreboard = new();
+    scoreboard.dl_subject = 1'b1;
     dl_driver = new(dl_in, sys);
     dl_monitor = new(dl_in, sys, dl);
     dl_out = new(dl_out_if, sys, rng, dl_scoreboard);
