@@ -5,8 +5,12 @@
 +incdir+dv/top
 +incdir+dv/top_trx
 dv/model/cm_model_pkg.sv
+dv/model/cm_jacobi_model.sv
+dv/model/cm_sound_pkg.sv
 dv/top/cm_tb_pkg.sv
 dv/top/cm_tb_test_pkg.sv
+dv/top_sound/cm_sound_test_pkg.sv
+dv/top/cm_ul_test_pkg.sv
 dv/top/cm_sys_if.sv
 dv/top/cm_ul_if.sv
 dv/top/cm_beam_if.sv

@@ -3,6 +3,7 @@ module tb_ul_trx;
   import cm_pkg::*;
   import cm_tb_pkg::*;
   import cm_tb_test_pkg::*;
+  import cm_ul_test_pkg::*;
 
   `include "cm_trx_harness.svh"
 
