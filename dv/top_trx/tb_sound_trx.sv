@@ -7,13 +7,10 @@ module tb_sound_trx;
 
   `include "cm_trx_harness.svh"
 
-  // The sounding tests time set completions on the sequencer port and place
-  // their resets by the averaging starts, as their own testbench does
+  // The averaging starts place the reset stimulus only, as in the uplink
+  // sounding testbench
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && dut.seq_ws_set_valid === 1'b1) observed_set_done.push_back(sys.cycle);
     if (sys.rst_n === 1'b1 && dut.seq_cov_avg_start === 1'b1) observed_avg_start.push_back(sys.cycle);
-    if (sys.rst_n === 1'b1 && dut.mac_cov_drain_valid === 1'b1 && dut.cov_mac_drain_ready !== 1'b1)
-      observed_drain_waits++;
   end
 
   a_dl_idle :
