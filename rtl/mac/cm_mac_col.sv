@@ -25,31 +25,21 @@ module cm_mac_col
     output logic [CPX_W-1:0] antenna_hold_s9
 );
 
-  localparam int unsigned TREE_IN = 16;  // rows padded with zeros in smaller builds
-  localparam int unsigned TERM_W = PROD_W + 1;
   localparam int unsigned SUM_W = COMBINE_ACC_W;
   localparam int unsigned ROUND_BASE = 12;
   localparam int unsigned CAL_FRAC = 14;
   localparam int unsigned CAL_W = PROD_W + 2;  // exact calibrated sum with its rounding
 
-  // LAYER TERMS
-  // Each term is conj(w) * s: re = m0 + m1, im = m2 - m3. One adder level only, because the products
-  // come from every row of the array.
-  logic signed [TREE_IN-1:0][TERM_W-1:0] term_re_s4;
-  logic signed [TREE_IN-1:0][TERM_W-1:0] term_im_s4;
+  // PRODUCT REGISTERS
+  // The products come from every row of the array, so they are registered before any adder.
+  logic [N_BEAM-1:0][3:0][PROD_W-1:0] prod_s4;
 
   always_ff @(posedge clk) begin
-    if (tree_en_s3) begin
-      term_re_s4 <= '0;
-      term_im_s4 <= '0;
-      for (int row = 0; row < N_BEAM; row++) begin
-        term_re_s4[row] <= TERM_W'($signed(prod_s3[row][0])) + TERM_W'($signed(prod_s3[row][1]));
-        term_im_s4[row] <= TERM_W'($signed(prod_s3[row][2])) - TERM_W'($signed(prod_s3[row][3]));
-      end
-    end
+    if (tree_en_s3) prod_s4 <= prod_s3;
   end
 
   // LAYER SUM WITH ROUNDING
+  // Each layer term is conj(w) * s: re = m0 + m1, im = m2 - m3.
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
   logic signed [SUM_W-1:0] sum_re_s5;
@@ -58,9 +48,9 @@ module cm_mac_col
   always_comb begin
     sum_re = SUM_W'(1) <<< (ROUND_BASE - 1 + int'(dl_shift_s4));
     sum_im = sum_re;
-    for (int row = 0; row < TREE_IN; row++) begin
-      sum_re = sum_re + SUM_W'($signed(term_re_s4[row]));
-      sum_im = sum_im + SUM_W'($signed(term_im_s4[row]));
+    for (int row = 0; row < N_BEAM; row++) begin
+      sum_re = sum_re + SUM_W'($signed(prod_s4[row][0])) + SUM_W'($signed(prod_s4[row][1]));
+      sum_im = sum_im + SUM_W'($signed(prod_s4[row][2])) - SUM_W'($signed(prod_s4[row][3]));
     end
   end
 
