@@ -65,6 +65,11 @@ the next enable and a remembered slot would make every occasion up to it look ol
   ``CLOSE_GUARD`` cycles of the next slot start, and a later beat is dropped.
 * A frame realignment abandons the open occasion and frees its bank.
 
+Only vectors that pass the ingress checks and reach the MAC array in a sounding symbol are accumulated, so a
+dropped vector adds nothing to its occasion. A slot whose sounding vectors are all dropped (for example, vectors
+that arrive after their symbol and fail the position check) gives no drain beat. It therefore opens no occasion
+and gives no job, report or weight set, and the covariance store raises no alarm for it.
+
 A closed occasion is offered to the job sequencer once none of its beats is left in the drain pipeline. When both
 banks are closed the older occasion is offered first. The sequencer takes the occasion, and the bank is released
 after the averaging pass of the last subband (``n_subband - 1``) has read it.
