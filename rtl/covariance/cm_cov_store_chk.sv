@@ -23,7 +23,10 @@ module cm_cov_store_chk
     input logic        seq_cov_avg_start,
     input logic        seq_cov_occ_take,
     input logic        cov_seq_occ_valid,
-    input logic        cov_seq_avg_done
+    input logic        cov_seq_avg_done,
+    input logic [ 1:0] bank_busy,               // taken by the sequencer
+    input logic [ 1:0] bank_accumulating,       // open, or closed and not yet taken
+    input logic        no_bank_alarm
 );
 
   // Parity of the drain words at issue and write-back, taken from the tags
@@ -79,6 +82,23 @@ module cm_cov_store_chk
   a_normalizer_alone :
   assert property (@(posedge clk) disable iff (!rst_n) nrm_cov_rd_valid |-> !pass_issue && !avg_write_valid);
 
+  // BANK LIFETIME
+  // A pass reads only a bank that the sequencer holds, so no new occasion can take it and clear its written
+  // flags under the pass. Drain reads and write-backs go only to the bank of an occasion still accumulating.
+  a_pass_bank_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_issue |-> bank_busy[pass_bank]);
+
+  a_drain_read_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_issue |-> bank_accumulating[drain_issue_bank]);
+
+  a_drain_write_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid_s3 |-> bank_accumulating[drain_write_bank]);
+
+  a_skip_only_without_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) no_bank_alarm |-> $past(
+      (bank_busy | bank_accumulating) == 2'b11
+  ));
+
   // QUEUE AND HANDSHAKES
   a_queue_packed :
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid[1] |-> queue_valid[0]);
@@ -100,4 +120,14 @@ module cm_cov_store_chk
 
 endmodule
 
-bind cm_cov_store cm_cov_store_chk #(.WORDS(WORDS)) u_cm_cov_store_chk (.*);
+bind cm_cov_store cm_cov_store_chk #(
+    .WORDS(WORDS)
+) u_cm_cov_store_chk (
+    .*,
+    .bank_busy({bank_state[1] == BANK_BUSY, bank_state[0] == BANK_BUSY}),
+    .bank_accumulating({
+      bank_state[1] == BANK_OPEN || bank_state[1] == BANK_CLOSED,
+      bank_state[0] == BANK_OPEN || bank_state[0] == BANK_CLOSED
+    }),
+    .no_bank_alarm(cov_ctl_alarm.no_bank)
+);
