@@ -2,9 +2,20 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through
-it. A second review of the plan added four cases. Every finding is listed below with the fix that the design
-carries and the test or run that covers it. Test names are those of the regression (``make test``) and of the
-proof target (``make formal``).
+it. A second review of the plan added four cases. Every finding up to S4 is listed below with the fix that the
+design carries and the test or run that covers it. Test names are those of the regression (``make test``) and of
+the proof target (``make formal``).
+
+A third review covered the changes since then: the TRX64 downlink (DL ingress, the hold around UL sounding, the
+precode mode, the DL direction of the weight store with its calibration tables, DL egress) and the report record
+that the selector now holds until the report writer takes it. It worked cases from the specification alone, and
+no simulation or proof was run for it. Its findings, S5 to S11, are open: the fix column gives the fix we propose
+and the last column the test that would cover it. It found no fault in the ``L_DL`` budget (a DL vector reaches
+the array at most 100 cycles after its take, which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
+DL credit handshake, a soft reset between a DL vector's take by the array and its presentation, the report writer
+stalled while two jobs finish, the report hand-off against the ``D`` = 2 deadline, calibration writes against a
+commit, or the release of an old bank against the next job's first write. A hardware reset of one domain alone
+cannot happen, because the block has one clock and one reset.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +118,113 @@ proof target (``make formal``).
      - A direction's pointers switch once the new slot has begun and no older vector of that direction is left
        in the ingress buffer or the array.
      - ``sound_every_slot_ul16``, ``sound_every_slot_ul64``, ``weights_*``
+   * - S5
+     - TRX64 at 30 kHz, ``DL_ADVANCE`` 2, ``D`` = 2, 10 sweeps, four subbands, sounding in symbol 13 of every slot.
+       The occasion of slot n closes 2,048 cycles after the UL boundary into slot n+1, and its set completes about
+       165,000 cycles after that boundary (162,931 measured from the close). The DL boundary into n+2 comes
+       184,320 - 2 x 13,152 = 158,016 cycles after it, so the set goes live for UL at n+2 and for DL at n+3, with
+       a ``deadline`` alarm. The next set's first job asks for its bank about 40,000 cycles after its own close
+       but waits for that DL activation, completes about 122,000 cycles after it and misses both boundaries of
+       n+3. From then on every set goes live one slot late in both directions. At 8 sweeps the same happens from
+       ``DL_ADVANCE`` 4 (about 133,100 cycles against 131,712). The selector section states that ``D`` = 2 holds
+       at every sweep count up to 10, and the list of combinations that meet the DL deadline is not in the
+       specification.
+     - high
+     - Open: list the combinations that meet the DL deadline in the specification. With sounding in symbol 13 at
+       30 kHz and ``D`` = 2 they allow ``DL_ADVANCE`` up to 1 at 10 sweeps, 2 at 9 and 3 at 8. Restate the
+       selector section's claim for UL alone and say that a combination outside the list goes live one slot late
+       in both directions. A third bank per subband would stop a DL-late set from delaying the next set in UL,
+       and we do not propose it because of its flop count.
+     - None yet. A TRX64 test with every-slot sounding in symbol 13, ``DL_ADVANCE`` 2 and 10 sweeps, whose
+       activation slots and ``deadline`` count are checked against a sounding model that judges deadlines at the
+       DL boundary, and one at a listed combination that must go live on time in both directions.
+   * - S6
+     - TRX64 at 273 PRBs, ``DL_ADVANCE`` 0. Symbol 13 of slot g-1 is DL with traffic at the contract rate, and a commit
+       taken at the boundary B into slot g turns symbol 0 of slot g from UL data into UL sounding. At B - 128 the lead
+       is looked up in the old table, so ``s_dl`` keeps taking vectors until the published type raises the hold at B. A
+       DL source that spends its burst allowance at the end of its symbol leaves up to 8 DL vectors waiting when the
+       first sounding vector is offered at B + 6. The UL source sends the symbol at one vector every 4 cycles after a
+       16-vector burst, so a UL vector is offered at every operation boundary and the DL vectors reach the array only
+       when that backlog drains, about 13,100 cycles after B. They leave egress about 13,000 cycles after their due
+       cycle, with no alarm. The DL input section states that no taken DL vector waits behind a covariance update, and
+       the DL output section allows a late vector only when a contract was broken, but both contracts were kept. An
+       early or late frame pulse whose frame starts with a sounding symbol does the same.
+     - medium
+     - Open: while a commit request is pending with ``DL_ADVANCE`` 0, look up the lead in the shadow table as well,
+       and count a ``SYMTAB`` write made in the last 131 cycles before the boundary into the next commit. For a
+       realignment, have DL egress drop a vector that arrives after its due cycle and count it with
+       ``dl_egress_drop``, so that nothing is sent in the wrong air symbol, and add the case to the DL errors
+       table.
+     - None yet. A TRX64 test at ``DL_ADVANCE`` 0 that commits a sounding symbol 0 behind a DL symbol with
+       traffic, and one with an early pulse into a sounding symbol 0, each checking every DL vector's presentation
+       cycle or drop count against the model.
+   * - S7
+     - TRX64 at 30 kHz, 273 PRBs, ``DL_ADVANCE`` 2, UL sounding in symbol 13 of slot m (cycles S to E) and a DL
+       slot m+1. The DL boundary into m+1 falls at the start of UL symbol 12, so DL symbol 0 (long) runs from
+       S - 13,152 to S + 192 and DL symbol 1 from S + 192 to E + 192. ``s_dl_tready`` is low from S - 127 to
+       E + 128. DL symbol 1 can take vectors only in its last 63 cycles, at most 32 of its 3,276. DL symbol 0 has
+       13,025 cycles of input, in which the DL contract allows at most 3,273 vectors. Both symbols lose vectors in
+       every sounding slot, with ``dl_tag_error`` and ``dl_underrun``. With ``DL_ADVANCE`` 3 the earlier symbol
+       has 12,833 cycles and loses at least 51. The DL input section says only that DL input stops for a little
+       over one symbol, and nothing tells software which DL symbols a sounding symbol removes or shortens.
+     - medium
+     - Open: state in the DL input section, for each ``DL_ADVANCE`` and spacing, which DL symbols a sounding
+       symbol removes and which it leaves with fewer than the 13,040 input cycles that a 273-PRB symbol needs
+       under the DL contract, and require that those symbols be typed ``SYM_IDLE`` or carry fewer PRBs.
+     - None yet. ``trx_switch_hold`` extended with ``DL_ADVANCE`` 2, sounding in symbol 13 and a full 273-PRB DL
+       slot after it, checking the vectors taken in each DL symbol and the DL alarm counts against the model.
+   * - S8
+     - A ``CTRL.SOFT_RESET`` write with its access phase in cycle a raises ``ctl_all_soft_reset`` from a + 1.
+       ``s_dl_tready`` in a + 1 follows cycle a, when the soft reset was still low, so it is high, and the DL
+       ingress section states that a beat taken then is lost without an alarm. The DL source waits for ``tready``
+       and counts that beat as delivered. On the UL ports the handshake rule also keeps ``s_ul_tready`` high in
+       a + 1, while the UL soft reset paragraph says that ``tready`` is low on every port while the soft reset is
+       high, so the two rules disagree. The Clock and reset section requires that no port accepts a transfer
+       while the logic behind it is in reset.
+     - medium
+     - Open: the control unit gives both ingress units the decoded ``CTRL.SOFT_RESET`` write in its access phase,
+       so that every ``tready`` flop is low from cycle a + 1, and the UL handshake rule is corrected to match.
+     - None yet. ``trx_reset_soft`` and ``reset_soft_traffic`` with a beat offered on ``s_dl`` and on every UL
+       port in the cycle after the write's access phase, checking that none is taken.
+   * - S9
+     - Both egress units compare 16-bit cycle numbers, and neither section says how a due cycle is compared once a
+       beat has waited more than 2^15 cycles. A stall of 40,000 cycles on ``m_dl`` port 2 starting in cycle s
+       leaves 130 vectors held, the head due about s. When the stall ends, (now - due) mod 2^16 is 40,000, which
+       the rule that the timing section uses for slot numbers reads as 25,536 cycles in the future. The head then
+       waits that long with nothing presented while every arriving vector is dropped. Another reading presents it
+       at once. The beam port has the same gap.
+     - medium
+     - Open: keep a due pointer in each playout buffer that passes an entry in the cycle its due cycle is reached.
+       At most one vector is taken a cycle, so the pointer moves at most one entry a cycle. An entry behind the
+       pointer is due whatever the stall length, and the egress section states this.
+     - None yet. ``tb_dl_egress`` and the UL egress unit test with a 40,000-cycle stall, checking that the
+       backlog leaves one beat a cycle as soon as the stall ends.
+   * - S10
+     - TRX64, ``DL_ADVANCE`` 2, a complete set due at slot g, and a soft reset whose first cycle carries the DL
+       boundary pulse of g. The weights section says that a soft reset abandons a set not yet live in any
+       direction and frees its banks, and that the set goes live for DL at that pulse, without an order between
+       the two. If both are applied, the DL pointer names the abandoned set's bank and the UL pointer does not,
+       the pointers never agree again and ``ws_seq_bank_free`` stays low for every later job, which is the
+       deadlock of R7. The catch-up rule, live in the other direction in the first cycle, gives a third outcome.
+     - medium
+     - Open: state that the activation of a boundary pulse in the first cycle of a soft reset is taken first and
+       the catch-up then makes the set live in both directions. Let the ``trx`` formal task assert the soft reset
+       and both pulses in one cycle.
+     - None yet. ``weights_trx64`` with a soft reset whose first cycle carries the DL pulse of the go-live slot,
+       and one with the UL pulse, each followed by an occasion that must go live on time in both directions.
+   * - S11
+     - Requests that meet with no outcome or order given. Nothing in the selector or sequencer sections stops a
+       job that is running when ``CTRL.ENABLE`` is cleared, so its report can be written while software rewrites
+       ``RING_BASE`` and ``RING_SIZE``, which is allowed while disabled. A ``RING_SIZE`` write can then clear
+       ``RING_WR_PTR`` in the cycle in which a write response advances it, and the burst may go to either ring.
+       A ``RING_RD_PTR`` write can fall on the cycle in which the writer decides whether the ring is full. An
+       ``ANT64`` write while disabled can meet a vector that DL egress still presents on ports 2 and 3 under a
+       stall, and the egress section says both that those ports then present nothing and that ``tvalid`` stays
+       high until the beat is taken.
+     - low
+     - Open: refuse a ring register write with ``PSLVERR`` while a record is held or a burst is outstanding,
+       decide fullness with ``RING_RD_PTR`` as it was at the start of the cycle, and have DL egress keep the
+       ``ant64`` of each vector with it, so that a presented beat is always completed.
+     - None yet. A register test that clears ``CTRL.ENABLE`` during a job and rewrites the ring, a ring-full test
+       that moves ``RING_RD_PTR`` on the decision cycle, and ``tb_dl_egress`` with an ``ANT64`` write during a
+       port 2 stall.
