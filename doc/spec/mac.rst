@@ -349,8 +349,8 @@ on I and Q separately, with these rules:
 * ``dl_shift`` (0 to 7) comes from the vector's epoch.
 
 Cell (``l``, ``c``) multiplies layer ``l`` by the conjugate weight of antenna ``c`` in the first cycle and of
-antenna ``N_ANT/2+c`` in the second, with the same multiplier mode as combine. Each column registers the 16 layer
-terms of its cell column, adds them with the rounding constant, shifts and saturates, and multiplies by the
+antenna ``N_ANT/2+c`` in the second, with the same multiplier mode as combine. Each column registers the real
+products of its 16 layer terms, adds them with the rounding constant in the next stage, shifts and saturates, and multiplies by the
 calibration factor of its antenna, so the array holds 32 calibration multipliers in the 64-antenna builds. The
 factors wait beside the sums for 5 cycles. The first half's antennas are held until the second half is done, and
 the beat carries all ``N_ANT`` antennas.
@@ -370,35 +370,32 @@ Timing
 ~~~~~~
 
 Every stage of the trees holds one level of adders or one multi-operand sum from registers, and the stage that
-reads the products of the cells holds at most one adder. We synthesized the units at the 64-antenna sizes at the
-slow corner (ASAP7 RVT SS, 2.713 ns) with the unit rule of the synthesis makefile, for example
-``make build/synth/ul64/cm_mac_col/netlist.v``. The whole array was not synthesized in one run.
+reads the products of the cells holds at most one adder. Each unit is synthesized alone at the 64-antenna sizes at
+the slow corner (ASAP7 RVT SS, 2.713 ns) and its written netlist is timed alone, for example
+``make build/synth/ul64/cm_mac_col/sta.rpt``. The figures below are those of that report.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Worst slack, netlist
-     - Worst slack, estimate
+     - Worst setup slack
    * - ``cm_mac_row``
-     - 20,669
-     - -19.8 ps (second tree level)
-     - +13 ps
+     - 20,633
+     - +257.1 ps (first tree level)
    * - ``cm_mac_col``
-     - 9,888
-     - -44.2 ps (layer terms from the unit inputs, calibration product)
-     - +57 ps
-   * - ``cm_mac_cell``
-     - 4,043
-     - -120.5 ps (from the unit inputs)
-     - +6 ps
-   * - ``cm_mac_sched``
-     - 233
-     - +645 ps
-     - +588 ps
+     - 11,766
+     - +312.5 ps (calibration product)
+   * - ``cm_mac_cell`` (15, 31)
+     - 4,078
+     - +225.0 ps (accumulator step)
+   * - ``cm_mac_cell`` (15, 0), diagonal
+     - 4,466
+     - +218.2 ps (covariance products)
+   * - ``cm_mac_array`` shell
+     - 619,735
+     - +298.8 ps
 
-The unit inputs carry 30% of the period as input delay, although in the array the products and operands come
-straight from registers, so the paths from the inputs are pessimistic in the netlist figure. The second level of
-the row tree and the calibration product are register to register and still miss in the netlist by 20 and 43 ps.
+The unit inputs carry 30% of the period as input delay. In the array the operands come from the shell's broadcast
+registers and the weight store's output registers, so the budget stands for that fan-out tree and its wires.
 
