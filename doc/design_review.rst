@@ -182,10 +182,14 @@ cannot happen, because the block has one clock and one reset.
        high, so the two rules disagree. The Clock and reset section requires that no port accepts a transfer
        while the logic behind it is in reset.
      - medium
-     - Open: the control unit gives both ingress units the decoded ``CTRL.SOFT_RESET`` write in its access phase,
-       so that every ``tready`` flop is low from cycle a + 1, and the UL handshake rule is corrected to match.
-     - None yet. ``trx_reset_soft`` and ``reset_soft_traffic`` with a beat offered on ``s_dl`` and on every UL
-       port in the cycle after the write's access phase, checking that none is taken.
+     - The control unit passes the decoded ``CTRL.SOFT_RESET`` write to both ingress units in its access phase
+       (``ctl_ing_soft_request``), so ``s_ul_tready`` and ``s_dl_tready`` are low from cycle a + 1. The UL and DL
+       handshake rules and the soft reset paragraph of the registers section say so, and the ingress checkers
+       assert it.
+     - ``ingress_*`` and ``dl_ingress_*`` (a beat on every active port and on ``s_dl`` in the first soft reset
+       cycle, not taken, and ``tready`` against the model in every cycle), ``control_*`` (the request in exactly
+       the access phase of a write that starts a soft reset). The top-level tests were run unchanged and do not
+       offer a beat in that cycle.
    * - S9
      - Both egress units compare 16-bit cycle numbers, and neither section says how a due cycle is compared once a
        beat has waited more than 2^15 cycles. A stall of 40,000 cycles on ``m_dl`` port 2 starting in cycle s

@@ -63,7 +63,8 @@ assertion takes effect at once and its release is synchronized inside the block 
 output is at its reset value while the internal reset is asserted. No port accepts a transfer while the logic
 behind it is in reset: every ``tready`` is low and ``pready`` is low during reset (APB accesses wait). The soft
 reset in the control register is the other reset. It is described with the registers and keeps the register
-contents.
+contents. Every ``s_ul_tready`` and ``s_dl_tready`` is low from the cycle after the access phase of the write that
+starts it until the first cycle after it ends.
 
 Top-level ports
 ---------------

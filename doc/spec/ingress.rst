@@ -90,13 +90,17 @@ Ports
      - 1
      - soft reset seen and nothing left in flight
 
-The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset`` and ``ctl_all_static``.
+The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset``, ``ctl_ing_soft_request`` and
+``ctl_all_static``. ``ctl_ing_soft_request`` is high in the access phase cycle of the ``CTRL.SOFT_RESET`` write that
+starts a soft reset, the cycle before ``ctl_all_soft_reset`` rises.
 
 Port handshake
 ~~~~~~~~~~~~~~
 
 ``s_ul_tready`` is a flop. It is high in every cycle that follows a cycle with ``ctl_all_enable`` high and
-``ctl_all_soft_reset`` low, and it is low during and in the first cycle after a hardware reset. The upstream is
+``ctl_all_soft_reset`` and ``ctl_ing_soft_request`` low, and it is low during and in the first cycle after a
+hardware reset. It is therefore low from the first cycle of a soft reset to the first cycle after it, and no
+beat is taken while the unit is in reset. The upstream is
 never stalled, so a source that sees ``tready`` low must treat the beat as lost. Every beat taken on every active
 port goes into that port's own deskew FIFO.
 
@@ -329,7 +333,9 @@ is cleared by hardware reset, so it equals the UL stamp of the same cycle and eg
      - 1
      - soft reset seen and nothing left in flight
 
-The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset`` and ``ctl_all_static``.
+The unit also has ``clk``, ``rst_n``, ``ctl_all_enable``, ``ctl_all_soft_reset``, ``ctl_ing_soft_request`` and
+``ctl_all_static``. ``ctl_ing_soft_request`` is high in the access phase cycle of the ``CTRL.SOFT_RESET`` write that
+starts a soft reset, the cycle before ``ctl_all_soft_reset`` rises.
 
 DL handshake
 ~~~~~~~~~~~~
@@ -337,10 +343,10 @@ DL handshake
 The unit has 8 places. A vector takes a place in the cycle its beat is taken and gives it back in the cycle the
 MAC array takes it, or, if it fails a tag check, in the second cycle after its beat was taken. ``s_dl_tready`` is
 a flop. It is high in cycle ``c + 1`` exactly when, in cycle ``c``, the hardware reset was released,
-``ctl_all_enable`` was high, ``ctl_all_soft_reset`` and ``tim_ing_dl_hold`` were low, and fewer than 8 places were
-taken at the end of that cycle. It is therefore low during hardware reset and in the first cycle after it, while
-the block is disabled, from the second cycle of a soft reset and in the first cycle after it, and in every cycle
-that follows a cycle of the hold.
+``ctl_all_enable`` was high, ``ctl_all_soft_reset``, ``ctl_ing_soft_request`` and ``tim_ing_dl_hold`` were low,
+and fewer than 8 places were taken at the end of that cycle. It is therefore low during hardware reset and in the
+first cycle after it, while the block is disabled, from the first cycle of a soft reset to the first cycle after
+it, and in every cycle that follows a cycle of the hold.
 
 The hold window around a UL sounding symbol is given in the timing section. A DL vector that was taken before the
 hold reaches the array long before the first sounding vector, and the last sounding operation ends before DL input
@@ -408,12 +414,12 @@ DL soft reset and hardware reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``ctl_all_soft_reset`` is high the check state, the places and the buffer are emptied and
-``dl_mac_vec_valid`` is low. A beat taken in the first cycle of a soft reset is lost, and so are every vector
-taken before it that has not reached the array and every alarm pulse due after that first cycle. ``ing_ctl_dl_quiet`` rises in the second cycle of the soft reset and stays high until it ends. The first beat
+``dl_mac_vec_valid`` is low. No beat is taken during a soft reset. Every vector taken before it that has not
+reached the array is lost, and so is every alarm pulse due after its first cycle. ``ing_ctl_dl_quiet`` rises in the second cycle of the soft reset and stays high until it ends. The first beat
 taken after a soft reset or a hardware reset starts a new symbol at the check.
 
 The unit test ``tb_dl_ingress`` (``make test-dl_ingress_seed_one`` and the other ``dl_ingress_*`` targets) checks
 ``s_dl_tready`` in every cycle, every offer and hand-off, and every alarm on its exact cycle against a model of
 these rules. It covers every tag error kind, a range error, symbols that end short by vector and by timer, the
 hold, a slow and a stalled array, a disabled window, a realignment, a soft and a hardware reset in mid-traffic,
-and a beat presented in the first cycle after each reset.
+a beat presented in the first cycle of the soft reset, and a beat presented in the first cycle after each reset.

@@ -299,7 +299,9 @@ Soft reset
 
 A write of 1 to ``CTRL.SOFT_RESET`` in access phase cycle ``a`` asserts ``ctl_all_soft_reset`` from cycle ``a + 1``.
 Each unit then drops its work, holds its input ``tready`` low, completes what it has already offered on an output,
-and raises its quiet signal. ``ctl_all_soft_reset`` stays high for at least 4 cycles. It falls after the first
+and raises its quiet signal. The ingress units also see the write itself in cycle ``a`` (``ctl_ing_soft_request``),
+so ``s_ul_tready`` and ``s_dl_tready`` are already low in cycle ``a + 1`` and no beat is taken in any cycle of the
+soft reset. ``ctl_all_soft_reset`` stays high for at least 4 cycles. It falls after the first
 cycle ``c >= a + 4`` for which every quiet input was high in cycle ``c - 1``, so the earliest it reads 0 again is in
 cycle ``a + 5``. The registers, the alarms, the counters and a pending commit request are kept, and APB accesses
 complete normally during a soft reset.

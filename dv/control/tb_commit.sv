@@ -58,6 +58,7 @@ module tb_commit;
       .apb_pslverr         (pslverr),
       .ctl_all_enable      (enable),
       .ctl_all_soft_reset  (soft_reset),
+      .ctl_ing_soft_request(),
       .ctl_all_static      (static_cfg),
       .all_ctl_quiet       (tim_quiet),
       .all_ctl_alarm       (tim_alarm),

@@ -27,6 +27,7 @@ module tb_control;
   logic [31:0] prdata;
   logic pslverr;
   logic enable, soft_reset;
+  logic soft_request;
   cm_static_cfg_t static_cfg;
   logic [N_QUIET-1:0] quiet;
   cm_alarm_t [N_ALARM_SRC-1:0] alarm;
@@ -69,6 +70,7 @@ module tb_control;
       .apb_pslverr         (pslverr),
       .ctl_all_enable      (enable),
       .ctl_all_soft_reset  (soft_reset),
+      .ctl_ing_soft_request(soft_request),
       .ctl_all_static      (static_cfg),
       .all_ctl_quiet       (quiet),
       .all_ctl_alarm       (alarm),
@@ -142,6 +144,7 @@ module tb_control;
   int            accesses;
   int            slverrs;
   int            races;
+  int            soft_requests;
 
   task automatic fail(string what);
     errors++;
@@ -273,6 +276,7 @@ module tb_control;
     int        offset;
     bit        next_soft;
     bit        next_irq;
+    bit        soft_request_expected;
 
     if (checking && rst_n) begin
       // OUTPUTS OF THIS CYCLE
@@ -317,6 +321,7 @@ module tb_control;
       for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
       next_status = m_status;
       next_soft   = m_soft;
+      soft_request_expected = 0;
       if (psel && penable) begin
         accesses++;
         offset  = int'(paddr);
@@ -339,6 +344,7 @@ module tb_control;
               if (data_masked[1] && !m_soft) begin
                 next_soft = 1;
                 m_soft_start = cycle;
+                soft_request_expected = 1;
               end
             end
             'h00C: begin
@@ -390,6 +396,11 @@ module tb_control;
           endcase
         end
       end
+
+      // The ingress request comes in the access phase of the write that starts a soft reset
+      if (soft_request !== soft_request_expected)
+        fail($sformatf("soft reset request %0b, expected %0b", soft_request, soft_request_expected));
+      if (soft_request_expected) soft_requests++;
 
       // HARDWARE EVENTS OF THIS CYCLE (the hardware update wins)
       // commit: a request written in the cycle of done stays set
@@ -543,6 +554,7 @@ module tb_control;
     accesses    = 0;
     slverrs     = 0;
     races       = 0;
+    soft_requests = 0;
     psel        = 1'b0;
     penable     = 1'b0;
     pwrite      = 1'b0;
@@ -809,6 +821,7 @@ module tb_control;
     // -------------------------------------------------------------------------
     idle(4);
     if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
+    if (soft_requests < 2) fail($sformatf("only %0d soft reset requests seen", soft_requests));
     $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
              N_ANT, TRX_EN, accesses, slverrs, races, errors);
     if (errors != 0 || accesses == 0) begin

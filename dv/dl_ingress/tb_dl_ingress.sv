@@ -61,6 +61,7 @@ module tb_dl_ingress;
   logic                                       rst_n;
   logic                                       ctl_all_enable;
   logic                                       ctl_all_soft_reset;
+  logic                                       ctl_ing_soft_request;
   cm_static_cfg_t                             ctl_all_static;
   logic                                       s_dl_tvalid;
   logic                                       s_dl_tready;
@@ -92,6 +93,7 @@ module tb_dl_ingress;
       .rst_n                (rst_n),
       .ctl_all_enable       (ctl_all_enable),
       .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ing_soft_request (ctl_ing_soft_request),
       .ctl_all_static       (ctl_all_static),
       .s_dl_tvalid          (s_dl_tvalid),
       .s_dl_tready          (s_dl_tready),
@@ -205,6 +207,7 @@ module tb_dl_ingress;
   int unsigned offer_checks = 0;
   int unsigned tready_checks = 0;
   int unsigned first_cycle_probes = 0;
+  int unsigned request_probes = 0;
   int unsigned full_cycles = 0;  // tready low only for lack of room
   int unsigned hold_cycles = 0;
   int unsigned model_tag_errors = 0;
@@ -449,6 +452,14 @@ module tb_dl_ingress;
   // DRIVERS AND MONITORS
   // ---------------------------------------------------------------------------
   task automatic drive_source();
+    // A beat stays presented from the first soft reset cycle until it is taken
+    if (presented == null && cycle == SOFT_RESET_START) begin
+      presented = new(next_id++);
+      presented.tag.slot = SLOT_W'((symbol_of_cycle(cycle) / 14) % 20);
+      presented.tag.symbol = SYMBOL_W'(symbol_of_cycle(cycle) % 14);
+      presented.last = 1'b0;
+      for (int word = 0; word < LAYER_W / 32; word++) presented.data[word*32+:32] = $urandom();
+    end
     if (presented == null && source_queue.size() != 0) begin
       beat_item head;
       longint   ready_at;
@@ -495,6 +506,11 @@ module tb_dl_ingress;
     if (s_dl_tready !== tready_model)
       fail($sformatf("tready %b, model %b", s_dl_tready, tready_model));
     tready_checks++;
+    if (cycle == SOFT_RESET_START) begin
+      if (!s_dl_tvalid) fail("no beat offered in the first soft reset cycle");
+      else if (s_dl_tready) fail("beat taken in the first soft reset cycle");
+      else request_probes++;
+    end
     if (cycle == SOFT_RESET_END + 1 || cycle == HARD_RESET_END + 1) begin
       if (!s_dl_tvalid) fail("no beat offered in the first cycle after a reset");
       else first_cycle_probes++;
@@ -566,8 +582,10 @@ module tb_dl_ingress;
     end else if (rst_n) begin
       places_used = places_used + (take ? 1 : 0) - releases - (hand_off ? 1 : 0);
       if (places_used < 0 || places_used > int'(PLACES)) fail("model places out of range");
-      tready_model = ctl_all_enable && !tim_ing_dl_hold && places_used < int'(PLACES);
-      if (ctl_all_enable && !tim_ing_dl_hold && !tready_model) full_cycles++;
+      tready_model = ctl_all_enable && !ctl_ing_soft_request && !tim_ing_dl_hold &&
+          places_used < int'(PLACES);
+      if (ctl_all_enable && !ctl_ing_soft_request && !tim_ing_dl_hold && !tready_model)
+        full_cycles++;
       if (tim_ing_dl_hold) hold_cycles++;
     end else begin
       tready_model = 1'b0;
@@ -596,6 +614,7 @@ module tb_dl_ingress;
     rst_n = 1'b0;
     ctl_all_enable = 1'b0;
     ctl_all_soft_reset = 1'b0;
+    ctl_ing_soft_request = 1'b0;
     ctl_all_static = '0;
     ctl_all_static.ant64 = 1'b1;
     ctl_all_static.n_prb = 9'(N_PRB);
@@ -621,6 +640,7 @@ module tb_dl_ingress;
       if (cycle == 5) rst_n = 1'b1;
       if (cycle == 10) ctl_all_enable = 1'b1;
       ctl_all_enable = cycle >= 10 && !(cycle >= DISABLE_START && cycle <= DISABLE_END);
+      ctl_ing_soft_request = cycle == SOFT_RESET_START - 1;
       ctl_all_soft_reset = cycle >= SOFT_RESET_START && cycle <= SOFT_RESET_END;
       tim_ing_dl_hold = (cycle >= HOLD_START && cycle <= HOLD_END) ||
           (cycle >= HOLD2_START && cycle <= HOLD2_END);
@@ -671,6 +691,7 @@ module tb_dl_ingress;
     if (full_cycles == 0) fail("tready never fell for lack of room");
     if (hold_cycles == 0) fail("hold never exercised");
     if (first_cycle_probes != 2) fail("first cycle after a reset not probed twice");
+    if (request_probes != 1) fail("first soft reset cycle not probed");
     if (realign_cycle < 0) fail("realignment never driven");
 
     $display(

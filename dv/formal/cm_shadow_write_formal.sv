@@ -63,6 +63,7 @@ module cm_shadow_write_formal
       .apb_pslverr         (),
       .ctl_all_enable      (),
       .ctl_all_soft_reset  (),
+      .ctl_ing_soft_request(),
       .ctl_all_static      (),
       .all_ctl_quiet       (all_ctl_quiet),
       .all_ctl_alarm       (all_ctl_alarm),

@@ -91,6 +91,7 @@ module tb_ingress;
   logic rst_n;
   logic ctl_all_enable;
   logic ctl_all_soft_reset;
+  logic ctl_ing_soft_request;
   cm_static_cfg_t ctl_all_static;
   logic [N_PORT-1:0] s_ul_tvalid;
   logic [N_PORT-1:0] s_ul_tready;
@@ -120,6 +121,7 @@ module tb_ingress;
       .rst_n                (rst_n),
       .ctl_all_enable       (ctl_all_enable),
       .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ing_soft_request (ctl_ing_soft_request),
       .ctl_all_static       (ctl_all_static),
       .s_ul_tvalid          (s_ul_tvalid),
       .s_ul_tready          (s_ul_tready),
@@ -243,6 +245,7 @@ module tb_ingress;
   int unsigned offer_checks = 0;
   int unsigned vector_checks = 0;
   int unsigned realign_count = 0;
+  int unsigned request_probes = 0;
   longint realign_cycles[$];
   longint max_take_latency = 0;
   int unsigned error_counts[string];
@@ -651,6 +654,15 @@ module tb_ingress;
         continue;
       end
 
+      // A beat on every port in the first cycle of the soft reset must not be taken
+      if (cycle == SOFT_RESET_START) begin
+        s_ul_tvalid[port] = 1'b1;
+        for (int word = 0; word < BEAT_W / 32; word++) s_ul_tdata[port][word*32+:32] = $urandom();
+        s_ul_tuser[port] = TAG_W'($urandom());
+        if (s_ul_tready[port]) fail($sformatf("port %0d ready in the first soft reset cycle", port));
+        else request_probes++;
+      end
+
       if (port_queue[port].size() == 0) continue;
       if (port_queue[port][0].port_time[port] < cycle) begin
         fail($sformatf("testbench missed a beat time on port %0d", port));
@@ -788,7 +800,7 @@ module tb_ingress;
       fail($sformatf("quiet is %b", ing_ctl_quiet));
     if (rst_n && ctl_all_soft_reset && soft_reset_previous && ing_mac_vec_valid)
       fail("vector offered during soft reset");
-    tready_model = rst_n && ctl_all_enable && !ctl_all_soft_reset;
+    tready_model = rst_n && ctl_all_enable && !ctl_all_soft_reset && !ctl_ing_soft_request;
     soft_reset_previous = rst_n && ctl_all_soft_reset;
 
     if (rst_n) begin
@@ -808,6 +820,7 @@ module tb_ingress;
     rst_n = 1'b0;
     ctl_all_enable = 1'b0;
     ctl_all_soft_reset = 1'b0;
+    ctl_ing_soft_request = 1'b0;
     ctl_all_static = '0;
     ctl_all_static.ant64 = !ant32;
     ctl_all_static.n_prb = 9'(N_PRB);
@@ -833,6 +846,8 @@ module tb_ingress;
       if (cycle == 10) ctl_all_enable = 1'b1;
 
       // Resets in mid-traffic, each ending so the next symbol can start at once
+      // The register write is in its access phase in the cycle before the soft reset
+      ctl_ing_soft_request = cycle == SOFT_RESET_START - 1;
       ctl_all_soft_reset = cycle >= SOFT_RESET_START && cycle <= SOFT_RESET_END;
       if (cycle == SOFT_RESET_START) model_reset();
       if (cycle == HARD_RESET_START) begin
@@ -875,6 +890,8 @@ module tb_ingress;
     if (model_overrun == 0) fail("overrun never exercised");
     if (latency_checks == 0 || offer_checks == 0) fail("latency never checked");
     if (realign_count != 2) fail($sformatf("%0d realignments driven, 2 planned", realign_count));
+    if (request_probes != active_ports)
+      fail($sformatf("%0d ports probed in the first soft reset cycle", request_probes));
 
     $display("ingress N_ANT=%0d ports=%0d: %0d vectors planned, %0d taken by the MAC stand-in",
              N_ANT, active_ports, next_id, vectors_out);

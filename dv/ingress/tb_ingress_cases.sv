@@ -34,6 +34,7 @@ module tb_ingress_cases;
   logic                                        rst_n;
   logic                                        ctl_all_enable;
   logic                                        ctl_all_soft_reset;
+  logic                                        ctl_ing_soft_request;
   cm_static_cfg_t                              ctl_all_static;
   logic           [    N_PORT-1:0]             s_ul_tvalid;
   logic           [    N_PORT-1:0]             s_ul_tready;
@@ -63,6 +64,7 @@ module tb_ingress_cases;
       .rst_n                (rst_n),
       .ctl_all_enable       (ctl_all_enable),
       .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ing_soft_request (ctl_ing_soft_request),
       .ctl_all_static       (ctl_all_static),
       .s_ul_tvalid          (s_ul_tvalid),
       .s_ul_tready          (s_ul_tready),
@@ -291,7 +293,10 @@ module tb_ingress_cases;
     repeat (2) @(negedge clk);
 
     if (item.soft_reset != 0) begin
-      ctl_all_soft_reset = 1'b1;
+      ctl_ing_soft_request = 1'b1;
+      @(negedge clk);
+      ctl_ing_soft_request = 1'b0;
+      ctl_all_soft_reset   = 1'b1;
       repeat (item.soft_reset) @(negedge clk);
       ctl_all_soft_reset = 1'b0;
       @(negedge clk);
@@ -331,6 +336,7 @@ module tb_ingress_cases;
     rst_n = 1'b0;
     ctl_all_enable = 1'b1;
     ctl_all_soft_reset = 1'b0;
+    ctl_ing_soft_request = 1'b0;
     ctl_all_static = '0;
     ctl_all_static.ant64 = 1'b1;
     ctl_all_static.n_prb = 9'(N_PRB);

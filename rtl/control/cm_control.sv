@@ -24,6 +24,7 @@ module cm_control
     // to every unit
     output logic ctl_all_enable,
     output logic ctl_all_soft_reset,
+    output logic ctl_ing_soft_request,
     output cm_static_cfg_t ctl_all_static,
     input logic [N_QUIET-1:0] all_ctl_quiet,
     input cm_alarm_t [N_ALARM_SRC-1:0] all_ctl_alarm,
@@ -576,6 +577,10 @@ module cm_control
   // ---------------------------------------------------------------------------
   assign ctl_all_enable = enable_q;
   assign ctl_all_soft_reset = soft_reset_q;
+
+  // The ingress ports see the write in its access phase, so their tready is already low in the
+  // first cycle of the soft reset.
+  assign ctl_ing_soft_request = soft_reset_start;
   assign ctl_all_static = '{
           ant64: ant64_q,
           n_prb: n_prb_q,

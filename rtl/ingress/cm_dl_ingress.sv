@@ -11,6 +11,7 @@ module cm_dl_ingress
     input logic           rst_n,
     input logic           ctl_all_enable,
     input logic           ctl_all_soft_reset,
+    input logic           ctl_ing_soft_request,
     input cm_static_cfg_t ctl_all_static,
 
     // DL port
@@ -107,7 +108,7 @@ module cm_dl_ingress
       s_dl_tready  <= 1'b0;
     end else begin
       credits_used <= credits_used_next;
-      s_dl_tready  <= ctl_all_enable && !tim_ing_dl_hold &&
+      s_dl_tready  <= ctl_all_enable && !ctl_ing_soft_request && !tim_ing_dl_hold &&
           credits_used_next < CREDIT_W'(BUFFER_DEPTH);
     end
   end

@@ -10,6 +10,7 @@ module cm_dl_ingress_chk
     input logic                        rst_n,
     input logic                        ctl_all_enable,
     input logic                        ctl_all_soft_reset,
+    input logic                        ctl_ing_soft_request,
     input logic                        soft_reset_s1,
     input logic                        tim_ing_dl_hold,
     input logic                        s_dl_tvalid,
@@ -44,7 +45,8 @@ module cm_dl_ingress_chk
 
   a_tready_low_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !ctl_all_enable || ctl_all_soft_reset || tim_ing_dl_hold |=> !s_dl_tready);
+    !ctl_all_enable || ctl_all_soft_reset || ctl_ing_soft_request || tim_ing_dl_hold |=>
+        !s_dl_tready);
 
   a_tready_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,7 @@ module cm_ingress
     input logic           rst_n,
     input logic           ctl_all_enable,
     input logic           ctl_all_soft_reset,
+    input logic           ctl_ing_soft_request,
     input cm_static_cfg_t ctl_all_static,
 
     // UL ports
@@ -114,7 +115,7 @@ module cm_ingress
     if (!rst_n) begin
       s_ul_tready <= '0;
     end else begin
-      s_ul_tready <= {N_PORT{ctl_all_enable && !ctl_all_soft_reset}};
+      s_ul_tready <= {N_PORT{ctl_all_enable && !ctl_all_soft_reset && !ctl_ing_soft_request}};
     end
   end
 

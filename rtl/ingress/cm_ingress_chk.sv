@@ -10,6 +10,7 @@ module cm_ingress_chk
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     ctl_all_soft_reset,
+    input logic                                     ctl_ing_soft_request,
     input logic                                     soft_reset_s1,
     input logic      [ N_PORT-1:0]                  s_ul_tready,
     input logic      [ N_PORT-1:0]                  head_valid,
@@ -28,6 +29,9 @@ module cm_ingress_chk
   a_tready_low_in_soft_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_all_soft_reset && soft_reset_s1 |-> s_ul_tready == '0);
+
+  a_tready_low_from_soft_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ing_soft_request |=> s_ul_tready == '0);
 
   // DESKEW
   // The carried age of every head equals its age from the stamp

@@ -125,6 +125,7 @@ module cm_top
   // ---------------------------------------------------------------------------
   logic ctl_all_enable;
   logic ctl_all_soft_reset;
+  logic ctl_ing_soft_request;
   cm_static_cfg_t ctl_all_static;
   logic [11:0] ctl_tim_pulse_window;
   cm_epoch_cfg_t ctl_tim_epoch_cfg;
@@ -305,6 +306,7 @@ module cm_top
       .apb_pslverr         (apb_pslverr),
       .ctl_all_enable      (ctl_all_enable),
       .ctl_all_soft_reset  (ctl_all_soft_reset),
+      .ctl_ing_soft_request(ctl_ing_soft_request),
       .ctl_all_static      (ctl_all_static),
       .all_ctl_quiet       (all_ctl_quiet),
       .all_ctl_alarm       (all_ctl_alarm),
@@ -389,6 +391,7 @@ module cm_top
       .rst_n                (core_rst_n),
       .ctl_all_enable       (ctl_all_enable),
       .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ing_soft_request (ctl_ing_soft_request),
       .ctl_all_static       (ctl_all_static),
       .s_ul_tvalid          (s_ul_tvalid),
       .s_ul_tready          (s_ul_tready),
@@ -788,6 +791,7 @@ module cm_top
         .rst_n                (core_rst_n),
         .ctl_all_enable       (ctl_all_enable),
         .ctl_all_soft_reset   (ctl_all_soft_reset),
+        .ctl_ing_soft_request (ctl_ing_soft_request),
         .ctl_all_static       (ctl_all_static),
         .s_dl_tvalid          (s_dl_tvalid),
         .s_dl_tready          (s_dl_tready),
