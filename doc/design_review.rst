@@ -211,11 +211,13 @@ cannot happen, because the block has one clock and one reset.
        the pointers never agree again and ``ws_seq_bank_free`` stays low for every later job, which is the
        deadlock of R7. The catch-up rule, live in the other direction in the first cycle, gives a third outcome.
      - medium
-     - Open: state that the activation of a boundary pulse in the first cycle of a soft reset is taken first and
-       the catch-up then makes the set live in both directions. Let the ``trx`` formal task assert the soft reset
-       and both pulses in one cycle.
-     - None yet. ``weights_trx64`` with a soft reset whose first cycle carries the DL pulse of the go-live slot,
-       and one with the UL pulse, each followed by an occasion that must go live on time in both directions.
+     - The weights section orders the first soft reset cycle: the boundary pulse's activation is taken first, then
+       a set live in one direction is made live in the other, and only a set live nowhere is abandoned. The weight
+       store and the reference models of its proof and SVA follow that order.
+     - ``weights_trx64`` (soft reset on the DL go-live pulse, and on the UL go-live pulse of a set late for DL),
+       ``weights_*`` (soft reset on the UL go-live pulse), each followed by a set that must go live on time in
+       both directions, ``sva_weights_trx64``, and the ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``,
+       whose soft reset input is free in every cycle.
    * - S11
      - Requests that meet with no outcome or order given. Nothing in the selector or sequencer sections stops a
        job that is running when ``CTRL.ENABLE`` is cleared, so its report can be written while software rewrites

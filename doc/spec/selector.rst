@@ -212,7 +212,7 @@ wait.
 Soft reset
 ~~~~~~~~~~
 
-The selector and the sequencer drop their job at once. The write strobe falls, and the weight store abandons
-the pending set. A report record that is already held stays offered, and the report writer takes and discards
+The selector and the sequencer drop their job at once. The write strobe falls, and the weight store abandons a
+set that is live in no direction once the boundary pulses of the first soft reset cycle are taken. A report record that is already held stays offered, and the report writer takes and discards
 it. ``seq_ctl_quiet`` follows the soft reset one cycle later, and ``sel_ctl_quiet`` one cycle later and once no
 record is held.

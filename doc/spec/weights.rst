@@ -205,12 +205,19 @@ on time and for DL one slot later.
 Soft reset
 ~~~~~~~~~~
 
-A soft reset abandons a set that has not gone live in any direction, whether it is still being written or complete,
-and its banks become free. A set that is live in one direction only is made live in the other in the first cycle of
-the soft reset, with no switch record, so the two directions never stay on different sets and no job waits for a
-bank that no set will release. Vectors of the lagging direction that are stamped with an older slot and arrive
-after the soft reset therefore use the new set. Pointers, bank contents and the loaded state of every bank are kept.
-The store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen.
+The first cycle of a soft reset is handled in two steps, in this order:
+
+#. A boundary pulse in that cycle decides activation as in any other cycle. A set that goes live there flips the
+   pointers of that direction and records the switch.
+#. A set that is now live in one direction only is made live in the other, with no switch record. A set that is
+   live in no direction, whether it is still being written or complete, is abandoned and its banks become free.
+
+The two directions therefore never stay on different sets, and no job waits for a bank that no set will release.
+A set due at the DL boundary pulse that falls in the first cycle of a soft reset goes live in both directions in
+that cycle, as it would have done had the pulse come one cycle earlier. Vectors of a caught-up direction that are
+stamped with an older slot and arrive after the soft reset use the new set. From the second cycle of the soft reset
+no set is pending, so a later boundary pulse switches nothing. Pointers, bank contents and the loaded state of every
+bank are kept. The store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen.
 
 Calibration table
 ~~~~~~~~~~~~~~~~~
@@ -260,8 +267,9 @@ bit is set counts as a boundary whatever its number.
 
 ``make formal`` checks bank ownership in three tasks of one harness. The harness lets the UL number count up by
 one at each UL pulse and the DL number stay equal to the UL number or one above it, equal when both pulse in the
-same cycle, so that late and early frame pulses are covered. The enable bit stays set, and the calibration tables
-are not part of the check. The harness takes the slot numbers the store keeps (the last numbers taken, the go-live
+same cycle, so that late and early frame pulses are covered. The soft reset is a free input, so it can fall in the
+cycle of either boundary pulse or of both. The enable bit stays set, and the calibration tables are not part of
+the check. The harness takes the slot numbers the store keeps (the last numbers taken, the go-live
 slot and the switch slots) from the store rather than from copies of its own, so their arithmetic is checked by
 the unit tests only.
 
@@ -302,12 +310,13 @@ cycle class, and epochs are committed and retired under traffic.
      - Covers
    * - ``weights_ul16``, ``weights_ul64``, ``weights_random_state``, ``sva_weights``
      - UL16, UL64
-     - every slot at ``D = 2``, ``D = 4`` every two slots, ``D`` lowered, late sets, keep masks, soft reset, slot
-       number wrap
+     - every slot at ``D = 2``, ``D = 4`` every two slots, ``D`` lowered, late sets, keep masks, soft reset, a
+       soft reset whose first cycle carries the UL go-live pulse, slot number wrap
    * - ``weights_trx64``, ``weights_trx64_random_state``, ``sva_weights_trx64``
      - TRX64
      - the same in both directions, a set completed on the DL go-live pulse, soft reset between the DL and UL
-       activation and between the UL and DL activation, a DL pulse back to an entered slot and repeated,
+       activation and between the UL and DL activation, a soft reset whose first cycle carries the DL go-live
+       pulse or the UL go-live pulse of a set late for DL, a DL pulse back to an entered slot and repeated,
        calibration commits while reads run
 
 Synthesis of the unit alone at the slow corner gave the figures below, at UL64 sizes (the ``cm_weight_store`` rule

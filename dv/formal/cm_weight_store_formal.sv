@@ -188,9 +188,11 @@ module cm_weight_store_formal
     assign go_live_distance = boundary_slot[dir] - pending_go_live;
     assign read_distance = mac_ws_rd_abs_slot - switch_slot[dir];
     assign read_here = mac_ws_rd_valid && (!TRX_EN || mac_ws_rd_dir == cm_dir_e'(dir));
-    assign due[dir] = boundary[dir] && pending && !pending_live[dir] && !ctl_all_soft_reset
+    // In the first cycle of a soft reset the activation comes first, then the catch-up
+    assign due[dir] = boundary[dir] && pending && !pending_live[dir]
         && !go_live_distance[ABS_SLOT_W-1];
-    assign catch_up[dir] = ctl_all_soft_reset && pending && !pending_live[dir] && pending_live != '0;
+    assign catch_up[dir] = ctl_all_soft_reset && pending && !pending_live[dir] && !due[dir]
+        && (pending_live | due) != '0;
     assign release_now[dir] = boundary[dir] || ctl_all_soft_reset || idle[dir]
         || (read_here && !read_distance[ABS_SLOT_W-1]);
 

@@ -452,6 +452,8 @@ module tb_weights;
 
   // SEQUENCER
   longint unsigned reset_cycle;  // first cycle of the last soft reset
+  int reset_ul_pulse;  // slot of a UL pulse in that cycle (-1 for none)
+  int reset_dl_pulse;
 
   task automatic soft_reset();
     hold_reads = 1;
@@ -459,6 +461,8 @@ module tb_weights;
     ctl_all_soft_reset = 1'b1;
     @(posedge clk);
     reset_cycle = cycle_count;
+    reset_ul_pulse = tim_ws_ul_slot_valid ? int'(tim_ws_ul_abs_slot) : -1;
+    reset_dl_pulse = tim_ws_dl_slot_start ? int'(tim_ws_dl_abs_slot) : -1;
     @(negedge clk);
     @(negedge clk);
     if (!ws_ctl_quiet) begin
@@ -514,6 +518,18 @@ module tb_weights;
     seq_ws_set_valid = 1'b0;
     $display("set %0d complete in slot %0d cycle %0d", occasion.slot, current_slot, slot_cycle);
     if (occasion.reset_after) soft_reset();
+  endtask
+
+  // Soft reset whose first cycle carries the boundary pulse into a slot in one direction
+  task automatic soft_reset_on_pulse(cm_dir_e dir, int unsigned slot);
+    int unsigned pulse_cycle;
+    pulse_cycle = (dir == DIR_DL) ? DL_START - 1 : SLOT_CYCLES - 1;
+    do @(posedge clk); while (!(current_slot + 1 == slot && slot_cycle == pulse_cycle));
+    soft_reset();
+    if (((dir == DIR_DL) ? reset_dl_pulse : reset_ul_pulse) != int'(slot)) begin
+      $error("soft reset missed the %s pulse of slot %0d", dir.name(), slot);
+      errors++;
+    end
   endtask
 
   task automatic run_sequencer();
@@ -785,7 +801,53 @@ module tb_weights;
         end
       join
       check_alarms("DL boundary to a slot already entered");
+
+      // A soft reset whose first cycle carries the DL go-live pulse: DL goes live at that pulse and
+      // UL catches up at once, so the next set is on time in both directions.
+      add_occasion(190, 2, '0, 0, 0);
+      add_occasion(193, 2, '0, 0, 0);
+      expect_in(DIR_DL, 192, '1, 190);
+      expect_live(195, '1, 193);
+      fork
+        run_slots(197);
+        run_sequencer();
+        begin
+          soft_reset_on_pulse(DIR_DL, 192);
+          expect_in(DIR_UL, 192, '1, 190, reset_cycle + 1);
+        end
+      join
+      check_alarms("soft reset on the DL go-live pulse");
+
+      // A set late for DL, with a soft reset on its UL go-live pulse: UL goes live there and DL
+      // catches up at once.
+      add_occasion(200, 2, '0, 201, 0, 0, 0, DL_START + 10);
+      add_occasion(203, 2, '0, 0, 0);
+      expect_in(DIR_UL, 202, '1, 200);
+      expect_live(205, '1, 203);
+      alarms_expected++;
+      fork
+        run_slots(207);
+        run_sequencer();
+        begin
+          soft_reset_on_pulse(DIR_UL, 202);
+          expect_in(DIR_DL, 202, '1, 200, reset_cycle + 1);
+        end
+      join
+      check_alarms("soft reset on the UL go-live pulse of a set late for DL");
     end
+
+    // A soft reset whose first cycle carries the UL go-live pulse still takes the activation, and
+    // the next set is on time. In TRX64 the set is already live for DL.
+    add_occasion(230, 2, '0, 0, 0);
+    add_occasion(233, 2, '0, 0, 0);
+    expect_live(232, '1, 230);
+    expect_live(235, '1, 233);
+    fork
+      run_slots(237);
+      run_sequencer();
+      soft_reset_on_pulse(DIR_UL, 232);
+    join
+    check_alarms("soft reset on the UL go-live pulse");
 
     // The absolute slot number wraps from 65535 to 0 while sets wait and go live. The block is
     // disabled for a moment first, as a restart of the slot count needs.

@@ -185,13 +185,14 @@ module cm_weight_store
   assign read_dir = TRX_EN ? mac_ws_rd_dir : DIR_UL;
 
   for (genvar dir = 0; dir < N_DIR; dir++) begin : g_decide
-    assign go_live[dir] = boundary[dir] && pend_valid && !pend_live[dir] && !ctl_all_soft_reset
-        && slot_reached(
+    assign go_live[dir] = boundary[dir] && pend_valid && !pend_live[dir] && slot_reached(
         boundary_slot[dir], pend_go_live
     );
 
-    // A soft reset that finds the set live in one direction only makes it live in the other.
-    assign catch_up[dir] = ctl_all_soft_reset && pend_valid && !pend_live[dir] && pend_live != '0;
+    // A soft reset takes the activation of a boundary in its first cycle before it looks at the
+    // set, so a set that is then live in one direction only is made live in the other.
+    assign catch_up[dir] = ctl_all_soft_reset && pend_valid && !pend_live[dir] && !go_live[dir]
+        && (pend_live | go_live) != '0;
 
     assign read_new[dir] = mac_ws_rd_valid && read_dir == cm_dir_e'(dir) && slot_reached(
         mac_ws_rd_abs_slot, switch_slot[dir]
