@@ -228,9 +228,13 @@ cannot happen, because the block has one clock and one reset.
        stall, and the egress section says both that those ports then present nothing and that ``tvalid`` stays
        high until the beat is taken.
      - low
-     - Open: refuse a ring register write with ``PSLVERR`` while a record is held or a burst is outstanding,
-       decide fullness with ``RING_RD_PTR`` as it was at the start of the cycle, and have DL egress keep the
-       ``ant64`` of each vector with it, so that a presented beat is always completed.
-     - None yet. A register test that clears ``CTRL.ENABLE`` during a job and rewrites the ring, a ring-full test
-       that moves ``RING_RD_PTR`` on the decision cycle, and ``tb_dl_egress`` with an ``ANT64`` write during a
-       port 2 stall.
+     - ``RING_BASE`` and ``RING_SIZE`` writes get ``PSLVERR`` while the report manager holds a record, writes or
+       drops one, or waits for a response, and a record waits out the cycle in which a new ring takes effect.
+       Fullness is decided with ``RING_RD_PTR`` as it was at the start of the cycle, which the design already
+       did, and the registers section now says so. DL egress fixes the ports of a vector when it presents it and
+       completes a presented beat whatever ``ANT64`` does later, which it already did. The egress section gives
+       the cycle from which a new ``ANT64`` applies.
+     - ``report_ring`` (ring writes refused with a record held and with a response due, one on the response
+       cycle, a record in the cycle after a new ring, ``RING_RD_PTR`` moved on the decision cycle and one cycle
+       before it), ``control_*`` (refusal while busy against the model), ``dl_egress_*`` (``ANT64`` changed while
+       one port holds a beat). No test clears ``CTRL.ENABLE`` during a job at the top level.

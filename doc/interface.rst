@@ -205,7 +205,9 @@ Normal operation
 * A DL vector taken in cycle ``t`` is presented on every active ``m_dl`` port in cycle ``t + L_DL`` (modulo 2^16)
   when no port stalls. ``L_DL``, the stall rule and the stall that the output buffer absorbs are given in the egress
   section (DL output).
-* A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing.
+* A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing. A beat already
+  presented when ``ANT64`` changes is held until it is taken, and the egress section (DL output) gives the cycle
+  from which the new setting applies.
 * ``m_dl_tuser`` and ``m_dl_tlast`` of every port are the tag and last flag of the DL vector.
 
 Precoding

@@ -154,6 +154,12 @@ report_axi_ul16_TOP := tb_report_axi
 report_axi_ul16_SEED := 2
 report_axi_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +seed=2
 
+# Ring register writes against the report manager
+TESTS += report_ring
+report_ring_FILES := dv/control/tb_report_ring.f
+report_ring_TOP := tb_report_ring
+report_ring_SEED := 1
+
 TESTS += commit_ul commit_trx
 commit_ul_FILES := dv/control/tb_commit.f
 commit_ul_TOP := tb_commit

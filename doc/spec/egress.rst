@@ -177,6 +177,13 @@ the antenna beats is one constant. The unit keeps the same 16-bit cycle counter 
 The unit also has ``clk``, ``rst_n``, ``ctl_all_soft_reset`` and ``ctl_all_static`` (for ``ant64``). With
 ``ant64`` clear only ports 0 and 1 are active, and ports 2 and 3 present nothing.
 
+The unit keeps a registered copy of ``ant64`` and fixes the ports of a vector when it presents it. A vector first
+presented in cycle ``p`` uses ``ant64`` as ``ctl_all_static`` showed it in cycle ``p - 2``. A beat that is already
+presented is completed on its port whatever ``ant64`` does afterwards, and the next vector waits for it as the
+stall rule below says. So ``STATIC0.ANT64``, which only changes while the block is disabled, can be written while
+vectors still drain. A write in access phase cycle ``a`` applies to every vector first presented in cycle ``a + 3``
+or later.
+
 DL fixed latency and stall rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

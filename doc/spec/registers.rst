@@ -18,6 +18,8 @@ cycle. Byte lanes whose ``apb_pstrb`` bit is low keep their value. ``apb_pprot``
 * the address is unmapped or not word aligned (reads return 0 as well),
 * a static register (``STATIC0``, ``STATIC1``, ``RING_BASE``, ``RING_SIZE``) is written while ``CTRL.ENABLE`` is
   1,
+* ``RING_BASE`` or ``RING_SIZE`` is written while the report manager is busy, that is while a record is offered to
+  it (``sel_ctl_rpt_valid``), while it is writing or dropping a record, or while a burst has no response yet,
 * a written field is outside its range as listed below (the check is made on the value after byte-lane merging).
 
 Writes to read-only registers are ignored without an error.
@@ -331,6 +333,17 @@ The manager writes the report into slot ``RING_WR_PTR`` when that is possible an
 * A write response other than OKAY raises ``axi_error``. ``RING_WR_PTR`` still advances, and the slot contents are
   undefined.
 * Writing ``RING_SIZE`` clears ``RING_WR_PTR`` and ``RING_RD_PTR``.
+
+A job that is running when ``CTRL.ENABLE`` is cleared still hands its record to the manager, so software that
+moves the ring must wait for the manager. Ring writes are refused while it is busy (see the ``PSLVERR`` list), so
+a ring write never meets a burst or a write response, and every burst goes to the ring it was issued for. A
+record offered in the cycle after an accepted ``RING_SIZE`` write waits one cycle and is then written into slot 0
+of the new ring.
+
+The manager looks at an offered record in each cycle in which it is idle, and drops the record if the ring is full
+in that cycle. It uses ``RING_RD_PTR`` as it was at the start of the cycle. A ``RING_RD_PTR`` write whose access
+phase falls in that cycle therefore does not make room for the record, which is dropped with ``report_drop``. A
+write one cycle earlier does make room.
 
 A report is one INCR burst of ``N_ANT / 2 + 1`` beats of 64 bits (``awsize`` 3, ``awlen`` ``N_ANT / 2``,
 ``awid`` 0, ``awcache`` 0b0011, ``awprot`` 0). Beat 0 is the header below. Beat ``k`` (from 1) holds eigenvalue

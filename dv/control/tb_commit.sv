@@ -82,7 +82,8 @@ module tb_commit;
       .ctl_rpt_ring_size   (),
       .ctl_rpt_rd_ptr      (),
       .ctl_rpt_ring_clear  (),
-      .rpt_ctl_wr_ptr      (16'd0)
+      .rpt_ctl_wr_ptr      (16'd0),
+      .rpt_ctl_busy        (1'b0)
   );
 
   cm_timing #(

@@ -48,6 +48,7 @@ module tb_control;
   logic [31:0] ring_base;
   logic [15:0] ring_size, rd_ptr, wr_ptr;
   logic ring_clear;
+  logic rpt_busy;
 
   cm_control #(
       .N_ANT      (N_ANT),
@@ -94,7 +95,8 @@ module tb_control;
       .ctl_rpt_ring_size   (ring_size),
       .ctl_rpt_rd_ptr      (rd_ptr),
       .ctl_rpt_ring_clear  (ring_clear),
-      .rpt_ctl_wr_ptr      (wr_ptr)
+      .rpt_ctl_wr_ptr      (wr_ptr),
+      .rpt_ctl_busy        (rpt_busy)
   );
 
   initial clk = 1'b0;
@@ -145,6 +147,7 @@ module tb_control;
   int            slverrs;
   int            races;
   int            soft_requests;
+  int            busy_refusals;
 
   task automatic fail(string what);
     errors++;
@@ -241,7 +244,8 @@ module tb_control;
         if (merged[8:0] < 24 || merged[8:0] > 273) return 1;
         if (merged[27:24] > (merged[16] ? 13 : 6)) return 1;
       end
-      'h010, 'h090, 'h094: if (m_enable) return 1;
+      'h010: if (m_enable) return 1;
+      'h090, 'h094: if (m_enable || rpt_busy) return 1;
       'h014: begin
         if (merged[4:0] < 1 || merged[4:0] > N_BEAM) return 1;
         if (merged[10:8] < 1 || merged[10:8] > 4) return 1;
@@ -332,6 +336,8 @@ module tb_control;
                "pslverr %0b at %03x write %0b, expected %0b", pslverr, paddr, pwrite, refused));
         end
         if (refused) slverrs++;
+        if (pwrite && refused && rpt_busy && !m_enable && (offset == 'h090 || offset == 'h094))
+          busy_refusals++;
         if (!pwrite && prdata !== expected_data) begin
           fail($sformatf("read %03x = %08x, expected %08x", paddr, prdata, expected_data));
         end
@@ -555,6 +561,7 @@ module tb_control;
     slverrs     = 0;
     races       = 0;
     soft_requests = 0;
+    busy_refusals = 0;
     psel        = 1'b0;
     penable     = 1'b0;
     pwrite      = 1'b0;
@@ -572,6 +579,7 @@ module tb_control;
     tim_ul_abs  = '0;
     tim_dl_abs  = '0;
     wr_ptr      = '0;
+    rpt_busy    = 1'b0;
     model_reset();
 
     // -------------------------------------------------------------------------
@@ -779,6 +787,7 @@ module tb_control;
     // -------------------------------------------------------------------------
     repeat (3000) begin
       automatic int offset = random_offset();
+      rpt_busy = $urandom_range(0, 3) == 0;
       if ($urandom_range(0, 7) == 0) begin
         @(negedge clk);
         alarm[$urandom_range(0, N_ALARM_SRC-1)] = 16'(1 << $urandom_range(0, ALARMS - 1));
@@ -822,6 +831,7 @@ module tb_control;
     idle(4);
     if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
     if (soft_requests < 2) fail($sformatf("only %0d soft reset requests seen", soft_requests));
+    if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
     $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
              N_ANT, TRX_EN, accesses, slverrs, races, errors);
     if (errors != 0 || accesses == 0) begin

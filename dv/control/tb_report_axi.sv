@@ -35,6 +35,7 @@ module tb_report_axi;
   logic ring_clear;
   cm_alarm_t alarm;
   logic quiet;
+  logic busy;
   logic pos_valid;
   logic [SLOT_W-1:0] pos_slot;
   logic [9:0] pos_frame;
@@ -63,6 +64,7 @@ module tb_report_axi;
       .rpt_ctl_wr_ptr     (wr_ptr),
       .rpt_ctl_alarm      (alarm),
       .rpt_ctl_quiet      (quiet),
+      .rpt_ctl_busy       (busy),
       .tim_ctl_ul_valid   (pos_valid),
       .tim_ctl_ul_slot    (pos_slot),
       .tim_ctl_ul_frame   (pos_frame),

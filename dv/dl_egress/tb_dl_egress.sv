@@ -34,7 +34,10 @@ module tb_dl_egress;
   localparam longint HARD_RESET_END = 13005;
   localparam longint SOFT_RESET2_START = 14500;  // lands on a due cycle with every port free
   localparam longint SOFT_RESET2_END = 14510;
-  localparam longint PHASE_END = 15000;
+  localparam longint ANT64_STALL_START = 15300;  // one port holds a beat across an ANT64 change
+  localparam longint ANT64_SWITCH = 15400;
+  localparam longint ANT64_STALL_END = 15500;
+  localparam longint PHASE_END = 16500;
 
   class dl_vector;
     int unsigned                           id;
@@ -132,6 +135,9 @@ module tb_dl_egress;
   int one_port = 2;  // stalls alone
   int last_port = 3;  // takes over the stall from port 0
   logic [N_PORT-1:0] active_ports;
+  logic [N_PORT-1:0] switched_ports;  // active once ANT64 has changed
+  int unsigned held_across_switch = 0;
+  int unsigned switched_vectors = 0;
 
   task automatic fail(string what);
     errors++;
@@ -270,6 +276,7 @@ module tb_dl_egress;
     if (cycle >= OVERFLOW_TAKES_START && cycle < OVERFLOW_TRAFFIC_END && cycle % 8 == 2 * port)
       return 1'b0;
     if (cycle >= OVERFLOW_STALL_START && cycle < OVERFLOW_STALL_END) return 1'b1;
+    if (port == one_port && cycle >= ANT64_STALL_START && cycle < ANT64_STALL_END) return 1'b1;
     // One port holds its beat through the first soft reset
     if (port == 1 && cycle >= SOFT_RESET_START - 150 && cycle < SOFT_RESET_END + 10) return 1'b1;
     if (port != 1 && cycle >= SOFT_RESET_START - 150 && cycle < SOFT_RESET_START - 40) return 1'b1;
@@ -315,7 +322,9 @@ module tb_dl_egress;
         fail($sformatf("vector %0d missed cycle %0d", held[0].id, due));
       if (m_dl_tvalid != '0) begin
         held[0].first_seen = cycle;
-        held[0].pending = active_ports;
+        // The ports follow ANT64 as the unit saw it two cycles before the presentation
+        held[0].pending = (cycle >= ANT64_SWITCH + 2) ? switched_ports : active_ports;
+        if (cycle >= ANT64_SWITCH + 2) switched_vectors++;
         if (cycle == held[0].t0 + L_DL_SPEC) exact_due++;
         else late_presented++;
       end
@@ -359,6 +368,7 @@ module tb_dl_egress;
   initial begin
     ant32 = $test$plusargs("ant32");
     for (int port = 0; port < int'(N_PORT); port++) active_ports[port] = !ant32 || port < 2;
+    for (int port = 0; port < int'(N_PORT); port++) switched_ports[port] = ant32 || port < 2;
     if (ant32) begin
       one_port  = 1;
       last_port = 1;
@@ -411,6 +421,14 @@ module tb_dl_egress;
       end
       if (cycle == HARD_RESET_END + 1) rst_n = 1'b1;
 
+      // ANT64 changes while a port still holds a beat, which it must keep until it is taken
+      if (cycle == ANT64_SWITCH) begin
+        ctl_all_static.ant64 = ant32;
+        if (m_dl_tvalid[one_port] && held.size() != 0 && held[0].pending[one_port])
+          held_across_switch++;
+        else fail("no beat held on the stalled port at the ANT64 change");
+      end
+
       record_arrivals();
       drive_mac();
       drive_ready();
@@ -426,6 +444,8 @@ module tb_dl_egress;
     if (drops_model == 0) fail("overflow never reached");
     if (exact_due == 0 || late_presented == 0) fail("due rule not exercised both ways");
     if (split_takes == 0) fail("ports never took one vector in different cycles");
+    if (held_across_switch != 1 || switched_vectors == 0)
+      fail("ANT64 change not exercised with a held beat and later vectors");
     // Arrivals trail their takes by the array latency, so the bound is not quite reached
     if (max_held_absorbed + 4 < HOLD_MAX) fail("absorbed stalls never came near the buffer limit");
 

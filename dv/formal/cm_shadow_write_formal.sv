@@ -19,7 +19,8 @@ module cm_shadow_write_formal
     input logic      [           9:0] tim_ctl_ul_frame,
     input logic      [ABS_SLOT_W-1:0] tim_ctl_ul_abs_slot,
     input logic      [ABS_SLOT_W-1:0] tim_ctl_dl_abs_slot,
-    input logic      [          15:0] rpt_ctl_wr_ptr
+    input logic      [          15:0] rpt_ctl_wr_ptr,
+    input logic                       rpt_ctl_busy
 );
 
   localparam logic [11:0] ADDR_SHADOW0 = 12'h014;
@@ -87,7 +88,8 @@ module cm_shadow_write_formal
       .ctl_rpt_ring_size   (),
       .ctl_rpt_rd_ptr      (),
       .ctl_rpt_ring_clear  (),
-      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr)
+      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr),
+      .rpt_ctl_busy        (rpt_ctl_busy)
   );
 
   // PREVIOUS CYCLE

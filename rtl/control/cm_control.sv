@@ -51,7 +51,8 @@ module cm_control
     output logic [15:0] ctl_rpt_ring_size,
     output logic [15:0] ctl_rpt_rd_ptr,
     output logic ctl_rpt_ring_clear,
-    input logic [15:0] rpt_ctl_wr_ptr
+    input logic [15:0] rpt_ctl_wr_ptr,
+    input logic rpt_ctl_busy
 );
 
   // ---------------------------------------------------------------------------
@@ -261,6 +262,7 @@ module cm_control
   // ---------------------------------------------------------------------------
   logic mapped;
   logic is_static;
+  logic is_ring;
   logic range_bad;
   logic write_aligned;
 
@@ -277,8 +279,8 @@ module cm_control
     mapped = mapped && aligned;
   end
 
-  assign is_static = (word == ADDR_STATIC0) || (word == ADDR_STATIC1) || (word == ADDR_RING_BASE) ||
-      (word == ADDR_RING_SIZE);
+  assign is_ring   = (word == ADDR_RING_BASE) || (word == ADDR_RING_SIZE);
+  assign is_static = (word == ADDR_STATIC0) || (word == ADDR_STATIC1) || is_ring;
 
   always_comb begin
     unique case (word)
@@ -290,7 +292,9 @@ module cm_control
     endcase
   end
 
-  assign apb_pslverr = access && (!mapped || (apb_pwrite && ((is_static && enable_q) || range_bad)));
+  // The ring is moved only while the report writer holds no record and has no burst in flight
+  assign apb_pslverr = access && (!mapped || (apb_pwrite && ((is_static && enable_q) ||
+      (is_ring && rpt_ctl_busy) || range_bad)));
   assign write_aligned = write && aligned;
 
   logic wr_ctrl;
@@ -320,8 +324,8 @@ module cm_control
   assign wr_count       = write_aligned && is_count;
   assign wr_cal_index   = write_aligned && (word == ADDR_CAL_INDEX);
   assign wr_cal_data    = write_aligned && (word == ADDR_CAL_DATA);
-  assign wr_ring_base   = write_aligned && (word == ADDR_RING_BASE) && !enable_q;
-  assign wr_ring_size   = write_aligned && (word == ADDR_RING_SIZE) && !enable_q;
+  assign wr_ring_base   = write_aligned && (word == ADDR_RING_BASE) && !enable_q && !rpt_ctl_busy;
+  assign wr_ring_size   = write_aligned && (word == ADDR_RING_SIZE) && !enable_q && !rpt_ctl_busy;
   assign wr_ring_rd_ptr = write_aligned && (word == ADDR_RING_RD_PTR) && !rd_ptr_bad;
   assign wr_symtab      = write_aligned && is_symtab;
 

@@ -15,6 +15,7 @@ module cm_report_axi
     output logic      [          15:0]              rpt_ctl_wr_ptr,
     output cm_alarm_t                               rpt_ctl_alarm,
     output logic                                    rpt_ctl_quiet,
+    output logic                                    rpt_ctl_busy,
     // UL position, to find the frame and slot of an occasion
     input  logic                                    tim_ctl_ul_valid,
     input  logic      [    SLOT_W-1:0]              tim_ctl_ul_slot,
@@ -130,9 +131,11 @@ module cm_report_axi
   assign ring_full = (ctl_rpt_ring_size < 16'd2) || (alloc_next == ctl_rpt_rd_ptr);
 
   assign discard = (state == IDLE) && sel_ctl_rpt_valid && ctl_all_soft_reset;
-  assign full_drop = (state == IDLE) && sel_ctl_rpt_valid && !ctl_all_soft_reset && ring_full;
-  assign issue = (state == IDLE) && sel_ctl_rpt_valid && !ctl_all_soft_reset && !ring_full &&
-      (outstanding < 2'(OUTSTANDING_MAX));
+  // A record waits out the cycle in which a new ring takes effect
+  assign full_drop = (state == IDLE) && sel_ctl_rpt_valid && !ctl_all_soft_reset &&
+      !ctl_rpt_ring_clear && ring_full;
+  assign issue = (state == IDLE) && sel_ctl_rpt_valid && !ctl_all_soft_reset &&
+      !ctl_rpt_ring_clear && !ring_full && (outstanding < 2'(OUTSTANDING_MAX));
   assign response = m_axi_bvalid && m_axi_bready;
   assign last_accepted = m_axi_wvalid && m_axi_wready && m_axi_wlast;
 
@@ -223,6 +226,7 @@ module cm_report_axi
 
   assign rpt_ctl_wr_ptr = wr_ptr;
   assign rpt_ctl_quiet  = (state == IDLE) && (outstanding == '0);
+  assign rpt_ctl_busy   = sel_ctl_rpt_valid || !rpt_ctl_quiet;
 
   // ---------------------------------------------------------------------------
   // WRITE ADDRESS

@@ -13,6 +13,8 @@ module cm_report_axi_chk (
     input logic        sel_ctl_rpt_valid,
     input logic        ctl_sel_rpt_ready,
     input logic        ctl_all_soft_reset,
+    input logic        ctl_rpt_ring_clear,
+    input logic        issue,
     input logic [ 1:0] outstanding,
     input logic        rpt_ctl_quiet
 );
@@ -54,6 +56,14 @@ module cm_report_axi_chk (
     ctl_all_soft_reset && !m_axi_awvalid |=> !$rose(
       m_axi_awvalid
   ));
+
+  // RING
+  a_no_issue_on_ring_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rpt_ring_clear |-> !issue);
+
+  a_ring_cleared_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_rpt_ring_clear |-> (outstanding == '0) && !m_axi_awvalid && !m_axi_wvalid);
 
   a_quiet_means_no_burst :
   assert property (@(posedge clk) disable iff (!rst_n)

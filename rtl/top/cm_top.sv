@@ -140,6 +140,7 @@ module cm_top
   logic [15:0] ctl_rpt_rd_ptr;
   logic ctl_rpt_ring_clear;
   logic [15:0] rpt_ctl_wr_ptr;
+  logic rpt_ctl_busy;
 
   cm_alarm_t [SRC_COUNT-1:0] all_ctl_alarm;
   logic [QUIET_COUNT-1:0] all_ctl_quiet;
@@ -330,7 +331,8 @@ module cm_top
       .ctl_rpt_ring_size   (ctl_rpt_ring_size),
       .ctl_rpt_rd_ptr      (ctl_rpt_rd_ptr),
       .ctl_rpt_ring_clear  (ctl_rpt_ring_clear),
-      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr)
+      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr),
+      .rpt_ctl_busy        (rpt_ctl_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -752,6 +754,7 @@ module cm_top
       .rpt_ctl_wr_ptr     (rpt_ctl_wr_ptr),
       .rpt_ctl_alarm      (all_ctl_alarm[SRC_REPORT]),
       .rpt_ctl_quiet      (all_ctl_quiet[QUIET_REPORT]),
+      .rpt_ctl_busy       (rpt_ctl_busy),
       .tim_ctl_ul_valid   (tim_ctl_ul_valid),
       .tim_ctl_ul_slot    (tim_ctl_ul_slot),
       .tim_ctl_ul_frame   (tim_ctl_ul_frame),

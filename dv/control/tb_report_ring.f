@@ -1,0 +1,6 @@
+rtl/common/cm_pkg.sv
+rtl/control/cm_control.sv
+rtl/control/cm_control_chk.sv
+rtl/control/cm_report_axi.sv
+rtl/control/cm_report_axi_chk.sv
+dv/control/tb_report_ring.sv
