@@ -9,9 +9,10 @@ the proof target (``make formal``).
 A third review covered the changes since then: the TRX64 downlink (DL ingress, the hold around UL sounding, the
 precode mode, the DL direction of the weight store with its calibration tables, DL egress) and the report record
 that the selector now holds until the report writer takes it. It worked cases from the specification alone, and
-no simulation or proof was run for it. Its findings, S5 to S11, are open: the fix column gives the fix we propose
-and the last column the test that would cover it. It found no fault in the ``L_DL`` budget (a DL vector reaches
-the array at most 100 cycles after its take, which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
+no simulation or proof was run for it. S5, S7, S8, S10 and S11 are fixed, S5 and S7 in the specification alone.
+S6 and S9 are open: their fix column gives the fix we propose and the last column the test that would cover it.
+The review found no fault in the ``L_DL`` budget (a DL vector reaches the array at most 100 cycles after its take,
+which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
 DL credit handshake, a soft reset between a DL vector's take by the array and its presentation, the report writer
 stalled while two jobs finish, the report hand-off against the ``D`` = 2 deadline, calibration writes against a
 commit, or the release of an old bank against the next job's first write. A hardware reset of one domain alone
@@ -130,14 +131,13 @@ cannot happen, because the block has one clock and one reset.
        at every sweep count up to 10, and the list of combinations that meet the DL deadline is not in the
        specification.
      - high
-     - Open: list the combinations that meet the DL deadline in the specification. With sounding in symbol 13 at
-       30 kHz and ``D`` = 2 they allow ``DL_ADVANCE`` up to 1 at 10 sweeps, 2 at 9 and 3 at 8. Restate the
-       selector section's claim for UL alone and say that a combination outside the list goes live one slot late
-       in both directions. A third bank per subband would stop a DL-late set from delaying the next set in UL,
-       and we do not propose it because of its flop count.
-     - None yet. A TRX64 test with every-slot sounding in symbol 13, ``DL_ADVANCE`` 2 and 10 sweeps, whose
-       activation slots and ``deadline`` count are checked against a sounding model that judges deadlines at the
-       DL boundary, and one at a listed combination that must go live on time in both directions.
+     - The selector section states ``D`` = 2 for UL at every sweep count and lists, for each sweep count at
+       30 kHz, the largest ``DL_ADVANCE`` that meets the DL deadline (8 at 4 sweeps down to 1 at 10), computed
+       from the job cycle count and the symbol lengths. It says what happens outside the list and that software
+       sounding in every slot must stay inside it. A third bank per subband would stop a DL-late set from
+       delaying the next set, and we do not add it because of its flop count.
+     - Specification only. No test was added, and the outcomes outside the list come from a timeline model of
+       the rules, not from a simulation of the design.
    * - S6
      - TRX64 at 273 PRBs, ``DL_ADVANCE`` 0. Symbol 13 of slot g-1 is DL with traffic at the contract rate, and a commit
        taken at the boundary B into slot g turns symbol 0 of slot g from UL data into UL sounding. At B - 128 the lead
@@ -168,11 +168,12 @@ cannot happen, because the block has one clock and one reset.
        has 12,833 cycles and loses at least 51. The DL input section says only that DL input stops for a little
        over one symbol, and nothing tells software which DL symbols a sounding symbol removes or shortens.
      - medium
-     - Open: state in the DL input section, for each ``DL_ADVANCE`` and spacing, which DL symbols a sounding
-       symbol removes and which it leaves with fewer than the 13,040 input cycles that a 273-PRB symbol needs
-       under the DL contract, and require that those symbols be typed ``SYM_IDLE`` or carry fewer PRBs.
-     - None yet. ``trx_switch_hold`` extended with ``DL_ADVANCE`` 2, sounding in symbol 13 and a full 273-PRB DL
-       slot after it, checking the vectors taken in each DL symbol and the DL alarm counts against the model.
+     - The ingress section (DL symbols under a sounding hold) gives, for any spacing, ``DL_ADVANCE`` and sounding
+       symbol, the DL symbol that loses its input and the cycles its neighbours lose, with the PRB limits that the
+       DL contract leaves. Software must type that DL symbol ``SYM_IDLE`` and keep the neighbours within the
+       limits.
+     - Specification only. No test was added. The figures were computed from the hold window and the symbol
+       lengths of the timing section.
    * - S8
      - A ``CTRL.SOFT_RESET`` write with its access phase in cycle a raises ``ctl_all_soft_reset`` from a + 1.
        ``s_dl_tready`` in a + 1 follows cycle a, when the soft reset was still low, so it is high, and the DL

@@ -353,6 +353,80 @@ hold reaches the array long before the first sounding vector, and the last sound
 resumes (see the ``L_DL`` budget in the egress section), so no taken DL vector ever waits behind a covariance
 update. DL input stops for the whole window, a little over one symbol.
 
+DL symbols under a sounding hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat of a DL symbol can only be taken while the DL timeline is in that symbol, so the hold takes input cycles
+from the DL symbols it overlaps. ``s_dl_tready`` is low from cycle ``S - 127`` to cycle ``E + 128`` of a UL
+sounding symbol ``k`` that runs from ``S`` to ``E``. The DL symbol that it hits hardest is ``j = k +
+DL_ADVANCE``, counted on into the next slot as ``j - 14`` when ``j`` is 14 or more. DL symbol ``j`` starts
+together with UL symbol ``k``, or 192 cycles after it when a long symbol lies among UL symbols ``k`` to ``k +
+DL_ADVANCE - 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start of DL symbol ``j``
+     - Lengths
+     - DL symbol before ``j``
+     - DL symbol ``j``
+     - DL symbol after ``j``
+   * - with UL symbol ``k``
+     - ``j`` no longer than ``k``
+     - last 127 cycles lost
+     - no input
+     - first 129 cycles lost
+   * - with UL symbol ``k``
+     - ``j`` long, ``k`` normal
+     - last 127 cycles lost
+     - 63 cycles left
+     - untouched
+   * - 192 cycles after UL symbol ``k``
+     - ``k`` long, ``j`` normal
+     - last 319 cycles lost
+     - no input
+     - first 129 cycles lost
+   * - 192 cycles after UL symbol ``k``
+     - both normal
+     - last 319 cycles lost
+     - 63 cycles left
+     - untouched
+
+Under the DL upstream contract a symbol with ``L`` input cycles can carry at most ``ceil(L / 4) + 16`` vectors, and
+``12 n_prb`` vectors are needed. A 273-PRB symbol needs 13,040 input cycles. This gives the limits below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input lost
+     - 30 kHz normal symbol
+     - 30 kHz long symbol
+     - 15 kHz symbol
+   * - last 127 cycles
+     - 13,025 cycles, 272 PRBs
+     - 13,217 cycles, 273 PRBs
+     - 273 PRBs
+   * - first 129 cycles
+     - 13,023 cycles, 272 PRBs
+     - 13,215 cycles, 273 PRBs
+     - 273 PRBs
+   * - last 319 cycles
+     - 12,833 cycles, 268 PRBs
+     - 13,025 cycles, 272 PRBs
+     - 273 PRBs
+   * - all but 63 cycles, or all
+     - no vectors
+     - no vectors
+     - no vectors
+
+Software must therefore type DL symbol ``j`` as ``SYM_IDLE`` (or send nothing in it) in every slot with UL sounding
+in symbol ``k``, and at 30 kHz it must keep the PRB count of the two neighbours within the limits above. Two
+sounding symbols in a row give one window, in which each takes its own DL symbol ``j`` and only the outer
+neighbours lose cycles. For example, at 30 kHz with ``DL_ADVANCE`` 2 and sounding in symbol 13 of slot ``m``,
+DL symbol 1 of slot ``m + 1`` keeps 63 cycles and must carry nothing, and DL symbol 0 of slot ``m + 1`` can carry
+at most 272 PRBs. A symbol that carries more loses vectors with ``dl_tag_error`` and ``dl_underrun``, because the
+source can no longer finish it inside the DL symbol.
+
 DL upstream contract
 ~~~~~~~~~~~~~~~~~~~~
 

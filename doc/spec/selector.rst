@@ -202,12 +202,70 @@ From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a 
   8 sweeps, from its own section),
 * ``C_sel = S + 2 + N_BEAM * P`` to the last write, ``S`` being the sort stages (551 at 64 antennas).
 
-At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps and 40,692 at 10 sweeps. The count
-does not depend on the matrix. No per-job figure binds. The limit is the activation deadline: at every sweep count
-up to 10, the four jobs of an occasion whose sounding ends in symbol 13 of a 30 kHz slot ``n`` write their last
-weights before slot ``n + 2`` begins, so ``D`` = 2 holds. At 16 antennas ``C_job = 172 + C_jac``. A
-job that waits for its weight bank, or for the report writer to take the previous job's record, is longer by the
-wait.
+At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps and 40,692 at 10 sweeps, and
+``C_jac`` grows by 3,969 cycles a sweep. The count does not depend on the matrix. At 16 antennas
+``C_job = 172 + C_jac``. A job that waits for its weight bank, or for the report writer to take the previous job's
+record, is longer by the wait.
+
+Activation deadline
+~~~~~~~~~~~~~~~~~~~
+
+No per-job figure binds. The limit is the activation deadline of ``D`` = 2 with four subbands at 64 antennas and 30
+kHz. An occasion in slot ``n`` closes 2,048 cycles after the UL boundary into slot ``n + 1``, whatever its last
+sounding symbol (covariance section), and its four jobs then run back to back. The set completes 162,931 cycles
+after the close at 10 sweeps (``sound_sweeps10_ul64``), which is ``4 C_job`` and 163 cycles. We take the same 163
+cycles at the other sweep counts. The UL boundary into slot ``n + 2`` comes 184,320 cycles after the UL boundary
+into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before that.
+
+* UL: the set completes by 164,979 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
+  UL at every sweep count.
+* DL in TRX64: ``D`` = 2 holds at the ``DL_ADVANCE`` values in the table below, with the margin before the DL
+  boundary. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every ``DL_ADVANCE``. Fewer subbands
+  complete earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweeps
+     - Set complete after the UL boundary into ``n + 1``
+     - Largest ``DL_ADVANCE`` at 30 kHz
+     - Margin
+   * - 4
+     - 69,723
+     - 8
+     - 9,381
+   * - 5
+     - 85,599
+     - 7
+     - 6,657
+   * - 6
+     - 101,475
+     - 6
+     - 3,933
+   * - 7
+     - 117,351
+     - 5
+     - 1,209
+   * - 8
+     - 133,227
+     - 3
+     - 11,637
+   * - 9
+     - 149,103
+     - 2
+     - 8,913
+   * - 10
+     - 164,979
+     - 1
+     - 6,189
+
+Outside the table the set completes after the DL boundary into slot ``n + 2``. It raises ``deadline``, goes live
+for UL at ``n + 2`` and for DL at ``n + 3`` (weights section). With sounding every other slot every set does the
+same. With sounding in every slot the next set's first job waits for that DL activation before it writes its bank.
+Depending on the combination, the later sets then go live for DL one slot late, or one slot late in both
+directions, or later from set to set (for example 10 sweeps with ``DL_ADVANCE`` 5 to 9), each with a ``deadline``
+pulse. Software must therefore keep the sweep count and ``DL_ADVANCE`` inside the table when it sounds in every
+slot, and may go outside it only with sounding every other slot or less often, accepting the DL delay.
 
 Soft reset
 ~~~~~~~~~~
