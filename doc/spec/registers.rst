@@ -337,13 +337,13 @@ The manager writes the report into slot ``RING_WR_PTR`` when that is possible an
 A job that is running when ``CTRL.ENABLE`` is cleared still hands its record to the manager, so software that
 moves the ring must wait for the manager. Ring writes are refused while it is busy (see the ``PSLVERR`` list), so
 a ring write never meets a burst or a write response, and every burst goes to the ring it was issued for. A
-record offered in the cycle after an accepted ``RING_SIZE`` write waits one cycle and is then written into slot 0
-of the new ring.
+record offered in the cycle after the access phase of an accepted ``RING_SIZE`` write waits one cycle and is then
+written into slot 0 of the new ring.
 
 The manager looks at an offered record in each cycle in which it is idle, and drops the record if the ring is full
 in that cycle. It uses ``RING_RD_PTR`` as it was at the start of the cycle. A ``RING_RD_PTR`` write whose access
-phase falls in that cycle therefore does not make room for the record, which is dropped with ``report_drop``. A
-write one cycle earlier does make room.
+phase falls in that cycle therefore makes no room for the record, which is dropped with ``report_drop`` if the
+ring was full by the old value. A write one cycle earlier does make room.
 
 A report is one INCR burst of ``N_ANT / 2 + 1`` beats of 64 bits (``awsize`` 3, ``awlen`` ``N_ANT / 2``,
 ``awid`` 0, ``awcache`` 0b0011, ``awprot`` 0). Beat 0 is the header below. Beat ``k`` (from 1) holds eigenvalue
