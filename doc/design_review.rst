@@ -189,8 +189,8 @@ cannot happen, because the block has one clock and one reset.
        assert it.
      - ``ingress_*`` and ``dl_ingress_*`` (a beat on every active port and on ``s_dl`` in the first soft reset
        cycle, not taken, and ``tready`` against the model in every cycle), ``control_*`` (the request in exactly
-       the access phase of a write that starts a soft reset). The top-level tests were run unchanged and do not
-       offer a beat in that cycle.
+       the access phase of a write that starts a soft reset). In ``trx_reset_soft`` and ``top_reset_soft_traffic``
+       the bound ingress checkers assert ``tready`` low in that cycle, but no beat is offered in it there.
    * - S9
      - Both egress units compare 16-bit cycle numbers, and neither section says how a due cycle is compared once a
        beat has waited more than 2^15 cycles. A stall of 40,000 cycles on ``m_dl`` port 2 starting in cycle s
