@@ -274,5 +274,6 @@ whichever is later, and stays high until the soft reset ends. The enable bit doe
 The unit test ``tb_dl_egress`` (``make test-dl_egress_ant64``, ``test-dl_egress_ant32`` and
 ``test-dl_egress_random_state``) checks every port in every cycle against a model of these rules, with random
 ``tready`` per port, a 324-cycle stall on one port and on two ports in turn at the contract's full rate (126
-vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, and soft and
-hardware resets in mid-traffic with a vector from the array in the first cycle after each.
+vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, soft and
+hardware resets in mid-traffic with a vector from the array in the first cycle after each, and an ``ant64`` change
+while one port holds a beat.
