@@ -219,8 +219,8 @@ into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before th
 
 * UL: the set completes by 164,979 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
   UL at every sweep count.
-* DL in TRX64: ``D`` = 2 holds at the ``DL_ADVANCE`` values in the table below, with the margin before the DL
-  boundary. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every ``DL_ADVANCE``. Fewer subbands
+* DL in TRX64: ``D`` = 2 holds for ``DL_ADVANCE`` up to the value in the table below, which also gives the margin
+  before the DL boundary at that value. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every ``DL_ADVANCE``. Fewer subbands
   complete earlier.
 
 .. list-table::
