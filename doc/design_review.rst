@@ -9,9 +9,10 @@ the proof target (``make formal``).
 A third review covered the changes since then: the TRX64 downlink (DL ingress, the hold around UL sounding, the
 precode mode, the DL direction of the weight store with its calibration tables, DL egress) and the report record
 that the selector now holds until the report writer takes it. It worked cases from the specification alone, and
-no simulation or proof was run for it. Its findings, S5 to S11, are open: the fix column gives the fix we propose
-and the last column the test that would cover it. It found no fault in the ``L_DL`` budget (a DL vector reaches
-the array at most 100 cycles after its take, which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
+no simulation or proof was run for it. S5, S7, S8, S10 and S11 are fixed, S5 and S7 in the specification alone.
+S6 and S9 are open: their fix column gives the fix we propose and the last column the test that would cover it.
+The review found no fault in the ``L_DL`` budget (a DL vector reaches the array at most 100 cycles after its take,
+which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
 DL credit handshake, a soft reset between a DL vector's take by the array and its presentation, the report writer
 stalled while two jobs finish, the report hand-off against the ``D`` = 2 deadline, calibration writes against a
 commit, or the release of an old bank against the next job's first write. A hardware reset of one domain alone
@@ -130,14 +131,13 @@ cannot happen, because the block has one clock and one reset.
        at every sweep count up to 10, and the list of combinations that meet the DL deadline is not in the
        specification.
      - high
-     - Open: list the combinations that meet the DL deadline in the specification. With sounding in symbol 13 at
-       30 kHz and ``D`` = 2 they allow ``DL_ADVANCE`` up to 1 at 10 sweeps, 2 at 9 and 3 at 8. Restate the
-       selector section's claim for UL alone and say that a combination outside the list goes live one slot late
-       in both directions. A third bank per subband would stop a DL-late set from delaying the next set in UL,
-       and we do not propose it because of its flop count.
-     - None yet. A TRX64 test with every-slot sounding in symbol 13, ``DL_ADVANCE`` 2 and 10 sweeps, whose
-       activation slots and ``deadline`` count are checked against a sounding model that judges deadlines at the
-       DL boundary, and one at a listed combination that must go live on time in both directions.
+     - The selector section states ``D`` = 2 for UL at every sweep count and lists, for each sweep count at
+       30 kHz, the largest ``DL_ADVANCE`` that meets the DL deadline (8 at 4 sweeps down to 1 at 10), computed
+       from the job cycle count and the symbol lengths. It says what happens outside the list and that software
+       sounding in every slot must stay inside it. A third bank per subband would stop a DL-late set from
+       delaying the next set, and we do not add it because of its flop count.
+     - Specification only. No test was added, and the outcomes outside the list come from a timeline model of
+       the rules, not from a simulation of the design.
    * - S6
      - TRX64 at 273 PRBs, ``DL_ADVANCE`` 0. Symbol 13 of slot g-1 is DL with traffic at the contract rate, and a commit
        taken at the boundary B into slot g turns symbol 0 of slot g from UL data into UL sounding. At B - 128 the lead
@@ -168,11 +168,12 @@ cannot happen, because the block has one clock and one reset.
        has 12,833 cycles and loses at least 51. The DL input section says only that DL input stops for a little
        over one symbol, and nothing tells software which DL symbols a sounding symbol removes or shortens.
      - medium
-     - Open: state in the DL input section, for each ``DL_ADVANCE`` and spacing, which DL symbols a sounding
-       symbol removes and which it leaves with fewer than the 13,040 input cycles that a 273-PRB symbol needs
-       under the DL contract, and require that those symbols be typed ``SYM_IDLE`` or carry fewer PRBs.
-     - None yet. ``trx_switch_hold`` extended with ``DL_ADVANCE`` 2, sounding in symbol 13 and a full 273-PRB DL
-       slot after it, checking the vectors taken in each DL symbol and the DL alarm counts against the model.
+     - The ingress section (DL symbols under a sounding hold) gives, for any spacing, ``DL_ADVANCE`` and sounding
+       symbol, the DL symbol that loses its input and the cycles its neighbours lose, with the PRB limits that the
+       DL contract leaves. Software must type that DL symbol ``SYM_IDLE`` and keep the neighbours within the
+       limits.
+     - Specification only. No test was added. The figures were computed from the hold window and the symbol
+       lengths of the timing section.
    * - S8
      - A ``CTRL.SOFT_RESET`` write with its access phase in cycle a raises ``ctl_all_soft_reset`` from a + 1.
        ``s_dl_tready`` in a + 1 follows cycle a, when the soft reset was still low, so it is high, and the DL
@@ -182,10 +183,14 @@ cannot happen, because the block has one clock and one reset.
        high, so the two rules disagree. The Clock and reset section requires that no port accepts a transfer
        while the logic behind it is in reset.
      - medium
-     - Open: the control unit gives both ingress units the decoded ``CTRL.SOFT_RESET`` write in its access phase,
-       so that every ``tready`` flop is low from cycle a + 1, and the UL handshake rule is corrected to match.
-     - None yet. ``trx_reset_soft`` and ``reset_soft_traffic`` with a beat offered on ``s_dl`` and on every UL
-       port in the cycle after the write's access phase, checking that none is taken.
+     - The control unit passes the decoded ``CTRL.SOFT_RESET`` write to both ingress units in its access phase
+       (``ctl_ing_soft_request``), so ``s_ul_tready`` and ``s_dl_tready`` are low from cycle a + 1. The UL and DL
+       handshake rules and the soft reset paragraph of the registers section say so, and the ingress checkers
+       assert it.
+     - ``ingress_*`` and ``dl_ingress_*`` (a beat on every active port and on ``s_dl`` in the first soft reset
+       cycle, not taken, and ``tready`` against the model in every cycle), ``control_*`` (the request in exactly
+       the access phase of a write that starts a soft reset). In ``trx_reset_soft`` and ``top_reset_soft_traffic``
+       the bound ingress checkers assert ``tready`` low in that cycle, but no beat is offered in it there.
    * - S9
      - Both egress units compare 16-bit cycle numbers, and neither section says how a due cycle is compared once a
        beat has waited more than 2^15 cycles. A stall of 40,000 cycles on ``m_dl`` port 2 starting in cycle s
@@ -207,11 +212,13 @@ cannot happen, because the block has one clock and one reset.
        the pointers never agree again and ``ws_seq_bank_free`` stays low for every later job, which is the
        deadlock of R7. The catch-up rule, live in the other direction in the first cycle, gives a third outcome.
      - medium
-     - Open: state that the activation of a boundary pulse in the first cycle of a soft reset is taken first and
-       the catch-up then makes the set live in both directions. Let the ``trx`` formal task assert the soft reset
-       and both pulses in one cycle.
-     - None yet. ``weights_trx64`` with a soft reset whose first cycle carries the DL pulse of the go-live slot,
-       and one with the UL pulse, each followed by an occasion that must go live on time in both directions.
+     - The weights section orders the first soft reset cycle: the boundary pulse's activation is taken first, then
+       a set live in one direction is made live in the other, and only a set live nowhere is abandoned. The weight
+       store and the reference models of its proof and SVA follow that order.
+     - ``weights_trx64`` (soft reset on the DL go-live pulse, and on the UL go-live pulse of a set late for DL),
+       ``weights_*`` (soft reset on the UL go-live pulse), each followed by a set that must go live on time in
+       both directions, ``sva_weights_trx64``, and the ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``,
+       whose soft reset input is free in every cycle.
    * - S11
      - Requests that meet with no outcome or order given. Nothing in the selector or sequencer sections stops a
        job that is running when ``CTRL.ENABLE`` is cleared, so its report can be written while software rewrites
@@ -222,9 +229,13 @@ cannot happen, because the block has one clock and one reset.
        stall, and the egress section says both that those ports then present nothing and that ``tvalid`` stays
        high until the beat is taken.
      - low
-     - Open: refuse a ring register write with ``PSLVERR`` while a record is held or a burst is outstanding,
-       decide fullness with ``RING_RD_PTR`` as it was at the start of the cycle, and have DL egress keep the
-       ``ant64`` of each vector with it, so that a presented beat is always completed.
-     - None yet. A register test that clears ``CTRL.ENABLE`` during a job and rewrites the ring, a ring-full test
-       that moves ``RING_RD_PTR`` on the decision cycle, and ``tb_dl_egress`` with an ``ANT64`` write during a
-       port 2 stall.
+     - ``RING_BASE`` and ``RING_SIZE`` writes get ``PSLVERR`` while the report manager holds a record, writes or
+       drops one, or waits for a response, and a record waits out the cycle in which a new ring takes effect.
+       Fullness is decided with ``RING_RD_PTR`` as it was at the start of the cycle, which the design already
+       did, and the registers section now says so. DL egress fixes the ports of a vector when it presents it and
+       completes a presented beat whatever ``ANT64`` does later, which it already did. The egress section gives
+       the cycle from which a new ``ANT64`` applies.
+     - ``report_ring`` (ring writes refused with a record held and with a response due, one on the response
+       cycle, a record in the cycle after a new ring, ``RING_RD_PTR`` moved on the decision cycle and one cycle
+       before it), ``control_*`` (refusal while busy against the model), ``dl_egress_*`` (``ANT64`` changed while
+       one port holds a beat). No test clears ``CTRL.ENABLE`` during a job at the top level.

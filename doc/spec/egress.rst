@@ -177,6 +177,13 @@ the antenna beats is one constant. The unit keeps the same 16-bit cycle counter 
 The unit also has ``clk``, ``rst_n``, ``ctl_all_soft_reset`` and ``ctl_all_static`` (for ``ant64``). With
 ``ant64`` clear only ports 0 and 1 are active, and ports 2 and 3 present nothing.
 
+The unit keeps a registered copy of ``ant64`` and fixes the ports of a vector when it presents it. A vector first
+presented in cycle ``p`` uses ``ant64`` as ``ctl_all_static`` showed it in cycle ``p - 2``. A beat that is already
+presented is completed on its port whatever ``ant64`` does afterwards, and the next vector waits for it as the
+stall rule below says. So ``STATIC0.ANT64``, which only changes while the block is disabled, can be written while
+vectors still drain. A write in access phase cycle ``a`` applies to every vector first presented in cycle ``a + 3``
+or later.
+
 DL fixed latency and stall rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -267,5 +274,6 @@ whichever is later, and stays high until the soft reset ends. The enable bit doe
 The unit test ``tb_dl_egress`` (``make test-dl_egress_ant64``, ``test-dl_egress_ant32`` and
 ``test-dl_egress_random_state``) checks every port in every cycle against a model of these rules, with random
 ``tready`` per port, a 324-cycle stall on one port and on two ports in turn at the contract's full rate (126
-vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, and soft and
-hardware resets in mid-traffic with a vector from the array in the first cycle after each.
+vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, soft and
+hardware resets in mid-traffic with a vector from the array in the first cycle after each, and an ``ant64`` change
+while one port holds a beat.

@@ -58,6 +58,7 @@ module tb_commit;
       .apb_pslverr         (pslverr),
       .ctl_all_enable      (enable),
       .ctl_all_soft_reset  (soft_reset),
+      .ctl_ing_soft_request(),
       .ctl_all_static      (static_cfg),
       .all_ctl_quiet       (tim_quiet),
       .all_ctl_alarm       (tim_alarm),
@@ -81,7 +82,8 @@ module tb_commit;
       .ctl_rpt_ring_size   (),
       .ctl_rpt_rd_ptr      (),
       .ctl_rpt_ring_clear  (),
-      .rpt_ctl_wr_ptr      (16'd0)
+      .rpt_ctl_wr_ptr      (16'd0),
+      .rpt_ctl_busy        (1'b0)
   );
 
   cm_timing #(

@@ -125,6 +125,7 @@ module cm_top
   // ---------------------------------------------------------------------------
   logic ctl_all_enable;
   logic ctl_all_soft_reset;
+  logic ctl_ing_soft_request;
   cm_static_cfg_t ctl_all_static;
   logic [11:0] ctl_tim_pulse_window;
   cm_epoch_cfg_t ctl_tim_epoch_cfg;
@@ -139,6 +140,7 @@ module cm_top
   logic [15:0] ctl_rpt_rd_ptr;
   logic ctl_rpt_ring_clear;
   logic [15:0] rpt_ctl_wr_ptr;
+  logic rpt_ctl_busy;
 
   cm_alarm_t [SRC_COUNT-1:0] all_ctl_alarm;
   logic [QUIET_COUNT-1:0] all_ctl_quiet;
@@ -305,6 +307,7 @@ module cm_top
       .apb_pslverr         (apb_pslverr),
       .ctl_all_enable      (ctl_all_enable),
       .ctl_all_soft_reset  (ctl_all_soft_reset),
+      .ctl_ing_soft_request(ctl_ing_soft_request),
       .ctl_all_static      (ctl_all_static),
       .all_ctl_quiet       (all_ctl_quiet),
       .all_ctl_alarm       (all_ctl_alarm),
@@ -328,7 +331,8 @@ module cm_top
       .ctl_rpt_ring_size   (ctl_rpt_ring_size),
       .ctl_rpt_rd_ptr      (ctl_rpt_rd_ptr),
       .ctl_rpt_ring_clear  (ctl_rpt_ring_clear),
-      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr)
+      .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr),
+      .rpt_ctl_busy        (rpt_ctl_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -389,6 +393,7 @@ module cm_top
       .rst_n                (core_rst_n),
       .ctl_all_enable       (ctl_all_enable),
       .ctl_all_soft_reset   (ctl_all_soft_reset),
+      .ctl_ing_soft_request (ctl_ing_soft_request),
       .ctl_all_static       (ctl_all_static),
       .s_ul_tvalid          (s_ul_tvalid),
       .s_ul_tready          (s_ul_tready),
@@ -749,6 +754,7 @@ module cm_top
       .rpt_ctl_wr_ptr     (rpt_ctl_wr_ptr),
       .rpt_ctl_alarm      (all_ctl_alarm[SRC_REPORT]),
       .rpt_ctl_quiet      (all_ctl_quiet[QUIET_REPORT]),
+      .rpt_ctl_busy       (rpt_ctl_busy),
       .tim_ctl_ul_valid   (tim_ctl_ul_valid),
       .tim_ctl_ul_slot    (tim_ctl_ul_slot),
       .tim_ctl_ul_frame   (tim_ctl_ul_frame),
@@ -788,6 +794,7 @@ module cm_top
         .rst_n                (core_rst_n),
         .ctl_all_enable       (ctl_all_enable),
         .ctl_all_soft_reset   (ctl_all_soft_reset),
+        .ctl_ing_soft_request (ctl_ing_soft_request),
         .ctl_all_static       (ctl_all_static),
         .s_dl_tvalid          (s_dl_tvalid),
         .s_dl_tready          (s_dl_tready),
