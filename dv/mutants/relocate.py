@@ -19,7 +19,7 @@ def main():
         if 0 < number <= len(lines) and lines[number - 1] == old:
             continue
         hits = [index + 1 for index, text in enumerate(lines) if text == old]
-        # Only a person takes a row out of the table, so a gone row is reported and kept
+        # Rows leave the table only by hand, so a gone row is reported and kept
         if not hits:
             gone.append(row[column["id"]])
             print(f"{row[column['id']]}\tgone\t{row[column['file']]}:{number}")
