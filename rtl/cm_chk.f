@@ -4,6 +4,7 @@ rtl/common/cm_ram_1r1w_chk.sv
 rtl/control/cm_control_chk.sv
 rtl/control/cm_report_axi_chk.sv
 rtl/covariance/cm_cov_store_chk.sv
+rtl/egress/cm_playout_buffer_chk.sv
 rtl/egress/cm_egress_chk.sv
 rtl/egress/cm_dl_egress_chk.sv
 rtl/eigvec/cm_eigvec_chk.sv

@@ -22,6 +22,7 @@ rtl/mac/cm_mac_row.sv
 rtl/mac/cm_mac_col.sv
 rtl/mac/cm_mac_sched.sv
 rtl/weights/cm_weight_store.sv
+rtl/egress/cm_playout_buffer.sv
 rtl/egress/cm_egress.sv
 rtl/egress/cm_dl_egress.sv
 rtl/covariance/cm_cov_store.sv

@@ -28,18 +28,6 @@ module cm_dl_egress
     output logic      egr_ctl_dl_quiet
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-
-  typedef struct packed {
-    logic [N_PORT-1:0][BEAT_W-1:0] data;
-    cm_tag_t                       tag;
-    logic                          last;
-    logic [STAMP_W-1:0]            due;
-  } entry_t;
-
-  localparam int unsigned ENTRY_W = $bits(entry_t);
-
   logic unused_input;
 
   assign unused_input = ^{
@@ -52,23 +40,9 @@ module cm_dl_egress
   };
 
   // ---------------------------------------------------------------------------
-  // CYCLE COUNTER AND PORT ENABLES
+  // PORT ENABLES
   // ---------------------------------------------------------------------------
-  // Runs in step with the ingress counters. The look-ahead copy lets a
-  // vector be loaded in the cycle before it is due.
-  logic [STAMP_W-1:0] cycle_next;
-  logic               soft_reset_s1;
-  logic [ N_PORT-1:0] port_active;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_next    <= STAMP_W'(1);
-      soft_reset_s1 <= 1'b0;
-    end else begin
-      cycle_next    <= cycle_next + 1'b1;
-      soft_reset_s1 <= ctl_all_soft_reset;
-    end
-  end
+  logic [N_PORT-1:0] port_active;
 
   // Ports 2 and 3 present nothing in 32-antenna runs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,89 +58,39 @@ module cm_dl_egress
   end
 
   // ---------------------------------------------------------------------------
-  // INPUT REGISTER
-  // ---------------------------------------------------------------------------
-  logic   vector_valid_s1;
-  entry_t vector_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vector_valid_s1 <= 1'b0;
-    end else begin
-      vector_valid_s1 <= mac_egr_dl_valid && !ctl_all_soft_reset;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mac_egr_dl_valid) begin
-      vector_s1.data <= mac_egr_dl_data;
-      vector_s1.tag  <= mac_egr_dl_desc.tag;
-      vector_s1.last <= mac_egr_dl_desc.last;
-      vector_s1.due  <= mac_egr_dl_desc.arrival + STAMP_W'(L_DL);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // PLAYOUT BUFFER
   // ---------------------------------------------------------------------------
-  logic   [  PTR_W-1:0] write_ptr;
-  logic   [  PTR_W-1:0] read_ptr;
-  logic   [COUNT_W-1:0] count;  // written and not yet fetched
-  logic                 write;
-  logic                 drop;
-  logic                 fetch;
-  logic                 head_fetched;
-  logic                 head_due;
-  logic                 ports_free;
-  logic                 load;
-  logic   [STAMP_W-1:0] due_distance;
-  entry_t               head;
-
-  assign write = vector_valid_s1 && count != COUNT_W'(DEPTH) && !ctl_all_soft_reset;
-  assign drop = vector_valid_s1 && count == COUNT_W'(DEPTH) && !ctl_all_soft_reset;
-
-  // Due when the next cycle is at or past the due cycle, wrap safe
-  assign due_distance = cycle_next - head.due;
-  assign head_due = !due_distance[STAMP_W-1];
+  logic                             load;
+  logic    [N_PORT-1:0][BEAT_W-1:0] head_data;
+  cm_tag_t                          head_tag;
+  logic                             head_last;
+  logic                             ports_free;
+  logic                             drop_s2;
+  logic                             buffer_quiet;
 
   // Every port that still holds a beat must hand it over in this cycle
   assign ports_free = &(~m_dl_tvalid | m_dl_tready);
 
-  assign load = head_fetched && head_due && ports_free && !ctl_all_soft_reset;
-  assign fetch = count != '0 && (!head_fetched || load) && !ctl_all_soft_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr    <= '0;
-      read_ptr     <= '0;
-      count        <= '0;
-      head_fetched <= 1'b0;
-    end else if (ctl_all_soft_reset) begin
-      write_ptr    <= '0;
-      read_ptr     <= '0;
-      count        <= '0;
-      head_fetched <= 1'b0;
-    end else begin
-      if (write) write_ptr <= write_ptr + 1'b1;
-      if (fetch) read_ptr <= read_ptr + 1'b1;
-      if (write != fetch) count <= write ? count + 1'b1 : count - 1'b1;
-      if (fetch) head_fetched <= 1'b1;
-      else if (load) head_fetched <= 1'b0;
-    end
-  end
-
-  // The RAM output register holds the fetched head until it is loaded
-  cm_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_ram (
-      .clk  (clk),
-      .re   (fetch),
-      .raddr(read_ptr),
-      .rdata(head),
-      .we   (write),
-      .waddr(write_ptr),
-      .wdata(vector_s1)
+  cm_playout_buffer #(
+      .WIDTH  (N_PORT * BEAT_W),
+      .LATENCY(L_DL),
+      .DEPTH  (DEPTH)
+  ) u_playout (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .in_valid          (mac_egr_dl_valid),
+      .in_data           (mac_egr_dl_data),
+      .in_tag            (mac_egr_dl_desc.tag),
+      .in_last           (mac_egr_dl_desc.last),
+      .in_arrival        (mac_egr_dl_desc.arrival),
+      .out_free          (ports_free),
+      .out_load          (load),
+      .out_data          (head_data),
+      .out_tag           (head_tag),
+      .out_last          (head_last),
+      .drop_s2           (drop_s2),
+      .quiet             (buffer_quiet)
   );
 
   // ---------------------------------------------------------------------------
@@ -186,9 +110,9 @@ module cm_dl_egress
 
     always_ff @(posedge clk) begin
       if (load && port_active[port]) begin
-        m_dl_tdata[port] <= head.data[port];
-        m_dl_tuser[port] <= head.tag;
-        m_dl_tlast[port] <= head.last;
+        m_dl_tdata[port] <= head_data[port];
+        m_dl_tuser[port] <= head_tag;
+        m_dl_tlast[port] <= head_last;
       end
     end
   end
@@ -196,21 +120,11 @@ module cm_dl_egress
   // ---------------------------------------------------------------------------
   // ALARM AND QUIET
   // ---------------------------------------------------------------------------
-  logic drop_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_s2 <= 1'b0;
-    end else begin
-      drop_s2 <= drop;
-    end
-  end
-
   always_comb begin
     egr_ctl_dl_alarm                = '0;
     egr_ctl_dl_alarm.dl_egress_drop = drop_s2;
   end
 
-  assign egr_ctl_dl_quiet = ctl_all_soft_reset && soft_reset_s1 && m_dl_tvalid == '0;
+  assign egr_ctl_dl_quiet = buffer_quiet && m_dl_tvalid == '0;
 
 endmodule

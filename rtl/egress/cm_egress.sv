@@ -29,116 +29,36 @@ module cm_egress
     output logic      egr_ctl_quiet
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-
-  typedef struct packed {
-    logic [BEAM_W-1:0]  data;
-    cm_tag_t            tag;
-    logic               last;
-    logic [STAMP_W-1:0] due;
-  } entry_t;
-
-  localparam int unsigned ENTRY_W = $bits(entry_t);
-
-  // ---------------------------------------------------------------------------
-  // CYCLE COUNTER
-  // ---------------------------------------------------------------------------
-  // Runs in step with the ingress counter, both cleared by hardware reset.
-  // The look-ahead copy lets a beat be loaded in the cycle before it is due.
-  logic [STAMP_W-1:0] cycle_next;
-  logic               soft_reset_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_next    <= STAMP_W'(1);
-      soft_reset_s1 <= 1'b0;
-    end else begin
-      cycle_next    <= cycle_next + 1'b1;
-      soft_reset_s1 <= ctl_all_soft_reset;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // INPUT REGISTER
-  // ---------------------------------------------------------------------------
-  logic   beat_valid_s1;
-  entry_t beat_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_s1 <= 1'b0;
-    end else begin
-      beat_valid_s1 <= mac_egr_beam_valid && !ctl_all_soft_reset;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mac_egr_beam_valid) begin
-      beat_s1.data <= mac_egr_beam_data;
-      beat_s1.tag  <= mac_egr_beam_desc.tag;
-      beat_s1.last <= mac_egr_beam_desc.last;
-      beat_s1.due  <= mac_egr_beam_desc.arrival + STAMP_W'(L_UL);
-    end
-  end
+  logic                 load;
+  logic    [BEAM_W-1:0] head_data;
+  cm_tag_t              head_tag;
+  logic                 head_last;
+  logic                 drop_s2;
+  logic                 buffer_quiet;
 
   // ---------------------------------------------------------------------------
   // PLAYOUT BUFFER
   // ---------------------------------------------------------------------------
-  logic   [  PTR_W-1:0] write_ptr;
-  logic   [  PTR_W-1:0] read_ptr;
-  logic   [COUNT_W-1:0] count;  // written and not yet fetched
-  logic                 write;
-  logic                 drop;
-  logic                 fetch;
-  logic                 head_fetched;
-  logic                 head_due;
-  logic                 load;
-  logic   [STAMP_W-1:0] due_distance;
-  entry_t               head;
-
-  assign write = beat_valid_s1 && count != COUNT_W'(DEPTH) && !ctl_all_soft_reset;
-  assign drop = beat_valid_s1 && count == COUNT_W'(DEPTH) && !ctl_all_soft_reset;
-
-  // Due when the next cycle is at or past the due cycle, wrap safe
-  assign due_distance = cycle_next - head.due;
-  assign head_due = !due_distance[STAMP_W-1];
-
-  assign load = head_fetched && head_due && (!m_beam_tvalid || m_beam_tready) && !ctl_all_soft_reset;
-  assign fetch = count != '0 && (!head_fetched || load) && !ctl_all_soft_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr    <= '0;
-      read_ptr     <= '0;
-      count        <= '0;
-      head_fetched <= 1'b0;
-    end else if (ctl_all_soft_reset) begin
-      write_ptr    <= '0;
-      read_ptr     <= '0;
-      count        <= '0;
-      head_fetched <= 1'b0;
-    end else begin
-      if (write) write_ptr <= write_ptr + 1'b1;
-      if (fetch) read_ptr <= read_ptr + 1'b1;
-      if (write != fetch) count <= write ? count + 1'b1 : count - 1'b1;
-      if (fetch) head_fetched <= 1'b1;
-      else if (load) head_fetched <= 1'b0;
-    end
-  end
-
-  // The RAM output register holds the fetched head until it is loaded
-  cm_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_ram (
-      .clk  (clk),
-      .re   (fetch),
-      .raddr(read_ptr),
-      .rdata(head),
-      .we   (write),
-      .waddr(write_ptr),
-      .wdata(beat_s1)
+  cm_playout_buffer #(
+      .WIDTH  (BEAM_W),
+      .LATENCY(L_UL),
+      .DEPTH  (DEPTH)
+  ) u_playout (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .in_valid          (mac_egr_beam_valid),
+      .in_data           (mac_egr_beam_data),
+      .in_tag            (mac_egr_beam_desc.tag),
+      .in_last           (mac_egr_beam_desc.last),
+      .in_arrival        (mac_egr_beam_desc.arrival),
+      .out_free          (!m_beam_tvalid || m_beam_tready),
+      .out_load          (load),
+      .out_data          (head_data),
+      .out_tag           (head_tag),
+      .out_last          (head_last),
+      .drop_s2           (drop_s2),
+      .quiet             (buffer_quiet)
   );
 
   // ---------------------------------------------------------------------------
@@ -156,30 +76,20 @@ module cm_egress
 
   always_ff @(posedge clk) begin
     if (load) begin
-      m_beam_tdata <= head.data;
-      m_beam_tuser <= head.tag;
-      m_beam_tlast <= head.last;
+      m_beam_tdata <= head_data;
+      m_beam_tuser <= head_tag;
+      m_beam_tlast <= head_last;
     end
   end
 
   // ---------------------------------------------------------------------------
   // ALARM AND QUIET
   // ---------------------------------------------------------------------------
-  logic drop_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_s2 <= 1'b0;
-    end else begin
-      drop_s2 <= drop;
-    end
-  end
-
   always_comb begin
     egr_ctl_alarm             = '0;
     egr_ctl_alarm.egress_drop = drop_s2;
   end
 
-  assign egr_ctl_quiet = ctl_all_soft_reset && soft_reset_s1 && !m_beam_tvalid;
+  assign egr_ctl_quiet = buffer_quiet && !m_beam_tvalid;
 
 endmodule

@@ -2,24 +2,18 @@
 module cm_egress_chk
   import cm_pkg::*;
 #(
-    parameter  int unsigned N_BEAM  = 16,
-    parameter  int unsigned DEPTH   = 128,
-    localparam int unsigned BEAM_W  = N_BEAM * CPX_W,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned N_BEAM = 16,
+    localparam int unsigned BEAM_W = N_BEAM * CPX_W
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               m_beam_tvalid,
-    input logic               m_beam_tready,
-    input logic [ BEAM_W-1:0] m_beam_tdata,
-    input logic [  TAG_W-1:0] m_beam_tuser,
-    input logic               m_beam_tlast,
-    input logic [COUNT_W-1:0] count,
-    input logic               fetch,
-    input logic               load,
-    input logic               head_fetched,
-    input logic               write,
-    input logic               ctl_all_enable
+    input logic              clk,
+    input logic              rst_n,
+    input logic              m_beam_tvalid,
+    input logic              m_beam_tready,
+    input logic [BEAM_W-1:0] m_beam_tdata,
+    input logic [ TAG_W-1:0] m_beam_tuser,
+    input logic              m_beam_tlast,
+    input logic              load,
+    input logic              ctl_all_enable
 );
 
   // AXI4-STREAM MANAGER
@@ -44,25 +38,12 @@ module cm_egress_chk
       {m_beam_tuser, m_beam_tlast}
   ));
 
-  // BUFFER
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
-
-  a_fetch_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> count != '0);
-
-  a_load_has_head :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> head_fetched);
-
-  a_no_write_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> count != COUNT_W'(DEPTH));
+  a_tvalid_rises_on_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_beam_tvalid && !load |=> !m_beam_tvalid);
 
   a_enable_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ctl_all_enable));
 
 endmodule
 
-bind cm_egress cm_egress_chk #(
-    .N_BEAM(N_BEAM),
-    .DEPTH (DEPTH)
-) u_cm_egress_chk (.*);
+bind cm_egress cm_egress_chk #(.N_BEAM(N_BEAM)) u_cm_egress_chk (.*);
