@@ -309,11 +309,38 @@ module cm_weight_store
   // The request cycle registers the pointer, the go-live decision and both slot comparisons, so that
   // no slot comparison lies in series with the bank select. A read in the cycle of a boundary pulse
   // already sees that boundary's switch.
-  logic [ABS_SLOT_W-1:0] live_distance;
-  logic [ABS_SLOT_W-1:0] record_distance;
+  logic [ ABS_SLOT_W-1:0] live_distance;
+  logic [ ABS_SLOT_W-1:0] record_distance;
+  logic                   read_boundary;
+  logic [ ABS_SLOT_W-1:0] read_boundary_slot;
+  logic                   read_go_live;
+  logic [SUBBAND_MAX-1:0] read_active;
+  logic                   read_switch_valid;
+  logic [ ABS_SLOT_W-1:0] read_switch_slot;
+  logic [SUBBAND_MAX-1:0] read_switch_mask;
 
-  assign live_distance   = mac_ws_rd_abs_slot - boundary_slot[read_dir];
-  assign record_distance = mac_ws_rd_abs_slot - switch_slot[read_dir];
+  // Select the read direction only in TRX. The UL builds have one direction, and a one-bit index
+  // would reach past it.
+  if (TRX_EN) begin : g_read_dir
+    assign read_boundary      = boundary[read_dir];
+    assign read_boundary_slot = boundary_slot[read_dir];
+    assign read_go_live       = go_live[read_dir];
+    assign read_active        = active[read_dir];
+    assign read_switch_valid  = switch_valid[read_dir];
+    assign read_switch_slot   = switch_slot[read_dir];
+    assign read_switch_mask   = switch_mask[read_dir];
+  end else begin : g_read_ul
+    assign read_boundary      = boundary[0];
+    assign read_boundary_slot = boundary_slot[0];
+    assign read_go_live       = go_live[0];
+    assign read_active        = active[0];
+    assign read_switch_valid  = switch_valid[0];
+    assign read_switch_slot   = switch_slot[0];
+    assign read_switch_mask   = switch_mask[0];
+  end
+
+  assign live_distance   = mac_ws_rd_abs_slot - read_boundary_slot;
+  assign record_distance = mac_ws_rd_abs_slot - read_switch_slot;
 
   logic                 read_valid_s1;
   logic [SUBBAND_W-1:0] read_subband_s1;
@@ -337,11 +364,11 @@ module cm_weight_store
       read_subband_s1 <= mac_ws_rd_subband;
       read_half_s1 <= mac_ws_rd_half;
       read_loaded_s1 <= loaded[mac_ws_rd_subband];
-      read_active_s1 <= active[read_dir][mac_ws_rd_subband];
-      read_live_s1 <= go_live[read_dir] && pend_mask[mac_ws_rd_subband];
+      read_active_s1 <= read_active[mac_ws_rd_subband];
+      read_live_s1 <= read_go_live && pend_mask[mac_ws_rd_subband];
       read_old_if_live_s1 <= live_distance[ABS_SLOT_W-1];
-      read_old_if_record_s1 <= switch_valid[read_dir] && !boundary[read_dir]
-          && switch_mask[read_dir][mac_ws_rd_subband] && record_distance[ABS_SLOT_W-1];
+      read_old_if_record_s1 <= read_switch_valid && !read_boundary
+          && read_switch_mask[mac_ws_rd_subband] && record_distance[ABS_SLOT_W-1];
     end
   end
 
