@@ -116,7 +116,7 @@ jacobi_array_random_state_SEED := 7
 jacobi_array_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_RANDOM_INIT,cm_jacobi_array,7)
 
 # TIMING AND CONTROL
-TESTS += timing_ul timing_trx_seed_one timing_trx_seed_seven
+TESTS += timing_ul timing_trx_seed_one timing_trx_seed_seven timing_trx_hold_lead
 timing_ul_FILES := dv/timing/tb_timing.f
 timing_ul_TOP := tb_timing
 timing_ul_SEED := 1
@@ -129,6 +129,10 @@ timing_trx_seed_seven_FILES := dv/timing/tb_timing.f
 timing_trx_seed_seven_TOP := tb_timing
 timing_trx_seed_seven_SEED := 7
 timing_trx_seed_seven_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=7
+timing_trx_hold_lead_FILES := dv/timing/tb_timing.f
+timing_trx_hold_lead_TOP := tb_timing
+timing_trx_hold_lead_SEED := 1
+timing_trx_hold_lead_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=1 +hold_lead
 
 TESTS += control_ul64 control_trx64 control_ul16
 control_ul64_FILES := dv/control/tb_control.f

@@ -151,11 +151,26 @@ with ``DL_HOLD_LEAD = DL_HOLD_TAIL = 128``. For a sounding symbol whose ``tim_in
 and whose successor starts in cycle ``E``, the hold is therefore high from cycle ``S - 128`` to cycle ``E + 127``.
 Two sounding symbols in a row give one window. It is low while ``tim_ing_ul_valid`` is low and in the UL builds.
 
-The type of the coming symbol is looked up 128 cycles ahead with the epochs that stand at that time. A commit
-taken at the boundary into that symbol's slot (possible only with ``DL_ADVANCE`` 0, where the DL and UL boundaries
-coincide) or a realignment inside the lead can therefore start a sounding symbol with a shorter lead, or raise a
-lead for a symbol that then does not sound. The tail follows the symbols that were published, whatever happened
-after them.
+A sounding symbol must never meet DL input inside its window, so the lead must be whole even when the type of the
+coming symbol is not yet known as the lead begins. The type is looked up 128 cycles ahead with the epochs that
+stand at that time, and two events can change it later. The hold therefore also covers them, whatever type the
+symbol turns out to have:
+
+- With ``dl_advance`` 0 the DL and UL boundaries coincide, so a commit taken at the boundary into the next slot
+  can make symbol 0 of that slot a sounding symbol. The hold is high in cycle ``c`` when ``dl_advance`` is 0, the
+  UL symbol of cycle ``c + 128`` lies in the next slot, and a commit can be taken at the boundary into it (the 8th
+  or a later counted leading boundary after the previous commit). With ``dl_advance`` of 1 or more the commit is
+  taken at least one symbol ahead of the UL boundary, and the lookup already sees it.
+- A pulse can realign the counters into slot 0, symbol 0. For a frame pulse in cycle ``t`` with frame start ``F``
+  the hold is high from cycle ``max(t + 4, F - 128)`` to cycle ``F - 1``, whether the pulse turns out on time or
+  not. A pulse that replaces a pending one ends this for the old frame start.
+
+The first term costs at most 128 cycles of DL input a slot, and the second 128 cycles a frame. A pulse is seen only
+``pulse_offset + 5`` cycles before its frame start, so the lead of a realigned sounding symbol is whole only with a
+``pulse_offset`` of 127 or more. With a smaller offset it is ``pulse_offset + 1`` cycles. The first start of the
+counters has no lead, because the hold is low while ``tim_ing_ul_valid`` is low, but a DL vector taken before it
+fails the tag check and never reaches the array. The tail follows the symbols that were published, whatever
+happened after them.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~

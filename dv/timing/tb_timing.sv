@@ -125,6 +125,7 @@ module tb_timing;
   longint disabled_from;  // first cycle the published position is idle again
   longint last_missing_check;
   longint pulse_starts[$];  // requested frame starts of every pulse
+  longint pulse_cycles[$];  // cycle of every pulse, in the same order
 
   function automatic longint symbol_length(bit scs30, int symbol);
     bit long_symbol = (symbol == 0) || (!scs30 && symbol == 7);
@@ -258,6 +259,8 @@ module tb_timing;
   sym_table_t previous_table_cur;
   sym_table_t previous_table_next;
   int model_age;
+  int age_before;  // model_age before the last leading boundary was counted
+  longint age_boundary;  // that boundary
   bit expect_done;
   bit expect_commit_pulse;
   bit expect_retire_pulse;
@@ -287,6 +290,9 @@ module tb_timing;
   bit enable_prior;
   cm_alarm_t expected_alarm[longint];
   bit checking;
+  longint window_from[$];  // hold windows that a directed case requires whole
+  longint window_to[$];
+  int window_cycles;
 
   task automatic fail(string what);
     errors++;
@@ -423,6 +429,9 @@ module tb_timing;
         bit sound_ahead;
         bit sound_back;
         bit expected_hold;
+        bit commit_lead;
+        bit pulse_lead;
+        int age;
         position_t ahead;
         sound_now = ul_expected.valid && (model_type(
             ul_expected, previous_next, previous_table_cur, previous_table_next
@@ -433,10 +442,37 @@ module tb_timing;
         ) == SYM_UL_SOUND);
         sound_back = (cycle - last_sound >= 1) && (cycle - last_sound <= DL_HOLD_TAIL) &&
             (last_disabled < last_sound);
-        expected_hold = TRX_EN && enable_prior && (sound_now || sound_ahead || sound_back);
+
+        // With dl_advance 0, the last 128 cycles of a slot whose end can still take a commit
+        age = (age_boundary >= cycle) ? age_before : model_age;
+        commit_lead = ul_expected.valid && ahead.valid && static_cfg.dl_advance == 0 &&
+            ahead.abs_slot != ul_expected.abs_slot && age + 1 >= COMMIT_GAP;
+
+        // The last 128 cycles before the frame start of a pending pulse, from 4 cycles after it
+        pulse_lead = 1'b0;
+        for (int index = pulse_cycles.size() - 1; index >= 0; index--) begin
+          if (pulse_cycles[index] <= cycle - 4) begin
+            pulse_lead = ul_expected.valid && cycle >= pulse_starts[index] - DL_HOLD_LEAD &&
+                cycle < pulse_starts[index];
+            break;
+          end
+        end
+
+        expected_hold = TRX_EN && enable_prior &&
+            (sound_now || sound_ahead || sound_back || commit_lead || pulse_lead);
         if (dl_hold !== expected_hold) begin
-          fail($sformatf("DL hold %0b, expected %0b (now %0b ahead %0b back %0b)", dl_hold,
-                         expected_hold, sound_now, sound_ahead, sound_back));
+          fail($sformatf("DL hold %0b, expected %0b (now %0b ahead %0b back %0b commit %0b pulse %0b)",
+                         dl_hold, expected_hold, sound_now, sound_ahead, sound_back, commit_lead,
+                         pulse_lead));
+        end
+        foreach (window_from[index]) begin
+          if (cycle >= window_from[index] && cycle <= window_to[index]) begin
+            window_cycles++;
+            if (dl_hold !== 1'b1) begin
+              fail($sformatf("DL hold low inside the window %0d to %0d", window_from[index],
+                             window_to[index]));
+            end
+          end
         end
         if (dl_hold) hold_cycles++;
         if (dl_hold && !$past(dl_hold)) hold_windows++;
@@ -462,6 +498,8 @@ module tb_timing;
       model_age        = COMMIT_GAP;
       expect_done      = commit_req && !commit_done;
     end else if (lead_boundary(cycle + 2)) begin
+      age_before = model_age;
+      age_boundary = cycle + 2;
       model_age = (model_age + 1 > COMMIT_GAP) ? COMMIT_GAP : model_age + 1;
       if (model_age == COMMIT_GAP) begin
         model_cur       = model_next;
@@ -522,6 +560,7 @@ module tb_timing;
     @(negedge clk);
     frame_pulse = 1'b0;
     pulse_starts.push_back(start);
+    pulse_cycles.push_back(t);
 
     prior = ul_position(start - 1);
     index = segment_at(start - 1);
@@ -674,12 +713,74 @@ module tb_timing;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // TEST SEQUENCE
-  // ---------------------------------------------------------------------------
   longint frame_start;
   longint boundary;
 
+  // ---------------------------------------------------------------------------
+  // DIRECTED DL HOLD LEAD
+  // ---------------------------------------------------------------------------
+  // Symbol 0 of a slot turns into a sounding symbol inside its lead, by a commit at the boundary into
+  // that slot and by an early and a late realignment into slot 0. Each window is required from the
+  // air timing alone: 128 cycles before the symbol to 128 cycles after it, every cycle high.
+  localparam int HOLD_OFFSET = 200;
+  localparam int HOLD_WINDOWS = 3;
+
+  function automatic sym_table_t sound_table(int first_slot, int second_slot);
+    sym_table_t value;
+    for (int slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) begin
+      for (int symbol = 0; symbol < SYMBOLS_PER_SLOT; symbol++) value[slot][symbol] = SYM_UL_DATA;
+    end
+    value[first_slot][0]  = SYM_UL_SOUND;
+    value[second_slot][0] = SYM_UL_SOUND;
+    return value;
+  endfunction
+
+  task automatic require_window(longint start);
+    window_from.push_back(start - DL_HOLD_LEAD);
+    window_to.push_back(start + SYM_LONG_30K + DL_HOLD_TAIL - 1);
+  endtask
+
+  task automatic hold_lead_case();
+    longint start;
+    position_t position;
+
+    wait_cycle(20);
+    enable = 1'b1;
+    pulse_at(40);
+    frame_start = 40 + HOLD_OFFSET + PULSE_LATENCY;
+    slot_len = SLOT_30K;
+
+    // commit at the boundary into slot 1, written after its lead would have begun
+    boundary = next_lead_boundary(frame_start + 1);
+    position = ul_position(boundary);
+    require_window(boundary);
+    shadow_write_at(boundary - 50, random_cfg(), sound_table(position.slot, 0));
+    request_commit_at(boundary - 3);
+    wait_cycle(boundary + 2);
+    expect_commit("commit into a sounding symbol", boundary);
+
+    // early pulse in the middle of slot 7
+    start = frame_start + 7 * slot_len + 12345;
+    require_window(start);
+    pulse_at(start - HOLD_OFFSET - PULSE_LATENCY);
+
+    // late pulse deep into slot 0 of the next frame
+    start = start + FRAME_CYCLES + 150000;
+    require_window(start);
+    pulse_at(start - HOLD_OFFSET - PULSE_LATENCY);
+    wait_cycle(start + slot_len);
+
+    if (alarm_count[0] != 1 || alarm_count[1] != 1) begin
+      fail($sformatf("alarms early %0d late %0d, expected one each", alarm_count[0], alarm_count[1]));
+    end
+    if (window_cycles != HOLD_WINDOWS * (DL_HOLD_LEAD + SYM_LONG_30K + DL_HOLD_TAIL)) begin
+      fail($sformatf("%0d cycles checked inside the required windows", window_cycles));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST SEQUENCE
+  // ---------------------------------------------------------------------------
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -701,9 +802,15 @@ module tb_timing;
     static_cfg.ant64        = 1'b1;
     static_cfg.dl_advance   = TRX_EN ? 4'(seed % 14) : 4'd0;
     static_cfg.pulse_offset = 16'd100;
+    if ($test$plusargs("hold_lead")) begin
+      static_cfg.dl_advance   = 4'd0;
+      static_cfg.pulse_offset = 16'(HOLD_OFFSET);
+    end
     shadow_cfg              = random_cfg();
-    shadow_table            = random_table();
+    shadow_table            = $test$plusargs("hold_lead") ? sound_table(0, 0) : random_table();
     model_age               = COMMIT_GAP;
+    age_before              = COMMIT_GAP;
+    age_boundary            = -1;
     model_cur               = '0;
     model_next              = '0;
     model_table_cur         = '0;
@@ -717,6 +824,7 @@ module tb_timing;
     hold_cycles             = 0;
     hold_windows            = 0;
     retire_pulses           = 0;
+    window_cycles           = 0;
 
     // Reset ends, model starts in the first cycle after it
     repeat (3) @(negedge clk);
@@ -727,6 +835,17 @@ module tb_timing;
     model_table_next = shadow_table;
     @(negedge clk);
     checking = 1'b1;
+
+    if ($test$plusargs("hold_lead")) begin
+      hold_lead_case();
+      $display("tb_timing hold lead: %0d cycles, %0d cycles inside %0d required windows, %0d errors",
+               cycle, window_cycles, window_from.size(), errors);
+      if (errors != 0) begin
+        $display("TEST FAILED tb_timing errors=%0d", errors);
+        $error("tb_timing FAILED");
+      end else $display("TEST PASSED tb_timing checks=%0d", window_cycles);
+      $finish;
+    end
 
     // -------------------------------------------------------------------------
     // 30 kHz: start, a whole frame, commits around boundaries
@@ -824,6 +943,7 @@ module tb_timing;
     repeat (4) @(negedge clk);
     segments.delete();
     pulse_starts.delete();
+    pulse_cycles.delete();
     disabled_from = -1;
     enable = 1'b1;
     slot_len = SLOT_15K;

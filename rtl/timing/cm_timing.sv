@@ -71,7 +71,7 @@ module cm_timing
   assign scs30         = ctl_all_static.scs30;
   assign last_slot     = scs30 ? LAST_SLOT_30K : LAST_SLOT_15K;
   assign normal_length = scs30 ? CYCLE_W'(SYM_NORMAL_30K) : CYCLE_W'(SYM_NORMAL_15K);
-  assign unused_static = ^{ctl_all_static.ant64, ctl_all_static.n_prb, ctl_all_static.dl_advance};
+  assign unused_static = ^{ctl_all_static.ant64, ctl_all_static.n_prb};
 
   // ---------------------------------------------------------------------------
   // FRAME PULSE OFFSET
@@ -416,6 +416,8 @@ module cm_timing
   logic [  SYMBOL_W-1:0] dl_symbol_s1;
   logic [ABS_SLOT_W-1:0] dl_abs_s1;
   logic                  hold_near_s1;
+  logic                  hold_commit_s1;
+  logic                  hold_pulse_s1;
   logic [    SLOT_W-1:0] coming_slot_s1;
   logic [  SYMBOL_W-1:0] coming_symbol_s1;
   logic [ABS_SLOT_W-1:0] coming_abs_s1;
@@ -424,19 +426,27 @@ module cm_timing
   logic                  ul_long_symbol;
   logic [   CYCLE_W-1:0] hold_edge;
   logic                  ul_last_symbol;
+  logic                  commit_ahead;  // a commit can still be taken at the coming UL boundary
 
   assign ul_long_symbol = (ul_symbol == '0) || (!scs30 && (ul_symbol == SYMBOL_W'(SYMBOLS_PER_SLOT / 2)));
   assign hold_edge = normal_length - CYCLE_W'(DL_HOLD_LEAD) + (ul_long_symbol ? LONG_EXTRA : '0);
   assign ul_last_symbol = (ul_symbol == LAST_SYMBOL);
+  assign commit_ahead = ul_last_symbol && (ctl_all_static.dl_advance == '0) && (age_plus == COMMIT_GAP);
 
+  // A commit at the coming boundary (only with dl_advance 0) or a pending realignment can make the
+  // next symbol a sounding one after its lead has begun. Hold through those leads whatever the type.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_near_s1     <= 1'b0;
+      hold_commit_s1   <= 1'b0;
+      hold_pulse_s1    <= 1'b0;
       coming_slot_s1   <= '0;
       coming_symbol_s1 <= '0;
       coming_abs_s1    <= '0;
     end else if (TRX_EN) begin
       hold_near_s1     <= ul_cycle >= hold_edge;
+      hold_commit_s1   <= ul_cycle >= hold_edge && commit_ahead;
+      hold_pulse_s1    <= offset_armed && offset_remaining < 16'(DL_HOLD_LEAD);
       coming_slot_s1   <= ul_last_symbol ? ul_wrap_slot : ul_slot;
       coming_symbol_s1 <= ul_last_symbol ? '0 : ul_symbol + SYMBOL_W'(1);
       coming_abs_s1    <= ul_last_symbol ? ul_wrap_abs : ul_abs;
@@ -562,7 +572,8 @@ module cm_timing
   logic [TAIL_W-1:0] hold_tail_left;
 
   assign ul_sound_s1 = ul_valid_s1 && (cm_sym_type_e'(ul_type_s1) == SYM_UL_SOUND);
-  assign hold_lead_s1 = ul_valid_s1 && hold_near_s1 && (cm_sym_type_e'(coming_type_s1) == SYM_UL_SOUND);
+  assign hold_lead_s1 = ul_valid_s1 && ((hold_near_s1 && (cm_sym_type_e'(coming_type_s1) == SYM_UL_SOUND)) ||
+      hold_commit_s1 || hold_pulse_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,32 +4,34 @@ module cm_timing_chk
 #(
     parameter bit TRX_EN = 1'b0
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           ctl_all_enable,
-    input logic                           scs30,
-    input logic                           tim_ing_ul_valid,
-    input logic                           tim_ing_ul_sym_start,
-    input logic          [    SLOT_W-1:0] tim_ing_ul_slot,
-    input logic          [  SYMBOL_W-1:0] tim_ing_ul_symbol,
-    input logic          [ABS_SLOT_W-1:0] tim_ing_ul_abs_slot,
-    input logic                           tim_ing_dl_valid,
-    input logic          [    SLOT_W-1:0] tim_ing_dl_slot,
-    input logic          [  SYMBOL_W-1:0] tim_ing_dl_symbol,
-    input logic                           tim_ws_ul_slot_start,
-    input logic                           tim_ws_dl_slot_start,
-    input logic                           tim_all_realign,
-    input logic                           tim_ctl_commit_done,
-    input logic                           ctl_tim_commit_req,
-    input cm_epoch_cfg_t                  ctl_tim_epoch_cfg,
-    input cm_epoch_t                      tim_all_ul_epoch_cur,
-    input cm_epoch_t                      tim_all_ul_epoch_next,
-    input logic          [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot,
-    input logic          [ABS_SLOT_W-1:0] tim_ws_dl_abs_slot,
-    input logic          [           3:0] commit_age,
-    input logic                           tim_ing_dl_hold,
-    input logic                           tim_ws_epoch_commit,
-    input logic                           tim_ws_epoch_retire
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ctl_all_enable,
+    input cm_static_cfg_t                  ctl_all_static,
+    input logic                            scs30,
+    input logic                            tim_ing_ul_valid,
+    input logic                            tim_ing_ul_sym_start,
+    input logic           [    SLOT_W-1:0] tim_ing_ul_slot,
+    input logic           [  SYMBOL_W-1:0] tim_ing_ul_symbol,
+    input logic           [ABS_SLOT_W-1:0] tim_ing_ul_abs_slot,
+    input cm_sym_type_e                    tim_ing_ul_sym_type,
+    input logic                            tim_ing_dl_valid,
+    input logic           [    SLOT_W-1:0] tim_ing_dl_slot,
+    input logic           [  SYMBOL_W-1:0] tim_ing_dl_symbol,
+    input logic                            tim_ws_ul_slot_start,
+    input logic                            tim_ws_dl_slot_start,
+    input logic                            tim_all_realign,
+    input logic                            tim_ctl_commit_done,
+    input logic                            ctl_tim_commit_req,
+    input cm_epoch_cfg_t                   ctl_tim_epoch_cfg,
+    input cm_epoch_t                       tim_all_ul_epoch_cur,
+    input cm_epoch_t                       tim_all_ul_epoch_next,
+    input logic           [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot,
+    input logic           [ABS_SLOT_W-1:0] tim_ws_dl_abs_slot,
+    input logic           [           3:0] commit_age,
+    input logic                            tim_ing_dl_hold,
+    input logic                            tim_ws_epoch_commit,
+    input logic                            tim_ws_epoch_retire
 );
 
   logic [SLOT_W-1:0] slots;
@@ -53,6 +55,54 @@ module cm_timing_chk
 
   a_hold_needs_position :
   assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_hold |-> $past(ctl_all_enable));
+
+  // DL HOLD WINDOW
+  // A pulse announces its frame start pulse_offset + 5 cycles ahead, so a realigned sounding symbol
+  // can only have a whole lead from an offset of 127 on. The first start has no lead at all.
+  localparam int unsigned RUN_W = $clog2(DL_HOLD_LEAD + DL_HOLD_TAIL + 2);
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DL_HOLD_LEAD);
+  localparam logic [RUN_W-1:0] TAIL_LAST = RUN_W'(DL_HOLD_TAIL);
+  localparam logic [RUN_W-1:0] NO_SOUND = RUN_W'(DL_HOLD_TAIL + 1);
+  localparam logic [15:0] WHOLE_LEAD_OFFSET = 16'(DL_HOLD_LEAD - 1);
+
+  logic             ul_sound;
+  logic [RUN_W-1:0] hold_run;  // hold cycles in a row before this one
+  logic [RUN_W-1:0] valid_run;  // published UL cycles in a row before this one
+  logic [RUN_W-1:0] since_sound;  // cycles since the last published sounding cycle
+
+  assign ul_sound = tim_ing_ul_valid && (tim_ing_ul_sym_type == SYM_UL_SOUND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_run    <= '0;
+      valid_run   <= '0;
+      since_sound <= NO_SOUND;
+    end else begin
+      hold_run  <= !tim_ing_dl_hold ? '0 : (hold_run == RUN_FULL) ? RUN_FULL : hold_run + 1'b1;
+      valid_run <= !tim_ing_ul_valid ? '0 : (valid_run == RUN_FULL) ? RUN_FULL : valid_run + 1'b1;
+      if (!ctl_all_enable) since_sound <= NO_SOUND;
+      else if (ul_sound) since_sound <= RUN_W'(1);
+      else if (since_sound != NO_SOUND) since_sound <= since_sound + 1'b1;
+    end
+  end
+
+  if (TRX_EN) begin : g_hold_window
+    a_hold_lead_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tim_ing_ul_sym_start && ul_sound && valid_run == RUN_FULL &&
+          !(tim_all_realign && ctl_all_static.pulse_offset < WHOLE_LEAD_OFFSET) |->
+          tim_ing_dl_hold && hold_run == RUN_FULL);
+
+    a_hold_during_sounding :
+    assert property (@(posedge clk) disable iff (!rst_n) ul_sound && $past(
+        ctl_all_enable
+    ) |-> tim_ing_dl_hold);
+
+    a_hold_tail_whole :
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_all_enable && $past(
+        ctl_all_enable
+    ) && since_sound <= TAIL_LAST |-> tim_ing_dl_hold);
+  end
 
   // BOUNDARIES
   a_slot_start_is_symbol_zero :
