@@ -1,4 +1,9 @@
 // Clock, interfaces and the cm_top instance shared by the top-level testbenches.
+`ifdef CM_TB_TRX
+  localparam bit TRX_EN = 1'b1;
+`else
+  localparam bit TRX_EN = 1'b0;
+`endif
   localparam int unsigned N_BEAM = N_ANT / 4;
   localparam int unsigned N_PORT = N_ANT / 16;
   localparam real CLK_HALF_NS = 1.3565;
@@ -14,6 +19,10 @@
   cm_beam_if beam (.clk(clk));
   cm_apb_if apb (.clk(clk));
   cm_axi_wr_if axi (.clk(clk));
+`ifdef CM_TB_TRX
+  cm_dl_in_if dl_in (.clk(clk));
+  cm_dl_out_if dl_out (.clk(clk));
+`endif
 
   logic [N_BEAM*CPX_W-1:0] beam_tdata;
   logic [N_PORT-1:0] ul_tready;
@@ -29,7 +38,7 @@
   cm_top #(
       .N_ANT (N_ANT),
       .N_BEAM(N_BEAM),
-      .TRX_EN(1'b0)
+      .TRX_EN(TRX_EN)
   ) dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
@@ -44,6 +53,18 @@
       .m_beam_tdata (beam_tdata),
       .m_beam_tuser (beam.tuser),
       .m_beam_tlast (beam.tlast),
+`ifdef CM_TB_TRX
+      .s_dl_tvalid  (dl_in.tvalid),
+      .s_dl_tready  (dl_in.tready),
+      .s_dl_tdata   (dl_in.tdata),
+      .s_dl_tuser   (dl_in.tuser),
+      .s_dl_tlast   (dl_in.tlast),
+      .m_dl_tvalid  (dl_out.tvalid),
+      .m_dl_tready  (dl_out.tready),
+      .m_dl_tdata   (dl_out.tdata),
+      .m_dl_tuser   (dl_out.tuser),
+      .m_dl_tlast   (dl_out.tlast),
+`else
       .s_dl_tvalid  (1'b0),
       .s_dl_tready  (),
       .s_dl_tdata   ('0),
@@ -54,6 +75,7 @@
       .m_dl_tdata   (),
       .m_dl_tuser   (),
       .m_dl_tlast   (),
+`endif
       .apb_psel     (apb.psel),
       .apb_penable  (apb.penable),
       .apb_pwrite   (apb.pwrite),
