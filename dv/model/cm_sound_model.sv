@@ -188,10 +188,23 @@ class cm_sound_model;
     begin
       int busy_early = 0;
       int busy_late = 0;
+      string holders = "";
       foreach (sets[i]) begin
         busy_early += sets[i].holds_bank(occasion.open_cycle + open_window, 1'b0);
         busy_late += sets[i].holds_bank(occasion.open_cycle, 1'b1);
+        if (sets[i].holds_bank(occasion.open_cycle, 1'b1))
+          holders = {
+            holders,
+            $sformatf(" %0d (free in [%0d, %0d])", sets[i].occasion, sets[i].bank_free_early, sets[i].bank_free_late)
+          };
       end
+      if (holders != "")
+        $display(
+            "model: occasion %0d opens in cycle %0d with banks held by occasion%s",
+            occasion.abs_slot,
+            occasion.open_cycle,
+            holders
+        );
       if ((busy_early >= 2) != (busy_late >= 2))
         errors.push_back($sformatf(
                          "occasion %0d: a bank release falls inside the occasion's opening window", occasion.abs_slot));
@@ -237,6 +250,10 @@ class cm_sound_model;
       // the beam schedule waits for a weight bank that no pending set owns
       early += job_cycles_to_bank(sweeps);
       late += job_cycles_to_bank(sweeps) + job_slack;
+      if (s == 0) begin
+        set.request_early = early;
+        set.request_late  = late;
+      end
       if (!job.no_energy) begin
         waiting = pending_at(early);
         if (waiting != null && timing.slot_start(waiting.live_slot) + 1 > early)
@@ -250,6 +267,9 @@ class cm_sound_model;
       if (late < report_taken_late + 2) late = report_taken_late + 2;
       early += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
       late += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
+
+      job.done_early = early;
+      job.done_late = late;
 
       // the record is offered in the cycle after the last weight write
       report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
@@ -266,7 +286,13 @@ class cm_sound_model;
     while (timing.slot_start(live_early) <= early) live_early++;
     live_late = go_live;
     while (timing.slot_start(live_late) <= late) live_late++;
-    set.deadline  = (timing.slot_start(go_live) <= late);
+    set.deadline = (timing.slot_start(go_live) <= late);
+    // a first job that starts inside the go-live slot moves the alarm to its own start
+    set.alarm_early = timing.slot_start(go_live) + 1;
+    if (set.request_early + 1 > set.alarm_early) set.alarm_early = set.request_early + 1;
+    set.alarm_late = timing.slot_start(go_live) + 1;
+    if (set.request_late + 1 > set.alarm_late) set.alarm_late = set.request_late + 1;
+    set.alarm_late += SOUND_ALARM_LAG;
     set.ambiguous = (live_early != live_late) || ((timing.slot_start(go_live) <= early) != set.deadline);
     set.live_slot = (set.switched() == 0) ? -1 : live_late;
     if (set.deadline) deadlines++;
@@ -279,6 +305,32 @@ class cm_sound_model;
     if (previous != null && previous.live_slot >= 0 && set.live_slot >= 0 && set.live_slot < previous.live_slot)
       errors.push_back($sformatf("occasion %0d would go live before the previous set", occasion.abs_slot));
     return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ALARM COUNTS
+  // ---------------------------------------------------------------------------
+  // Deadline and no_bank pulses that must and that may have reached the
+  // alarm counters before a cycle. An occasion not yet run may still be
+  // skipped, so an open one counts as a possible no_bank.
+  function void alarm_bounds(longint unsigned cycle, output int deadline_min, output int deadline_max,
+                             output int no_bank_min, output int no_bank_max);
+    deadline_min = 0;
+    deadline_max = 0;
+    no_bank_min  = 0;
+    no_bank_max  = 0;
+    foreach (sets[i]) begin
+      cm_sound_set set = sets[i];
+      if (set.completes() && set.deadline) begin
+        deadline_min += (set.alarm_late < cycle);
+        deadline_max += (set.alarm_early < cycle);
+      end
+      if (set.skipped) begin
+        no_bank_min += (set.source.open_cycle + open_window + SOUND_ALARM_LAG < cycle);
+        no_bank_max += (set.source.open_cycle < cycle);
+      end
+    end
+    foreach (occasions[i]) no_bank_max += (occasions[i].vectors.sum() > 0 && occasions[i].open_cycle < cycle);
   endfunction
 
   // ---------------------------------------------------------------------------

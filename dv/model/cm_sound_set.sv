@@ -11,6 +11,8 @@ class cm_sound_job_result;
   longint trace;
   logic [31:0] eigenvalues[];  // sorted, largest first
   logic [CPX_W-1:0] weights[][];  // [beam][antenna]
+  longint unsigned done_early;  // last weight write, earliest and latest
+  longint unsigned done_late;
   longint avg_re[];  // AVG after the pass, for the NumPy check
   longint avg_im[];
 endclass
@@ -28,6 +30,10 @@ class cm_sound_set;
   longint unsigned done_late;
   int live_slot;  // first slot on the new set, -1 if it switches nothing
   bit deadline;  // not complete at its go-live boundary
+  longint unsigned request_early;  // first job's weight-bank request
+  longint unsigned request_late;
+  longint unsigned alarm_early;  // deadline pulse at the control unit, when deadline is set
+  longint unsigned alarm_late;
   bit ambiguous;  // a boundary falls inside the completion window
   bit injected;
   bit skipped;  // no free accumulation bank, no job ran
@@ -65,7 +71,7 @@ class cm_sound_set;
 
   function string describe();
     return $sformatf(
-        "occasion %0d, D %0d, mask %b keep %b, done in [%0d, %0d], live at slot %0d, deadline %0b",
+        "occasion %0d, D %0d, mask %b keep %b, done in [%0d, %0d], live at slot %0d, deadline %0b%s",
         occasion,
         d_delay,
         mask,
@@ -73,7 +79,8 @@ class cm_sound_set;
         done_early,
         done_late,
         live_slot,
-        deadline
+        deadline,
+        skipped ? ", skipped for want of a bank" : ""
     );
   endfunction
 endclass
