@@ -11,7 +11,11 @@ package cm_sound_test_pkg;
   longint unsigned observed_avg_start[$];
 
   localparam int FULL_SCALE = 32767;
-  localparam int REPORT_LAG = 64;  // last weight write to the address phase of the set's last report
+  localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
+  localparam int REPORT_BEATS_LAG = 64;  // address phase to the header beat
+  localparam int WATCH_FAILURE_LIMIT = 4;  // later reports are shifted, so their failures say nothing new
+  localparam int ALARM_NO_BANK = 5;
+  localparam int ALARM_DEADLINE = 6;
   localparam real TWO_PI = 6.283185307179586;
 
   typedef enum int {
@@ -40,6 +44,8 @@ package cm_sound_test_pkg;
     bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
     int checks;
+    int reports_watched;  // report headers already compared as they were written
+    int watch_failures;
     string dump_path;
 
     function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
@@ -309,6 +315,144 @@ package cm_sound_test_pkg;
       end
       foreach (sound.errors[i]) fail($sformatf("model: %s", sound.errors[i]));
     endfunction
+
+    // Each report as its header is written: the occasion, subband and job
+    // fields against the model's next report, and its address phase against
+    // the model's window for that job. The frame and slot fields are left to
+    // check_reports.
+    task watch_reports();
+      forever begin
+        @(posedge sys.clk);
+        if (watch_failures >= WATCH_FAILURE_LIMIT) continue;
+        while (axi.headers.size() > reports_watched && watch_failures < WATCH_FAILURE_LIMIT) begin
+          check_report_now(reports_watched);
+          reports_watched++;
+        end
+        if (sys.cycle % 64 == 0) check_report_due(reports_watched);
+      end
+    endtask
+
+    // The next report must have been written once its window has passed
+    function void check_report_due(int index);
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      expected_reports(jobs, owners);
+      if (index >= jobs.size() || owners[index].abandoned) return;
+      if (sys.cycle <= jobs[index].done_late + REPORT_LAG + REPORT_BEATS_LAG) return;
+      watch_failures = WATCH_FAILURE_LIMIT;
+      fail($sformatf(
+           "report %0d (occasion %0d subband %0d) not written by cycle %0d, the model's window is [%0d, %0d] (%s)",
+           index,
+           jobs[index].abs_slot,
+           jobs[index].subband,
+           sys.cycle,
+           jobs[index].done_early,
+           jobs[index].done_late + REPORT_LAG,
+           owners[index].describe()
+           ));
+    endfunction
+
+    function void check_report_now(int index);
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      logic [63:0] header = axi.headers[index];
+      logic [63:0] want = '0;
+      logic [63:0] mask = '0;
+      longint unsigned seen = axi.address_cycles[index];
+      expected_reports(jobs, owners);
+      checks++;
+      if (index >= jobs.size()) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d (occasion %0d subband %0d) address in cycle %0d, the model expects no report yet",
+             index,
+             header[15:0],
+             header[33:32],
+             seen
+             ));
+        return;
+      end
+      want[15:0] = 16'(jobs[index].abs_slot);
+      want[33:32] = 2'(jobs[index].subband);
+      want[39:36] = 4'(jobs[index].sweeps);
+      want[47:40] = 8'(jobs[index].shift);
+      want[48] = jobs[index].no_energy;
+      want[49] = jobs[index].restart;
+      mask[15:0] = '1;
+      mask[49:32] = '1;
+      if ((header & mask) != want) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d: occasion %0d subband %0d sweeps %0d shift %0d, the model expects occasion %0d subband %0d sweeps %0d shift %0d (%s)",
+             index,
+             header[15:0],
+             header[33:32],
+             header[39:36],
+             header[47:40],
+             jobs[index].abs_slot,
+             jobs[index].subband,
+             jobs[index].sweeps,
+             jobs[index].shift,
+             owners[index].describe()
+             ));
+        return;
+      end
+      if (owners[index].abandoned) return;
+      checks++;
+      if (seen < jobs[index].done_early || seen > jobs[index].done_late + REPORT_LAG) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d (occasion %0d subband %0d): address in cycle %0d, outside the model's window [%0d, %0d]",
+             index,
+             jobs[index].abs_slot,
+             jobs[index].subband,
+             seen,
+             jobs[index].done_early,
+             jobs[index].done_late + REPORT_LAG
+             ));
+      end
+    endfunction
+
+    // Deadline and no_bank counters read now, against what the model says
+    // must and may have happened before the access phase
+    task check_alarm_counts(string where);
+      logic [31:0] deadline_count;
+      logic [31:0] no_bank_count;
+      longint unsigned deadline_access;
+      int deadline_min;
+      int deadline_max;
+      int no_bank_min;
+      int no_bank_max;
+      int deadline_seen;
+      int no_bank_seen;
+      read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_DEADLINE), deadline_count);
+      deadline_access = apb.last_access;
+      read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_NO_BANK), no_bank_count);
+      deadline_seen = int'(deadline_count[15:0]);
+      no_bank_seen  = int'(no_bank_count[15:0]);
+      sound.alarm_bounds(deadline_access, deadline_min, deadline_max, no_bank_min, no_bank_max);
+      checks++;
+      if (deadline_seen < deadline_min || deadline_seen > deadline_max)
+        fail($sformatf(
+             "%s: ALARM_COUNT deadline reads %0d in cycle %0d, the model expects %0d to %0d",
+             where,
+             deadline_seen,
+             deadline_access,
+             deadline_min,
+             deadline_max
+             ));
+      sound.alarm_bounds(apb.last_access, deadline_min, deadline_max, no_bank_min, no_bank_max);
+      checks++;
+      if (no_bank_seen < no_bank_min || no_bank_seen > no_bank_max)
+        fail($sformatf(
+             "%s: ALARM_COUNT no_bank reads %0d in cycle %0d, the model expects %0d to %0d",
+             where,
+             no_bank_seen,
+             apb.last_access,
+             no_bank_min,
+             no_bank_max
+             ));
+    endtask
 
     function logic [63:0] memory_beat(longint unsigned addr);
       logic [63:0] beat;
@@ -1098,6 +1242,7 @@ package cm_sound_test_pkg;
         1: begin
           env.model.events[EVENT_PULSE_MISSING]++;
           pulses_missing++;
+          $display("soak: no frame pulse for slot %0d", next);
         end
         2: begin
           start = env.model.timing.slot_start(next - 1) + env.rng.range(20000, slot_length - window - 1000);
@@ -1109,6 +1254,7 @@ package cm_sound_test_pkg;
           env.model.events[EVENT_PULSE_EARLY]++;
           env.realigned = 1'b1;
           pulses_early++;
+          $display("soak: early frame pulse, slot %0d starts in cycle %0d", next, start);
         end
         default: begin
           start = natural + env.rng.range(window + 100, slot_length - 20000);
@@ -1121,6 +1267,7 @@ package cm_sound_test_pkg;
           env.realigned = 1'b1;
           skip_data = 1'b1;
           pulses_late++;
+          $display("soak: late frame pulse, slot %0d restarts in cycle %0d", next, start);
         end
       endcase
     endtask
@@ -1150,6 +1297,9 @@ package cm_sound_test_pkg;
       env.new_channel();
       start_traffic();
       spf = env.model.timing.slots_per_frame();
+      fork
+        env.watch_reports();
+      join_none
 
       for (int s = 1; s <= slots; s++) begin
         int frame_slot;
@@ -1210,8 +1360,15 @@ package cm_sound_test_pkg;
             end
           end
         end
+
+        // The reads come after the draws of this slot and are left out when the
+        // next slot has already begun, so that the stimulus of a seed does not
+        // move. A commit write placed above starts 16 cycles or more from now,
+        // after the two reads.
+        if (env.sys.cycle + 32 < env.model.timing.slot_start(s)) env.check_alarm_counts($sformatf("slot %0d", s - 1));
       end
       wait_done(slots + 1);
+      env.check_alarm_counts("end of run");
       begin
         int live = 0;
         foreach (env.sound.sets[i]) live += env.sound.sets[i].injected;
