@@ -282,6 +282,7 @@ package cm_model_pkg;
     int passed;
     int combined;
     int sounding;
+    int sounding_of[int];  // sounding vectors that reached the MAC array, per absolute slot
     int late;  // beats predicted after their due cycle
     int nonzero;  // beats with a beam other than zero
     bit debug;
@@ -338,6 +339,7 @@ package cm_model_pkg;
       taken_cycles.delete();
       mac_free = 0;
       run_open = 1'b0;
+      sounding_of.delete();
     endfunction
 
     function int n_ant();
@@ -631,6 +633,8 @@ package cm_model_pkg;
           run_tag = tag;
           run_abs_slot = abs_slot;
           sounding++;
+          if (sounding_of.exists(abs_slot)) sounding_of[abs_slot]++;
+          else sounding_of[abs_slot] = 1;
           return;
         end
         default: begin
