@@ -42,10 +42,12 @@ package cm_sound_test_pkg;
     bit data_slot[int];  // slots with a planned data symbol 0
     bit realigned;
     bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
+    bit check_delivery;  // every planned sounding vector must reach the MAC array
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
     int checks;
     int reports_watched;  // report headers already compared as they were written
     int watch_failures;
+    int report_overdue = -1;  // the report already found missing at the end of its window
     string dump_path;
 
     function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
@@ -228,6 +230,17 @@ package cm_sound_test_pkg;
         fail($sformatf("the model has no occasion in slot %0d", abs_slot));
         return;
       end
+      if (check_delivery) begin
+        int delivered = model.sounding_of.exists(abs_slot) ? model.sounding_of[abs_slot] : 0;
+        checks++;
+        if (delivered != occasion.vectors.sum())
+          fail($sformatf(
+               "stimulus: %0d of the %0d sounding vectors planned in slot %0d reached the MAC array in the ingress model",
+               delivered,
+               occasion.vectors.sum(),
+               abs_slot
+               ));
+      end
       set = sound.run_occasion(occasion, close);
       $display("model: %s", set.describe());
       if (set.live_slot < 0) return;
@@ -332,14 +345,17 @@ package cm_sound_test_pkg;
       end
     endtask
 
-    // The next report must have been written once its window has passed
+    // The next report must have been written once its window has passed. It
+    // is named once, and its header is still compared when it comes.
     function void check_report_due(int index);
       cm_sound_job_result jobs[$];
       cm_sound_set owners[$];
+      if (index == report_overdue) return;
       expected_reports(jobs, owners);
       if (index >= jobs.size() || owners[index].abandoned) return;
       if (sys.cycle <= jobs[index].done_late + REPORT_LAG + REPORT_BEATS_LAG) return;
-      watch_failures = WATCH_FAILURE_LIMIT;
+      report_overdue = index;
+      watch_failures++;
       fail($sformatf(
            "report %0d (occasion %0d subband %0d) not written by cycle %0d, the model's window is [%0d, %0d] (%s)",
            index,
@@ -1288,10 +1304,12 @@ package cm_sound_test_pkg;
       int pulse_kind[int];  // per frame start slot: 0 on time, 1 missing, 2 early, 3 late
       int commits = 0;
       int occasions = 0;
+      int mismatches_logged = 0;
       int spf;
       void'($value$plusargs("SLOTS=%d", slots));
       if ($test$plusargs("SCS15")) env.settings.scs30 = 1'b0;
       env.ring_slots = 16'hFFFF;
+      env.check_delivery = 1'b1;
       void'(soak_epoch());
       env.settings.cfg.n_subband = 3'd4;
       env.new_channel();
@@ -1349,7 +1367,6 @@ package cm_sound_test_pkg;
         frame_slot = env.slot_in_frame(s);
         if (!skip_data && epoch.symbol_table[frame_slot][0] == SYM_UL_DATA) data_symbols(s, 0, 1);
         else if (!skip_data && env.rng.chance(10)) env.plan_symbol(s, 0);
-        if (epoch.symbol_table[frame_slot][SYMBOLS_PER_SLOT-1] == SYM_UL_DATA) env.plan_symbol(s, SYMBOLS_PER_SLOT - 1);
         if (!quiet_sound) begin
           for (int y = 1; y < SYMBOLS_PER_SLOT - 1; y++) begin
             if (epoch.symbol_table[frame_slot][y] == SYM_UL_SOUND) begin
@@ -1359,6 +1376,14 @@ package cm_sound_test_pkg;
               break;
             end
           end
+        end
+        // Symbol 13 goes last, because the driver plays each port in planning
+        // order and would push an earlier symbol out of its window.
+        if (epoch.symbol_table[frame_slot][SYMBOLS_PER_SLOT-1] == SYM_UL_DATA) env.plan_symbol(s, SYMBOLS_PER_SLOT - 1);
+
+        if (env.scoreboard.mismatches != mismatches_logged) begin
+          mismatches_logged = env.scoreboard.mismatches;
+          $display("soak: %0d beam mismatches by slot %0d", mismatches_logged, s - 1);
         end
 
         // The reads come after the draws of this slot and are left out when the
