@@ -395,6 +395,7 @@ TESTS += sound_accuracy_ul16 \
   sound_prb24_full_ul16 \
   sound_no_energy_ul16 \
   sound_keep_all_ul16 \
+  sound_no_bank_ul16 \
   sound_report_stall_ul16 \
   sound_repeated_ul16 \
   sound_full_scale_ul16 \
@@ -452,6 +453,10 @@ sound_keep_all_ul16_FILES := dv/top_sound/tb_sound.f
 sound_keep_all_ul16_TOP := tb_sound
 sound_keep_all_ul16_SEED := 1
 sound_keep_all_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_keep_all +SEED=amber
+sound_no_bank_ul16_FILES := dv/top_sound/tb_sound.f
+sound_no_bank_ul16_TOP := tb_sound
+sound_no_bank_ul16_SEED := 1
+sound_no_bank_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_no_bank +SEED=amber
 sound_report_stall_ul16_FILES := dv/top_sound/tb_sound.f
 sound_report_stall_ul16_TOP := tb_sound
 sound_report_stall_ul16_SEED := 1

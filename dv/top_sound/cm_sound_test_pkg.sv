@@ -692,6 +692,7 @@ package cm_sound_test_pkg;
         "sound_pulse_missing": pulse_case(2);
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
+        "sound_no_bank": no_bank();
         "sound_report_stall": report_stall();
         "sound_random": random_slots();
         "sound_soak": soak();
@@ -875,6 +876,35 @@ package cm_sound_test_pkg;
       data_around(2);
       wait_done(3);
       expect_live(0, 2);
+      env.check_sound_counters();
+    endtask
+
+    // D = 4 with sounding in slots 0 to 3. Occasion 1 holds bank B while its
+    // jobs wait for set 0 to go live at slot 4, and occasion 2 holds bank A
+    // behind it, so occasion 3 finds no free bank and is skipped with no_bank.
+    task no_bank();
+      cm_sound_set set;
+      env.settings.cfg.d_delay  = 3'd4;
+      env.settings.cfg.k_forget = 4'd1;
+      for (int s = 0; s < 4; s++) env.sounding_at(s, 6);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 8; s++) begin
+        if (s >= 3) data_symbols(s, 0, 1);
+        if (s < 4) begin
+          occasion(s, 6, 1);
+          env.new_channel();
+        end
+      end
+      env.wait_for_slot(4);
+      env.check_alarm_counts("slot 3");
+      wait_done(9);
+      expect_live(0, 4);
+      expect_live(1, 5);
+      expect_live(2, 6);
+      set = set_of(3);
+      env.checks++;
+      if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
       env.check_sound_counters();
     endtask
 
