@@ -283,6 +283,7 @@ package cm_model_pkg;
     int combined;
     int sounding;
     int sounding_of[int];  // sounding vectors that reached the MAC array, per absolute slot
+    longint unsigned first_drain[int];  // first drain beat of each slot's sounding, per absolute slot
     int late;  // beats predicted after their due cycle
     int nonzero;  // beats with a beam other than zero
     bit debug;
@@ -340,6 +341,13 @@ package cm_model_pkg;
       mac_free = 0;
       run_open = 1'b0;
       sounding_of.delete();
+      first_drain.delete();
+    endfunction
+
+    // The accumulators of a run move to the drain registers in the copy cycle,
+    // and the first beat is offered in the cycle after
+    function void run_end(int abs_slot, longint unsigned copy);
+      if (!first_drain.exists(abs_slot)) first_drain[abs_slot] = copy + 1;
     endfunction
 
     function int n_ant();
@@ -602,6 +610,7 @@ package cm_model_pkg;
       logic [CPX_W-1:0] weight[BEAM_MAX][64];
       longint unsigned write = formed_cycle + MODEL_FORM_TO_OFFER - 1;
       longint unsigned take;
+      bit ended;
       cm_sym_type_e kind = epoch.symbol_table[slot][symbol];
       cm_tag_t tag = beats[0].tag;
       cm_beam_beat out;
@@ -614,15 +623,18 @@ package cm_model_pkg;
       end
 
       // a sounding run that the next vector does not continue costs a cycle
-      take = write + 1;
+      take  = write + 1;
+      ended = 1'b0;
       if (run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
                        abs_slot != run_abs_slot)) begin
         if (mac_free < take) mac_free = take;
         mac_free++;
         run_open = 1'b0;
+        ended = 1'b1;
       end
       if (take < mac_free) take = mac_free;
       taken_cycles.push_back(take);
+      if (ended) run_end(run_abs_slot, take + 3);
 
 
       case (kind)
@@ -632,6 +644,7 @@ package cm_model_pkg;
           run_open = !beats[0].last;
           run_tag = tag;
           run_abs_slot = abs_slot;
+          if (beats[0].last) run_end(abs_slot, take + 7);
           sounding++;
           if (sounding_of.exists(abs_slot)) sounding_of[abs_slot]++;
           else sounding_of[abs_slot] = 1;

@@ -95,7 +95,11 @@ class cm_sound_model;
   function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband, logic [CPX_W-1:0] antenna[64],
                                 longint unsigned cycle);
     cm_sound_occasion occasion = occasion_of(abs_slot, cfg);
-    if (occasion.vectors.sum() == 0) occasion.open_cycle = cycle;
+    if (occasion.vectors.sum() == 0) begin
+      occasion.open_cycle = cycle;
+      occasion.take_early = cycle;
+      occasion.take_late  = cycle + open_window;
+    end
     occasion.add(subband, antenna, keep_samples);
   endfunction
 
@@ -190,9 +194,9 @@ class cm_sound_model;
       int busy_late = 0;
       string holders = "";
       foreach (sets[i]) begin
-        busy_early += sets[i].holds_bank(occasion.open_cycle + open_window, 1'b0);
-        busy_late += sets[i].holds_bank(occasion.open_cycle, 1'b1);
-        if (sets[i].holds_bank(occasion.open_cycle, 1'b1))
+        busy_early += sets[i].holds_bank(occasion.take_late, 1'b0);
+        busy_late += sets[i].holds_bank(occasion.take_early, 1'b1);
+        if (sets[i].holds_bank(occasion.take_early, 1'b1))
           holders = {
             holders,
             $sformatf(" %0d (free in [%0d, %0d])", sets[i].occasion, sets[i].bank_free_early, sets[i].bank_free_late)
@@ -200,14 +204,16 @@ class cm_sound_model;
       end
       if (holders != "")
         $display(
-            "model: occasion %0d opens in cycle %0d with banks held by occasion%s",
+            "model: occasion %0d takes a bank in [%0d, %0d] with banks held by occasion%s",
             occasion.abs_slot,
-            occasion.open_cycle,
+            occasion.take_early,
+            occasion.take_late,
             holders
         );
       if ((busy_early >= 2) != (busy_late >= 2))
-        errors.push_back($sformatf(
-                         "occasion %0d: a bank release falls inside the occasion's opening window", occasion.abs_slot));
+        errors.push_back(
+            $sformatf("occasion %0d: a bank release falls inside the window of its first drain beat", occasion.abs_slot
+            ));
       if (busy_late >= 2) begin
         set.skipped   = 1'b1;
         set.live_slot = -1;
@@ -326,8 +332,8 @@ class cm_sound_model;
         deadline_max += (set.alarm_early < cycle);
       end
       if (set.skipped) begin
-        no_bank_min += (set.source.open_cycle + open_window + SOUND_ALARM_LAG < cycle);
-        no_bank_max += (set.source.open_cycle < cycle);
+        no_bank_min += (set.source.take_late + SOUND_ALARM_LAG < cycle);
+        no_bank_max += (set.source.take_early < cycle);
       end
     end
     foreach (occasions[i]) no_bank_max += (occasions[i].vectors.sum() > 0 && occasions[i].open_cycle < cycle);

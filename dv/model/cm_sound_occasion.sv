@@ -8,7 +8,9 @@ class cm_sound_occasion;
   int n;  // matrix size, 64 for 32-antenna runs too
   int abs_slot;
   cm_epoch_cfg_t cfg;  // settings of the occasion's epoch
-  longint unsigned open_cycle;  // first sounding vector, when the occasion takes a bank
+  longint unsigned open_cycle;  // first sounding vector
+  longint unsigned take_early;  // the bank is taken at the first drain beat, in this window
+  longint unsigned take_late;
   longint acc_re[SUBBAND_MAX][];
   longint acc_im[SUBBAND_MAX][];
   int vectors[SUBBAND_MAX];

@@ -13,6 +13,7 @@ package cm_sound_pkg;
   localparam int unsigned SOUND_EIG_READ = 2;  // eigenvector column read latency
   localparam int unsigned SOUND_TRANSFER_SLACK = 400;  // close, drain, hand-offs and bank release
   localparam int unsigned SOUND_ALARM_LAG = 8;  // alarm source to the counter at the control unit
+  localparam int unsigned SOUND_TAKE_SLACK = 24;  // first drain beat of the chain model to the bank take
 
   `include "cm_sound_occasion.sv"
   `include "cm_sound_set.sv"

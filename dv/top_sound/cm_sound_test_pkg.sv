@@ -230,6 +230,11 @@ package cm_sound_test_pkg;
         fail($sformatf("the model has no occasion in slot %0d", abs_slot));
         return;
       end
+      // the bank is taken at the first drain beat, which the chain model places
+      if (model.first_drain.exists(abs_slot)) begin
+        occasion.take_early = model.first_drain[abs_slot] - SOUND_TAKE_SLACK;
+        occasion.take_late  = model.first_drain[abs_slot] + SOUND_TAKE_SLACK;
+      end
       if (check_delivery) begin
         int delivered = model.sounding_of.exists(abs_slot) ? model.sounding_of[abs_slot] : 0;
         checks++;
