@@ -220,12 +220,21 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
 * ``sound_accuracy`` and ``sound_symbol13`` check the first beam built from a new set on its predicted cycle and
   every later beam bit for bit, with the eigenvalues of every report.
 * ``sound_every_slot``, ``sound_d4_alternate`` and ``sound_d_lowered`` check activation order and bank ownership.
+* ``sound_no_bank`` sounds in four slots in a row at ``D = 4``. Occasion 1 holds bank B while its jobs wait for
+  set 0, and occasion 2 holds bank A behind it, so occasion 3 is skipped with one ``no_bank`` alarm, which is read
+  after its slot.
 * ``sound_random`` commits random output shifts, beam counts and delays while sets are live.
 * ``sound_report_stall`` holds ``awready``, ``wready`` and ``bvalid`` low for two job lengths from the middle of
   the first job of an occasion. The first record waits in the selector, the second job holds its weights back
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
+
+The sounding model knows the job timing only to a window, because the specification leaves the hand-offs between
+jobs open. It places the bank take of each occasion at the first drain beat, which the chain model derives from
+the run-end rule of the MAC section and its own scheduler timing, within 24 cycles either way. When a bank
+release falls inside that window, the model cannot tell whether the occasion is skipped, and the run fails with
+a model error.
 
 It observes the design at its ports and registers, with one exception. The reset tests must land inside an
 averaging pass, which lasts ``W + 12`` cycles (21 at 16 antennas) and whose start no port shows, so the
@@ -234,16 +243,29 @@ testbench reads ``seq_cov_avg_start`` to place the reset. That read never gives 
 Soak
 ----
 
-``sound_soak`` runs thousands of slots on UL16 at 24 PRBs. Every slot carries data in symbol 0 and the sounding of
-its epoch's table, and the rest of the table is idle. Epochs with random ``D``, ``k``, sweeps, beam and subband
-counts, output shift and symbol table are committed at random cycles. A quarter of the commit access phases fall
-exactly one cycle before a slot boundary, a tenth each on the last cycle still taken and on the first one missed,
-and a quarter within 1,000 cycles ahead. The second frame and three frames in ten after it start with a missing,
-early or late pulse, the others with an on-time pulse anywhere inside the tolerance window. Around a frame that
-starts out of time no occasion and no commit is placed, so that no set or request is pending across a
-realignment. Every activation's first beam is checked on its cycle, and every beam bit for bit, so a set used in
-part in any slot would show as a mismatch. The eight seeds of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and
-600 at 15 kHz.
+``sound_soak`` runs thousands of slots on UL16 at 24 PRBs. Every slot carries the data and sounding symbols of its
+epoch's table (data in symbol 0, now and then in symbol 13, and at most one sounding symbol in between), and the
+rest of the table is idle. Epochs with random ``D``, ``k``, sweeps, beam and subband counts, output shift and
+symbol table are committed at random cycles. A quarter of the commit access phases fall exactly one cycle before a
+slot boundary, a tenth each on the last cycle still taken and on the first one missed, and a quarter within 1,000
+cycles ahead. The second frame and three frames in ten after it start with a missing, early or late pulse, the
+others with an on-time pulse anywhere inside the tolerance window. Around a frame that starts out of time no
+occasion and no commit is placed, so that no set or request is pending across a realignment. Every activation's
+first beam is checked on its cycle, and every beam bit for bit, so a set used in part in any slot would show as a
+mismatch. The eight seeds of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and 600 at 15 kHz.
+
+The symbols of a slot are planned in time order, because the UL driver plays each port in planning order and a
+symbol planned late would be pushed out of its window. The soak also checks at the ports and registers:
+
+* every planned sounding vector reaches the MAC array in the ingress model, so that a stimulus that breaks the
+  upstream contract fails as such, before the sounding model (which accumulates at planning time) runs an occasion
+  that the design never saw,
+* each report when its header is written: occasion, subband, sweeps, shift and flags against the model's next
+  report, and its address phase against the model's window for that job, and a report still missing once its
+  window has passed,
+* ``ALARM_COUNT`` of ``deadline`` and ``no_bank`` once a slot, between the counts that the model says must and may
+  have been reached by the access phase. The reads follow the random draws of the slot and are left out when the
+  next slot has begun, so that they do not move the stimulus of a seed.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +291,78 @@ part in any slot would show as a mismatch. The eight seeds of ``make soak`` give
      - 150 each
      - ``make soak``
 
+The soak seeds with the symbols of a slot planned in time order gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Occasions
+     - Deadline alarms
+     - Skipped for want of a bank
+     - Wall time
+   * - ``sound_soak_ul16_short`` (quince)
+     - pass
+     - 16
+     - 0
+     - 0
+     - 120 s
+   * - ``soak_ul16_30k_alder``
+     - pass
+     - 94
+     - 5
+     - 0
+     - 411 s
+   * - ``soak_ul16_30k_rowan``
+     - pass
+     - 109
+     - 1
+     - 0
+     - 586 s
+   * - ``soak_ul16_30k_hornbeam``
+     - pass
+     - 109
+     - 5
+     - 4
+     - 421 s
+   * - ``soak_ul16_30k_linden``
+     - pass
+     - 122
+     - 4
+     - 0
+     - 559 s
+   * - ``soak_ul16_15k_sorrel``
+     - pass
+     - 39
+     - 2
+     - 0
+     - 387 s
+   * - ``soak_ul16_15k_teasel``
+     - pass
+     - 43
+     - 2
+     - 0
+     - 563 s
+   * - ``soak_ul16_15k_yarrow``
+     - pass
+     - 41
+     - 2
+     - 1
+     - 453 s
+   * - ``soak_ul16_15k_vetch``
+     - pass
+     - 38
+     - 0
+     - 1
+     - 453 s
+
+The seeds yarrow, vetch and hornbeam also skip occasions for want of a bank. Hornbeam first failed with a model
+error, because a bank release fell inside the 2,000-cycle window in which the model then placed the bank take of
+occasion 28. It passes with the bank take placed at the first drain beat. Quince, hornbeam and
+``sound_no_bank_ul16`` ran with that final model. The other seeds ran just before it and were not run again. The
+new window lies inside the old one, so none of their skip decisions can change, but that is reasoning, not a run.
+
 Limits
 ------
 
@@ -281,9 +375,13 @@ Status
 Every test of the table above passes in the simulator (``make test``, one test at a time), and so do the UL16
 sounding tests and ``sound_accuracy_ul64`` with the floor and the report timing. Under Verilator, the UL16 builds
 of ``commit_live_near``, ``commit_gap``, ``commit_before``, ``err_short_symbol`` and ``zero_weights`` pass and hit
-the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. ``make coverage`` and
-``make soak`` have not been run through since the live-weight tests were added. Of the soak seeds, alder and
-sorrel were run and fail (``dv/known_failures.txt``).
+the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. ``make coverage`` has not
+been run through since the live-weight tests were added. The soak seeds were run one at a time with the rules of
+``make test`` and ``make soak``, at most two together on a shared machine, with the results given under Soak. Every
+beam beat of a passing run matched the model bit for bit. After the soak's stimulus fix and the changes to the
+sounding model, ``sound_soak_ul16_short``, ``sound_no_bank_ul16``, ``sound_every_slot_ul16``,
+``sound_d4_alternate_ul16`` and ``top_full_load_ul16`` were run again and pass. The other tests that share the
+sounding model were not run again.
 
 TRX64 downlink
 --------------
