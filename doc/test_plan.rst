@@ -380,8 +380,9 @@ been run through since the live-weight tests were added. The soak seeds were run
 ``make test`` and ``make soak``, at most two together on a shared machine, with the results given under Soak. Every
 beam beat of a passing run matched the model bit for bit. After the soak's stimulus fix and the changes to the
 sounding model, every UL16 sounding test of ``make test``, ``sound_no_bank_ul16``, ``sound_accuracy_ul64``,
-``sound_every_slot_ul64`` and ``top_full_load_ul16`` were run again and pass. The other UL64 sounding tests, the
-other uplink tests and the TRX64 tests, which also use the sounding model, were not run again.
+``sound_every_slot_ul64``, ``top_full_load_ul16``, ``trx_r5_single_ue`` and ``trx_r3_d4_alternate`` were run again
+and pass. The other UL64 sounding tests, uplink tests and TRX64 tests, which also use the sounding model, were not
+run again.
 
 TRX64 downlink
 --------------
