@@ -11,7 +11,11 @@ package cm_sound_test_pkg;
   longint unsigned observed_avg_start[$];
 
   localparam int FULL_SCALE = 32767;
-  localparam int REPORT_LAG = 64;  // last weight write to the address phase of the set's last report
+  localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
+  localparam int REPORT_BEATS_LAG = 64;  // address phase to the header beat
+  localparam int WATCH_FAILURE_LIMIT = 4;  // later reports are shifted, so their failures say nothing new
+  localparam int ALARM_NO_BANK = 5;
+  localparam int ALARM_DEADLINE = 6;
   localparam real TWO_PI = 6.283185307179586;
 
   typedef enum int {
@@ -38,8 +42,12 @@ package cm_sound_test_pkg;
     bit data_slot[int];  // slots with a planned data symbol 0
     bit realigned;
     bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
+    bit check_delivery;  // every planned sounding vector must reach the MAC array
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
     int checks;
+    int reports_watched;  // report headers already compared as they were written
+    int watch_failures;
+    int report_overdue = -1;  // the report already found missing at the end of its window
     string dump_path;
 
     function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
@@ -222,6 +230,22 @@ package cm_sound_test_pkg;
         fail($sformatf("the model has no occasion in slot %0d", abs_slot));
         return;
       end
+      // the bank is taken at the first drain beat, which the chain model places
+      if (model.first_drain.exists(abs_slot)) begin
+        occasion.take_early = model.first_drain[abs_slot] - SOUND_TAKE_SLACK;
+        occasion.take_late  = model.first_drain[abs_slot] + SOUND_TAKE_SLACK;
+      end
+      if (check_delivery) begin
+        int delivered = model.sounding_of.exists(abs_slot) ? model.sounding_of[abs_slot] : 0;
+        checks++;
+        if (delivered != occasion.vectors.sum())
+          fail($sformatf(
+               "stimulus: %0d of the %0d sounding vectors planned in slot %0d reached the MAC array in the ingress model",
+               delivered,
+               occasion.vectors.sum(),
+               abs_slot
+               ));
+      end
       set = sound.run_occasion(occasion, close);
       $display("model: %s", set.describe());
       if (set.live_slot < 0) return;
@@ -309,6 +333,147 @@ package cm_sound_test_pkg;
       end
       foreach (sound.errors[i]) fail($sformatf("model: %s", sound.errors[i]));
     endfunction
+
+    // Each report as its header is written: the occasion, subband and job
+    // fields against the model's next report, and its address phase against
+    // the model's window for that job. The frame and slot fields are left to
+    // check_reports.
+    task watch_reports();
+      forever begin
+        @(posedge sys.clk);
+        if (watch_failures >= WATCH_FAILURE_LIMIT) continue;
+        while (axi.headers.size() > reports_watched && watch_failures < WATCH_FAILURE_LIMIT) begin
+          check_report_now(reports_watched);
+          reports_watched++;
+        end
+        if (sys.cycle % 64 == 0) check_report_due(reports_watched);
+      end
+    endtask
+
+    // The next report must have been written once its window has passed. It
+    // is named once, and its header is still compared when it comes.
+    function void check_report_due(int index);
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      if (index == report_overdue) return;
+      expected_reports(jobs, owners);
+      if (index >= jobs.size() || owners[index].abandoned) return;
+      if (sys.cycle <= jobs[index].done_late + REPORT_LAG + REPORT_BEATS_LAG) return;
+      report_overdue = index;
+      watch_failures++;
+      fail($sformatf(
+           "report %0d (occasion %0d subband %0d) not written by cycle %0d, the model's window is [%0d, %0d] (%s)",
+           index,
+           jobs[index].abs_slot,
+           jobs[index].subband,
+           sys.cycle,
+           jobs[index].done_early,
+           jobs[index].done_late + REPORT_LAG,
+           owners[index].describe()
+           ));
+    endfunction
+
+    function void check_report_now(int index);
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      logic [63:0] header = axi.headers[index];
+      logic [63:0] want = '0;
+      logic [63:0] mask = '0;
+      longint unsigned seen = axi.address_cycles[index];
+      expected_reports(jobs, owners);
+      checks++;
+      if (index >= jobs.size()) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d (occasion %0d subband %0d) address in cycle %0d, the model expects no report yet",
+             index,
+             header[15:0],
+             header[33:32],
+             seen
+             ));
+        return;
+      end
+      want[15:0] = 16'(jobs[index].abs_slot);
+      want[33:32] = 2'(jobs[index].subband);
+      want[39:36] = 4'(jobs[index].sweeps);
+      want[47:40] = 8'(jobs[index].shift);
+      want[48] = jobs[index].no_energy;
+      want[49] = jobs[index].restart;
+      mask[15:0] = '1;
+      mask[49:32] = '1;
+      if ((header & mask) != want) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d: occasion %0d subband %0d sweeps %0d shift %0d, the model expects occasion %0d subband %0d sweeps %0d shift %0d (%s)",
+             index,
+             header[15:0],
+             header[33:32],
+             header[39:36],
+             header[47:40],
+             jobs[index].abs_slot,
+             jobs[index].subband,
+             jobs[index].sweeps,
+             jobs[index].shift,
+             owners[index].describe()
+             ));
+        return;
+      end
+      if (owners[index].abandoned) return;
+      checks++;
+      if (seen < jobs[index].done_early || seen > jobs[index].done_late + REPORT_LAG) begin
+        watch_failures++;
+        fail($sformatf(
+             "report %0d (occasion %0d subband %0d): address in cycle %0d, outside the model's window [%0d, %0d]",
+             index,
+             jobs[index].abs_slot,
+             jobs[index].subband,
+             seen,
+             jobs[index].done_early,
+             jobs[index].done_late + REPORT_LAG
+             ));
+      end
+    endfunction
+
+    // Deadline and no_bank counters read now, against what the model says
+    // must and may have happened before the access phase
+    task check_alarm_counts(string where);
+      logic [31:0] deadline_count;
+      logic [31:0] no_bank_count;
+      longint unsigned deadline_access;
+      int deadline_min;
+      int deadline_max;
+      int no_bank_min;
+      int no_bank_max;
+      int deadline_seen;
+      int no_bank_seen;
+      read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_DEADLINE), deadline_count);
+      deadline_access = apb.last_access;
+      read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_NO_BANK), no_bank_count);
+      deadline_seen = int'(deadline_count[15:0]);
+      no_bank_seen  = int'(no_bank_count[15:0]);
+      sound.alarm_bounds(deadline_access, deadline_min, deadline_max, no_bank_min, no_bank_max);
+      checks++;
+      if (deadline_seen < deadline_min || deadline_seen > deadline_max)
+        fail($sformatf(
+             "%s: ALARM_COUNT deadline reads %0d in cycle %0d, the model expects %0d to %0d",
+             where,
+             deadline_seen,
+             deadline_access,
+             deadline_min,
+             deadline_max
+             ));
+      sound.alarm_bounds(apb.last_access, deadline_min, deadline_max, no_bank_min, no_bank_max);
+      checks++;
+      if (no_bank_seen < no_bank_min || no_bank_seen > no_bank_max)
+        fail($sformatf(
+             "%s: ALARM_COUNT no_bank reads %0d in cycle %0d, the model expects %0d to %0d",
+             where,
+             no_bank_seen,
+             apb.last_access,
+             no_bank_min,
+             no_bank_max
+             ));
+    endtask
 
     function logic [63:0] memory_beat(longint unsigned addr);
       logic [63:0] beat;
@@ -532,6 +697,7 @@ package cm_sound_test_pkg;
         "sound_pulse_missing": pulse_case(2);
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
+        "sound_no_bank": no_bank();
         "sound_report_stall": report_stall();
         "sound_random": random_slots();
         "sound_soak": soak();
@@ -715,6 +881,35 @@ package cm_sound_test_pkg;
       data_around(2);
       wait_done(3);
       expect_live(0, 2);
+      env.check_sound_counters();
+    endtask
+
+    // D = 4 with sounding in slots 0 to 3. Occasion 1 holds bank B while its
+    // jobs wait for set 0 to go live at slot 4, and occasion 2 holds bank A
+    // behind it, so occasion 3 finds no free bank and is skipped with no_bank.
+    task no_bank();
+      cm_sound_set set;
+      env.settings.cfg.d_delay  = 3'd4;
+      env.settings.cfg.k_forget = 4'd1;
+      for (int s = 0; s < 4; s++) env.sounding_at(s, 6);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 8; s++) begin
+        if (s >= 3) data_symbols(s, 0, 1);
+        if (s < 4) begin
+          occasion(s, 6, 1);
+          env.new_channel();
+        end
+      end
+      env.wait_for_slot(4);
+      env.check_alarm_counts("slot 3");
+      wait_done(9);
+      expect_live(0, 4);
+      expect_live(1, 5);
+      expect_live(2, 6);
+      set = set_of(3);
+      env.checks++;
+      if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
       env.check_sound_counters();
     endtask
 
@@ -1098,6 +1293,7 @@ package cm_sound_test_pkg;
         1: begin
           env.model.events[EVENT_PULSE_MISSING]++;
           pulses_missing++;
+          $display("soak: no frame pulse for slot %0d", next);
         end
         2: begin
           start = env.model.timing.slot_start(next - 1) + env.rng.range(20000, slot_length - window - 1000);
@@ -1109,6 +1305,7 @@ package cm_sound_test_pkg;
           env.model.events[EVENT_PULSE_EARLY]++;
           env.realigned = 1'b1;
           pulses_early++;
+          $display("soak: early frame pulse, slot %0d starts in cycle %0d", next, start);
         end
         default: begin
           start = natural + env.rng.range(window + 100, slot_length - 20000);
@@ -1121,6 +1318,7 @@ package cm_sound_test_pkg;
           env.realigned = 1'b1;
           skip_data = 1'b1;
           pulses_late++;
+          $display("soak: late frame pulse, slot %0d restarts in cycle %0d", next, start);
         end
       endcase
     endtask
@@ -1141,15 +1339,20 @@ package cm_sound_test_pkg;
       int pulse_kind[int];  // per frame start slot: 0 on time, 1 missing, 2 early, 3 late
       int commits = 0;
       int occasions = 0;
+      int mismatches_logged = 0;
       int spf;
       void'($value$plusargs("SLOTS=%d", slots));
       if ($test$plusargs("SCS15")) env.settings.scs30 = 1'b0;
       env.ring_slots = 16'hFFFF;
+      env.check_delivery = 1'b1;
       void'(soak_epoch());
       env.settings.cfg.n_subband = 3'd4;
       env.new_channel();
       start_traffic();
       spf = env.model.timing.slots_per_frame();
+      fork
+        env.watch_reports();
+      join_none
 
       for (int s = 1; s <= slots; s++) begin
         int frame_slot;
@@ -1199,7 +1402,6 @@ package cm_sound_test_pkg;
         frame_slot = env.slot_in_frame(s);
         if (!skip_data && epoch.symbol_table[frame_slot][0] == SYM_UL_DATA) data_symbols(s, 0, 1);
         else if (!skip_data && env.rng.chance(10)) env.plan_symbol(s, 0);
-        if (epoch.symbol_table[frame_slot][SYMBOLS_PER_SLOT-1] == SYM_UL_DATA) env.plan_symbol(s, SYMBOLS_PER_SLOT - 1);
         if (!quiet_sound) begin
           for (int y = 1; y < SYMBOLS_PER_SLOT - 1; y++) begin
             if (epoch.symbol_table[frame_slot][y] == SYM_UL_SOUND) begin
@@ -1210,8 +1412,23 @@ package cm_sound_test_pkg;
             end
           end
         end
+        // Symbol 13 goes last, because the driver plays each port in planning
+        // order and would push an earlier symbol out of its window.
+        if (epoch.symbol_table[frame_slot][SYMBOLS_PER_SLOT-1] == SYM_UL_DATA) env.plan_symbol(s, SYMBOLS_PER_SLOT - 1);
+
+        if (env.scoreboard.mismatches != mismatches_logged) begin
+          mismatches_logged = env.scoreboard.mismatches;
+          $display("soak: %0d beam mismatches by slot %0d", mismatches_logged, s - 1);
+        end
+
+        // The reads come after the draws of this slot and are left out when the
+        // next slot has already begun, so that the stimulus of a seed does not
+        // move. A commit write placed above starts 16 cycles or more from now,
+        // after the two reads.
+        if (env.sys.cycle + 32 < env.model.timing.slot_start(s)) env.check_alarm_counts($sformatf("slot %0d", s - 1));
       end
       wait_done(slots + 1);
+      env.check_alarm_counts("end of run");
       begin
         int live = 0;
         foreach (env.sound.sets[i]) live += env.sound.sets[i].injected;
