@@ -6,15 +6,25 @@ out=$root/build/mutants/eqy
 mkdir -p "$out"
 status=0
 
-# The SRAM macros are the same on both sides, so they are read as empty boxes with their ports
-python3 - "$root/rtl/macros" "$out/macro_boxes.sv" <<'PY'
+# Write an empty box with the ports of each module named, read the same on both sides
+write_boxes() {
+  local target=$1
+  shift
+  python3 - "$target" "$@" <<'PY'
 import pathlib, re, sys
 boxes = []
-for path in sorted(pathlib.Path(sys.argv[1]).glob("*.sv")):
-    header = re.search(r"module\s+\w+.*?\);", path.read_text(), re.S).group(0)
+for path in sys.argv[2:]:
+    header = re.search(r"module\s+\w+.*?\);", pathlib.Path(path).read_text(), re.S).group(0)
     boxes.append("(* blackbox *)\n" + header + "\nendmodule\n")
-pathlib.Path(sys.argv[2]).write_text("\n".join(boxes))
+pathlib.Path(sys.argv[1]).write_text("\n".join(boxes))
 PY
+}
+
+# The SRAM macros are the same on both sides, so they are read as empty boxes with their ports
+write_boxes "$out/macro_boxes.sv" "$root"/rtl/macros/*.sv
+
+# The group patterns of equivalent.txt carry wildcards for eqy, not for the shell
+set -f
 while IFS=$'\t' read -r id top params files reason; do
   [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
   row=$(grep "^$id"$'\t' "$root/dv/mutants/table.tsv")
@@ -32,17 +42,18 @@ indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["NEW"]
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
-  # A file named box:PATH is an unmutated submodule, read as an empty box with its ports on both sides
+  # A file named box:PATH is an unmutated submodule, read as an empty box with its ports on both sides. A word
+  # group:PATTERN joins the matched signals of that name into one partition, to spare the start-up of a proof
+  # for every bit of a wide bus.
   sources="$out/macro_boxes.sv"
+  groups=""
   for f in $files; do
     case $f in
       box:*)
-        python3 - "$root/${f#box:}" "$dir/$(basename "${f#box:}" .sv)_box.sv" <<'PY'
-import pathlib, re, sys
-header = re.search(r"module\s+\w+.*?\);", pathlib.Path(sys.argv[1]).read_text(), re.S).group(0)
-pathlib.Path(sys.argv[2]).write_text("(* blackbox *)\n" + header + "\nendmodule\n")
-PY
-        sources="$sources $dir/$(basename "${f#box:}" .sv)_box.sv" ;;
+        box="$dir/$(basename "${f#box:}" .sv)_box.sv"
+        write_boxes "$box" "$root/${f#box:}"
+        sources="$sources $box" ;;
+      group:*) groups="$groups${f#group:} " ;;
       *) sources="$sources $root/$f" ;;
     esac
   done
@@ -52,6 +63,11 @@ PY
     printf '[%s]\nread_slang %s %s/%s.sv --top %s %s\nprep -top %s\n\n' \
       "$side" "$sources" "$dir" "$side" "$top" "$parameters" "$top"
   done > "$dir/$id.eqy"
+  if [ -n "$groups" ]; then
+    printf '[collect *]\n' >> "$dir/$id.eqy"
+    for pattern in $groups; do printf 'group %s\n' "$pattern" >> "$dir/$id.eqy"; done
+    printf '\n' >> "$dir/$id.eqy"
+  fi
   # PDR proves each partition for every reachable state, and its structural hashing makes the many unchanged
   # adder partitions cheap, where SAT induction took seconds on each of them
   printf '[strategy pdr]\nuse sby\nengine abc pdr\ndepth 5\n' >> "$dir/$id.eqy"
