@@ -44,9 +44,11 @@ open(sys.argv[2], "w").write("\n".join(lines))
 PY
   # A file named box:PATH is an unmutated submodule, read as an empty box with its ports on both sides. A word
   # group:PATTERN joins the matched signals of that name into one partition, to spare the start-up of a proof
-  # for every bit of a wide bus.
+  # for every bit of a wide bus. A word nomatch:NAME keeps a mutated register out of the cut points, so the
+  # proof compares what it drives rather than the register itself.
   sources="$out/macro_boxes.sv"
   groups=""
+  nomatch=""
   for f in $files; do
     case $f in
       box:*)
@@ -54,6 +56,7 @@ PY
         write_boxes "$box" "$root/${f#box:}"
         sources="$sources $box" ;;
       group:*) groups="$groups${f#group:} " ;;
+      nomatch:*) nomatch="$nomatch${f#nomatch:} " ;;
       *) sources="$sources $root/$f" ;;
     esac
   done
@@ -63,6 +66,11 @@ PY
     printf '[%s]\nread_slang %s %s/%s.sv --top %s %s\nprep -top %s\n\n' \
       "$side" "$sources" "$dir" "$side" "$top" "$parameters" "$top"
   done > "$dir/$id.eqy"
+  if [ -n "$nomatch" ]; then
+    printf '[match *]\n' >> "$dir/$id.eqy"
+    for name in $nomatch; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$name" "$name" >> "$dir/$id.eqy"; done
+    printf '\n' >> "$dir/$id.eqy"
+  fi
   if [ -n "$groups" ]; then
     printf '[collect *]\n' >> "$dir/$id.eqy"
     for pattern in $groups; do printf 'group %s\n' "$pattern" >> "$dir/$id.eqy"; done
