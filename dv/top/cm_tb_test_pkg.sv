@@ -126,9 +126,11 @@ package cm_tb_test_pkg;
     int cov_commit_offset;
     int cov_ready_mode;
 
-    // the TRX build adds a bin for DL symbols
+    // Only the TRX testbench plans DL symbols, so the dl bin is hit in its runs alone
     covergroup cg_symbol;
-      coverpoint cov_symbol {bins idle = {SYM_IDLE}; bins ul_data = {SYM_UL_DATA}; bins ul_sound = {SYM_UL_SOUND};}
+      coverpoint cov_symbol {
+        bins idle = {SYM_IDLE}; bins ul_data = {SYM_UL_DATA}; bins ul_sound = {SYM_UL_SOUND}; bins dl = {SYM_DL};
+      }
     endgroup
 
     covergroup cg_error;

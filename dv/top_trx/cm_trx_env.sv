@@ -23,8 +23,19 @@ class cm_trx_env extends cm_sound_env;
   cm_dl_error_e cov_dl_error;
   int cov_dl_ready;
 
+  // Explicit bins, because automatic ones are not counted in Verilator
   covergroup cg_dl_error;
-    coverpoint cov_dl_error;
+    coverpoint cov_dl_error {
+      bins slot = {DL_ERR_SLOT};
+      bins symbol = {DL_ERR_SYMBOL};
+      bins subcarrier = {DL_ERR_SUBCARRIER};
+      bins range = {DL_ERR_RANGE};
+      bins last = {DL_ERR_LAST};
+      bins subband = {DL_ERR_SUBBAND};
+      bins short_symbol = {DL_ERR_SHORT_SYMBOL};
+      bins symbol_type = {DL_ERR_SYMBOL_TYPE};
+      bins overflow = {DL_ERR_OVERFLOW};
+    }
   endgroup
 
   covergroup cg_dl_ready;
@@ -33,14 +44,16 @@ class cm_trx_env extends cm_sound_env;
 
   function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
                virtual cm_axi_wr_if axi_if, virtual cm_dl_in_if dl_in, virtual cm_dl_out_if dl_out_if,
-               longint unsigned seed);
-    super.new(sys, ul, beam, apb_if, axi_if, 64, seed);
+               int n_ant_build, longint unsigned seed);
+    super.new(sys, ul, beam, apb_if, axi_if, n_ant_build, seed);
     dl = new(model);
     dl_scoreboard = new();
     scoreboard.dl_subject = 1'b1;
     dl_driver = new(dl_in, sys);
     dl_monitor = new(dl_in, sys, dl);
     dl_out = new(dl_out_if, sys, rng, dl_scoreboard);
+    dl_out.n_port_used = n_ant_build / PORT_ANT;
+    dl_scoreboard.n_port_used = n_ant_build / PORT_ANT;
     settings.cfg.sweeps = 4'd4;
     settings.cfg.dl_shift = 3'd2;
     cg_dl_error = new();
@@ -136,7 +149,7 @@ class cm_trx_env extends cm_sound_env;
   task bring_up_trx();
     cm_model_epoch epoch;
     expect_read(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
-    expect_read(REG_BUILD, {15'h0, 1'b1, 3'h0, 5'd16, 8'd64}, 32'h0001_1FFF, "BUILD");
+    expect_read(REG_BUILD, {15'h0, 1'b1, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
     write_static_trx();
     write_shadow_trx();
     request_commit();

@@ -1,7 +1,10 @@
-// Clock, interfaces and the TRX64 cm_top instance shared by the TRX testbenches.
-  localparam int unsigned N_ANT = 64;
-  localparam int unsigned N_BEAM = 16;
-  localparam int unsigned N_PORT = 4;
+// Clock, interfaces and the TRX cm_top instance shared by the TRX testbenches.
+`ifndef CM_N_ANT
+  `define CM_N_ANT 64
+`endif
+  localparam int unsigned N_ANT = `CM_N_ANT;
+  localparam int unsigned N_BEAM = N_ANT / 4;
+  localparam int unsigned N_PORT = N_ANT / PORT_ANT;
   localparam real CLK_HALF_NS = 1.3565;
 
   // ---------------------------------------------------------------------------
@@ -21,6 +24,25 @@
   logic [N_BEAM*CPX_W-1:0] beam_tdata;
   assign beam.tdata = BEAT_W'(beam_tdata);
 
+  // Ports past N_PORT stay idle in a reduced build
+  logic [N_PORT-1:0] ul_tready;
+  logic [N_PORT-1:0] dl_tvalid;
+  logic [N_PORT-1:0][BEAT_W-1:0] dl_tdata;
+  logic [N_PORT-1:0][TAG_W-1:0] dl_tuser;
+  logic [N_PORT-1:0] dl_tlast;
+  always_comb begin
+    ul.tready = '0;
+    ul.tready[N_PORT-1:0] = ul_tready;
+    dl_out.tvalid = '0;
+    dl_out.tvalid[N_PORT-1:0] = dl_tvalid;
+    dl_out.tdata = '0;
+    dl_out.tdata[N_PORT-1:0] = dl_tdata;
+    dl_out.tuser = '0;
+    dl_out.tuser[N_PORT-1:0] = dl_tuser;
+    dl_out.tlast = '0;
+    dl_out.tlast[N_PORT-1:0] = dl_tlast;
+  end
+
   // ---------------------------------------------------------------------------
   // BLOCK UNDER TEST
   // ---------------------------------------------------------------------------
@@ -32,11 +54,11 @@
       .clk          (clk),
       .rst_n        (sys.rst_n),
       .frame_pulse  (sys.frame_pulse),
-      .s_ul_tvalid  (ul.tvalid),
-      .s_ul_tready  (ul.tready),
-      .s_ul_tdata   (ul.tdata),
-      .s_ul_tuser   (ul.tuser),
-      .s_ul_tlast   (ul.tlast),
+      .s_ul_tvalid  (ul.tvalid[N_PORT-1:0]),
+      .s_ul_tready  (ul_tready),
+      .s_ul_tdata   (ul.tdata[N_PORT-1:0]),
+      .s_ul_tuser   (ul.tuser[N_PORT-1:0]),
+      .s_ul_tlast   (ul.tlast[N_PORT-1:0]),
       .m_beam_tvalid(beam.tvalid),
       .m_beam_tready(beam.tready),
       .m_beam_tdata (beam_tdata),
@@ -44,14 +66,14 @@
       .m_beam_tlast (beam.tlast),
       .s_dl_tvalid  (dl_in.tvalid),
       .s_dl_tready  (dl_in.tready),
-      .s_dl_tdata   (dl_in.tdata),
+      .s_dl_tdata   (dl_in.tdata[N_BEAM*CPX_W-1:0]),
       .s_dl_tuser   (dl_in.tuser),
       .s_dl_tlast   (dl_in.tlast),
-      .m_dl_tvalid  (dl_out.tvalid),
-      .m_dl_tready  (dl_out.tready),
-      .m_dl_tdata   (dl_out.tdata),
-      .m_dl_tuser   (dl_out.tuser),
-      .m_dl_tlast   (dl_out.tlast),
+      .m_dl_tvalid  (dl_tvalid),
+      .m_dl_tready  (dl_out.tready[N_PORT-1:0]),
+      .m_dl_tdata   (dl_tdata),
+      .m_dl_tuser   (dl_tuser),
+      .m_dl_tlast   (dl_tlast),
       .apb_psel     (apb.psel),
       .apb_penable  (apb.penable),
       .apb_pwrite   (apb.pwrite),

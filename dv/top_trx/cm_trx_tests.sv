@@ -6,16 +6,20 @@ class cm_trx_test;
   string name;
   string seed_name;
 
+  int n_ant_build;
+
   function new(virtual cm_sys_if sys, virtual cm_ul_if ul, virtual cm_beam_if beam, virtual cm_apb_if apb_if,
-               virtual cm_axi_wr_if axi_if, virtual cm_dl_in_if dl_in, virtual cm_dl_out_if dl_out);
+               virtual cm_axi_wr_if axi_if, virtual cm_dl_in_if dl_in, virtual cm_dl_out_if dl_out,
+               int n_ant_build = 64);
+    this.n_ant_build = n_ant_build;
     if (!$value$plusargs("TEST=%s", name)) name = "trx_dl_random_ready";
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "amber";
-    env = new(sys, ul, beam, apb_if, axi_if, dl_in, dl_out, cm_tb_rng::hash_name(seed_name));
+    env = new(sys, ul, beam, apb_if, axi_if, dl_in, dl_out, n_ant_build, cm_tb_rng::hash_name(seed_name));
   endfunction
 
   task run();
     bit pass;
-    $display("test %s, seed %s, TRX64 build", name, seed_name);
+    $display("test %s, seed %s, TRX build of %0d antennas", name, seed_name, n_ant_build);
     env.start_trx();
     env.hardware_reset(10);
     env.dl.reset();
@@ -37,6 +41,7 @@ class cm_trx_test;
       "trx_r7_soft_reset_split": r7_split();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
+    sample_ready_modes();
     env.finish_trx(name, pass);
     if (env.checks == 0) pass = 1'b0;
     if (pass) $display("TEST PASSED %s checks=%0d", name, env.checks);
@@ -76,8 +81,14 @@ class cm_trx_test;
 
   function void ready_mode(cm_ready_mode_e mode);
     foreach (env.dl_out.mode[p]) env.dl_out.mode[p] = mode;
-    env.cov_dl_ready = int'(mode);
-    env.cg_dl_ready.sample();
+  endfunction
+
+  // Sampled after the test, so that tests on the default pattern count too
+  function void sample_ready_modes();
+    for (int p = 0; p < env.dl_out.n_port_used; p++) begin
+      env.cov_dl_ready = int'(env.dl_out.mode[p]);
+      env.cg_dl_ready.sample();
+    end
   endfunction
 
   // Soft reset with its access phase in cycle reset_at. The UL probe and the
@@ -148,13 +159,13 @@ class cm_trx_test;
     env.dl_out.stall_gap = 800;
     live_set();
     env.plan_dl_symbols(2, 0, 6);
-    for (int p = 0; p < DL_PORTS; p++) begin
+    for (int p = 0; p < env.dl_out.n_port_used; p++) begin
       env.dl_out.stall_from[p]  = env.dl.symbol_start(2, p + 1) + 300;
       env.dl_out.stall_until[p] = env.dl_out.stall_from[p] + DL_STALL_ABSORBED;
     end
     env.wait_for_slot(2);
     env.drain_trx();
-    for (int p = 0; p < DL_PORTS; p++) begin
+    for (int p = 0; p < env.dl_out.n_port_used; p++) begin
       env.dl_checks++;
       if (env.dl_out.stall_cycles[p] < DL_STALL_ABSORBED - 8)
         env.fail($sformatf("DL port %0d stalled a vector for %0d cycles only", p, env.dl_out.stall_cycles[p]));
@@ -200,14 +211,15 @@ class cm_trx_test;
   // UL traffic nearby, so every vector reaches the output buffer 13 cycles
   // after its take: 130 are held, later ones dropped and counted
   task overflow();
+    int port = (env.dl_out.n_port_used > 2) ? 2 : 0;
     env.cov_dl_error = DL_ERR_OVERFLOW;
     env.cg_dl_error.sample();
     env.dl_scoreboard.egress_capacity = DL_EGRESS_HELD;
     env.dl_scoreboard.egress_offset = DL_OFFER_DELAY + DL_MAC_LATENCY;
     live_set();
     env.plan_dl_symbols(2, 2, 2);
-    env.dl_out.stall_from[2]  = env.dl.symbol_start(2, 2) + 200;
-    env.dl_out.stall_until[2] = env.dl_out.stall_from[2] + 2000;
+    env.dl_out.stall_from[port]  = env.dl.symbol_start(2, 2) + 200;
+    env.dl_out.stall_until[port] = env.dl_out.stall_from[port] + 2000;
     env.wait_for_slot(2);
     env.drain_trx();
     if (env.dl_scoreboard.egress_drops == 0) env.fail("the stall dropped no DL vector");
@@ -462,9 +474,9 @@ class cm_trx_test;
     foreach (env.h_re[s]) begin
       env.h_re[s] = new[1];
       env.h_im[s] = new[1];
-      env.h_re[s][0] = new[64];
-      env.h_im[s][0] = new[64];
-      for (int a = 0; a < 64; a++) begin
+      env.h_re[s][0] = new[n_ant_build];
+      env.h_im[s][0] = new[n_ant_build];
+      for (int a = 0; a < n_ant_build; a++) begin
         env.h_re[s][0][a] = (a % 4 == 0) ? 0.7071 : (a % 4 == 2) ? -0.7071 : 0.0;
         env.h_im[s][0][a] = (a % 4 == 1) ? 0.7071 : (a % 4 == 3) ? -0.7071 : 0.0;
       end
@@ -482,7 +494,7 @@ class cm_trx_test;
       real r_im = 0.0;
       real s_re = real'($signed(layer[IQ_W-1:0]));
       real s_im = real'($signed(layer[CPX_W-1:IQ_W]));
-      for (int a = 0; a < 64; a++) begin
+      for (int a = 0; a < n_ant_build; a++) begin
         logic [CPX_W-1:0] x = CPX_W'(antennas >> (CPX_W * a));
         real x_re = real'($signed(x[IQ_W-1:0]));
         real x_im = real'($signed(x[CPX_W-1:IQ_W]));
@@ -497,7 +509,7 @@ class cm_trx_test;
       power_out += r_re * r_re + r_im * r_im;
       vectors++;
     end
-    want = $sqrt(64.0) * 32768.0 / $pow(2.0, DL_PRECODE_SHIFT + int'(env.settings.cfg.dl_shift));
+    want = $sqrt(real'(n_ant_build)) * 32768.0 / $pow(2.0, DL_PRECODE_SHIFT + int'(env.settings.cfg.dl_shift));
     env.dl_checks++;
     if (vectors < 100 || power_in == 0.0) begin
       env.fail($sformatf("R5: %0d DL vectors to project", vectors));

@@ -19,7 +19,7 @@ module tb_trx;
     axi.bvalid = 1'b0;
     dl_in.tvalid = 1'b0;
     dl_out.tready = '1;
-    test = new(sys, ul, beam, apb, axi, dl_in, dl_out);
+    test = new(sys, ul, beam, apb, axi, dl_in, dl_out, N_ANT);
     #(CLK_HALF_NS * 0.5ns);
     sys.rst_n = 1'b0;
     test.run();
