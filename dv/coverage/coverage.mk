@@ -101,10 +101,37 @@ cov_top_sound_ul16_FILES := -f dv/top_sound/tb_sound.f
 cov_top_sound_ul16_TOP := tb_sound
 cov_top_sound_ul16_OPTS := -GN_ANT=16
 
-# RUNS (name, build, plusargs)
-cov_run = $(eval COV_RUNS += $(1))$(eval covrun_$(1)_BUILD := $(2))$(eval covrun_$(1)_ARGS := $(3))
+COV_BUILDS += dl_ingress
+cov_dl_ingress_FILES := -f dv/dl_ingress/tb_dl_ingress.f
+cov_dl_ingress_TOP := tb_dl_ingress
+
+COV_BUILDS += dl_egress
+cov_dl_egress_FILES := -f dv/dl_egress/tb_dl_egress.f
+cov_dl_egress_TOP := tb_dl_egress
+
+COV_BUILDS += mac_trx16
+cov_mac_trx16_FILES := -f dv/mac/tb_mac.f
+cov_mac_trx16_TOP := tb_mac
+cov_mac_trx16_OPTS := -GN_ANT=16 -GN_BEAM=4 -GTRX_EN=1
+
+# The TRX testbench runs at 16 antennas here. At 64 antennas Verilator takes 12 minutes and writes 410 MB of C++
+# in 370 files, which we estimate at two CPU hours to compile.
+COV_BUILDS += top_trx16
+cov_top_trx16_FILES := -f dv/top_trx/tb_trx.f
+cov_top_trx16_TOP := tb_trx
+cov_top_trx16_OPTS := +define+CM_N_ANT=16
+
+# RUNS (name, build, plusargs, simulator seed if not 1)
+cov_run = $(eval COV_RUNS += $(1))$(eval covrun_$(1)_BUILD := $(2))$(eval covrun_$(1)_ARGS := $(3))\
+  $(eval covrun_$(1)_SEED := $(or $(4),1))
 
 # The longest builds and runs come first, so that make -j starts them first.
+COV_TRX_TESTS := trx_dl_random_ready:alder trx_dl_port_stalls:aspen trx_dl_errors:rowan trx_dl_overflow:hazel \
+  trx_cal_commit:willow trx_switch_hold:poplar trx_reset_hw:yew trx_reset_soft:holly trx_r3_d4_alternate:maple \
+  trx_r3_d_lowered:lime trx_r5_single_ue:cherry trx_r7_soft_reset_split:elder
+$(foreach t,$(COV_TRX_TESTS),$(call cov_run,top_trx16_$(word 1,$(subst :, ,$(t))),top_trx16,\
+  +TEST=$(word 1,$(subst :, ,$(t))) +SEED=$(word 2,$(subst :, ,$(t)))))
+
 $(call cov_run,timing_trx_seed_one,timing_trx,+seed=1)
 $(call cov_run,commit_trx,commit_trx,)
 
@@ -124,7 +151,8 @@ $(call cov_run,top_ul16_full_load_larch_random_start,top_ul16,+TEST=full_load +S
 COV_SOUND_TESTS := sound_reset_soft_jacobi sound_d_lowered sound_repeated sound_accuracy sound_no_energy \
   sound_full_scale sound_reset_hw_avg
 $(foreach t,$(COV_SOUND_TESTS),$(call cov_run,top_sound_ul16_$(t),top_sound_ul16,+TEST=$(t) +SEED=amber))
-$(call cov_run,top_sound_ul16_sound_soak,top_sound_ul16,+TEST=sound_soak +SEED=quince +SLOTS=60)
+# Named as in the regression, so that its entry in the known failures applies here as well
+$(call cov_run,sound_soak_ul16_short,top_sound_ul16,+TEST=sound_soak +SEED=quince +SLOTS=60)
 
 $(call cov_run,common_blocks,common,)
 $(call cov_run,control_trx64,control_trx64,+seed=2)
@@ -142,39 +170,74 @@ $(call cov_run,job_chain_ul16,job_chain_ul16,)
 $(call cov_run,jacobi_diag_seed_one,jacobi_diag,)
 $(call cov_run,jacobi_core_ul16,jacobi_core_ul16,+stress=8)
 $(call cov_run,jacobi_array_ul16,jacobi_array_ul16,)
+$(call cov_run,dl_ingress_seed_one,dl_ingress,)
+$(call cov_run,dl_ingress_seed_two,dl_ingress,,2)
+$(call cov_run,dl_egress_ant64,dl_egress,)
+$(call cov_run,dl_egress_ant32,dl_egress,+ant32,2)
+$(call cov_run,mac_trx16,mac_trx16,,6)
 
 
 # TARGETS
-.PHONY: coverage coverage-builds coverage-runs cov-force
+.PHONY: coverage coverage-report coverage-builds coverage-runs cov-force
+.PHONY: $(addprefix coverage-build-,$(COV_BUILDS)) $(addprefix coverage-run-,$(COV_RUNS))
+
+# Under a parallel make the sub-make takes its job slots from the caller, otherwise it runs JOBS jobs. With -k
+# a failed build costs only its own runs, which the summary then reports as failed.
+COV_PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+coverage:
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(COV_PARALLEL) coverage-runs || true; \
+	  echo "coverage builds and runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
 # A run counts only when it exits 0 and prints its PASSED line, which the summary checks.
-coverage:
-	@mkdir -p $(COV_DIR) && rm -rf $(COV_DIR)/run && mkdir -p $(COV_DIR)/run
-	@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) coverage-runs || true; \
-	  echo "coverage runs took $$(( $$(date +%s) - start )) s"
+coverage-report:
 	python3 dv/coverage/cov_summary.py --runs $(COV_DIR)/run --known dv/known_failures.txt \
 	  --exclusions dv/coverage/exclusions.txt --rtl rtl --annotate $(COV_DIR)/annotated \
 	  $(COV_RUNS)
 
-coverage-builds: $(addprefix $(COV_DIR)/,$(addsuffix /sim,$(COV_BUILDS)))
+coverage-builds: $(addprefix coverage-build-,$(COV_BUILDS))
 
-coverage-runs: $(addprefix $(COV_DIR)/run/,$(addsuffix .rc,$(COV_RUNS)))
+coverage-runs: $(addprefix coverage-run-,$(COV_RUNS))
+
+$(addprefix coverage-build-,$(COV_BUILDS)): coverage-build-%: $(COV_DIR)/%/sim
+
+$(addprefix coverage-run-,$(COV_RUNS)): coverage-run-%: $(COV_DIR)/run/%.rc
 
 # Verilator is always called and skips its own work when no source changed. The C++ is compiled by a
 # sub-make, so that it shares the job slots of this make.
-$(COV_DIR)/%/sim: cov-force
+# The run-time library is compiled once, in the common build, and copied into the others, because it takes longer
+# than most unit testbenches. Every build has the same Verilator options, so the objects match. A build that
+# needs more of the library (verilated_random) compiles that part itself.
+COV_RUNTIME_BUILD := common
+COV_RUNTIME_OBJS := verilated.o verilated_cov.o verilated_covergroup.o verilated_timing.o verilated_threads.o
+
+.SECONDEXPANSION:
+$(COV_DIR)/%/sim: cov-force $$(if $$(filter $(COV_RUNTIME_BUILD),$$*),,$(COV_DIR)/$(COV_RUNTIME_BUILD)/sim)
 	@mkdir -p $(@D)
 	@echo "build $*"
-	@$(COV_VERILATOR) --top-module $(cov_$*_TOP) $(cov_$*_OPTS) $(cov_$*_FILES) -Mdir $(@D) -o sim \
-	  > $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW) \
-	  >> $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }
+	@start=$$(date +%s); \
+	  $(COV_VERILATOR) --top-module $(cov_$*_TOP) $(cov_$*_OPTS) $(cov_$*_FILES) -Mdir $(@D) -o sim \
+	  > $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }; \
+	  echo "verilated $* in $$(( $$(date +%s) - start )) s" >> $(COV_DIR)/$*.build.log
+	@if [ "$*" != "$(COV_RUNTIME_BUILD)" ]; then \
+	  for object in $(COV_RUNTIME_OBJS); do \
+	    [ $(@D)/$$object -nt $(@D)/V$(cov_$*_TOP).mk ] || cp $(COV_DIR)/$(COV_RUNTIME_BUILD)/$$object $(@D)/ || exit 1; \
+	  done; fi
+	+@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW) \
+	  >> $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }; \
+	  echo "compiled $* in $$(( $$(date +%s) - start )) s" >> $(COV_DIR)/$*.build.log
 
 cov-force:
 
-.SECONDEXPANSION:
-$(COV_DIR)/run/%.rc: $(COV_DIR)/$$(covrun_$$*_BUILD)/sim
+# Every run starts from nothing, so a result left by an earlier run is never merged.
+$(COV_DIR)/run/%.rc: $(COV_DIR)/$$(covrun_$$*_BUILD)/sim cov-force
+	@mkdir -p $(@D)
+	@rm -f $@ $(COV_DIR)/run/$*.dat $(COV_DIR)/run/$*.log
 	@echo "run   $*"
-	@timeout $(COV_TIMEOUT) $(COV_DIR)/$(covrun_$*_BUILD)/sim $(covrun_$*_ARGS) +verilator+seed+1 \
-	  +verilator+coverage+file+$(COV_DIR)/run/$*.dat > $(COV_DIR)/run/$*.log 2>&1; echo $$? > $@
+	@start=$$(date +%s); \
+	  timeout $(COV_TIMEOUT) $(COV_DIR)/$(covrun_$*_BUILD)/sim $(covrun_$*_ARGS) +verilator+seed+$(covrun_$*_SEED) \
+	  +verilator+coverage+file+$(COV_DIR)/run/$*.dat > $(COV_DIR)/run/$*.log 2>&1; rc=$$?; \
+	  echo "run $* took $$(( $$(date +%s) - start )) s" >> $(COV_DIR)/run/$*.log; echo $$rc > $@
