@@ -346,7 +346,8 @@ module tb_cov_store;
         sweeps: 4'd8,
         k_forget: 4'd2,
         d_delay: 3'd2,
-        out_shift: 3'd0
+        out_shift: 3'd0,
+        dl_shift: 3'd0
     };
     tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
     tim_all_ul_epoch_next.first_slot = 16'd100;
