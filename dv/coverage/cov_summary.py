@@ -211,7 +211,7 @@ def main():
         elif passed:
             errors.append(f"run {name} passed but left no coverage file")
             print(f"  FAIL  {name} (no coverage file)")
-        elif name in known:
+        elif name in known and rc != "missing":
             print(f"  KNOWN {name} (rc={rc}, listed in the known issues, not merged)")
         else:
             errors.append(f"run {name} failed (rc={rc}, log {log_path})")
