@@ -281,9 +281,10 @@ Status
 Every test of the table above passes in the simulator (``make test``, one test at a time), and so do the UL16
 sounding tests and ``sound_accuracy_ul64`` with the floor and the report timing. Under Verilator, the UL16 builds
 of ``commit_live_near``, ``commit_gap``, ``commit_before``, ``err_short_symbol`` and ``zero_weights`` pass and hit
-the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. ``make coverage`` and
-``make soak`` have not been run through since the live-weight tests were added. Of the soak seeds, alder and
-sorrel were run and fail (``dv/known_failures.txt``).
+the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. Under Verilator the 32
+UL16 top-level and seven UL16 sounding runs of ``make coverage`` passed, and with the TRX16 and unit runs they hit
+every bin of the seven covergroups. ``make coverage`` and ``make soak`` have not been run through since the live-weight
+tests were added. Of the soak seeds, alder and sorrel were run and fail (``dv/known_failures.txt``).
 
 TRX64 downlink
 --------------
@@ -427,7 +428,12 @@ Cover points
 
 ``cg_symbol`` is sampled for every planned DL symbol as well, with the type of its table entry, so the TRX run
 hits the DL bin (and the idle bin through ``trx_dl_errors``). ``cg_dl_error`` has a bin for every injected DL
-error kind, and ``cg_dl_ready`` for each DL port pattern. They are collected in Verilator like the others.
+error kind, and ``cg_dl_ready`` a bin for each DL port pattern, sampled for every active port at the end of each
+test. They are collected in Verilator like the others.
+
+``make coverage`` runs the twelve tests of the table on a 16-antenna TRX build (one DL port, four layers), built
+with ``+define+CM_N_ANT=16``, because the 64-antenna build is too large to compile in Verilator within the target.
+At that size the stall tests stall the one port there is.
 
 Results
 ~~~~~~~
@@ -500,8 +506,7 @@ end. Three runs ended at the 900-second limit of the regression while the
 machine was short of memory, and the simulator reported an internal fault and restarted at a lower optimization
 level in two of them. ``trx_cal_commit`` passed in 120 seconds when run again. ``trx_reset_soft``,
 ``trx_r7_soft_reset_split`` and ``trx_reset_hw`` were rerun with ``TEST_TIMEOUT=1800`` and took 56, 368 and 98
-seconds. Coverage of the TRX testbench has not been
-collected, because the coverage target has no TRX64 build yet.
+seconds.
 
 Limits
 ~~~~~~
