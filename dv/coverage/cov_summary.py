@@ -11,7 +11,7 @@ import sys
 LIMIT_PERCENT = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-PLAN_GROUPS = ("cg_symbol", "cg_error", "cg_backpressure", "cg_commit", "cg_reset")
+PLAN_GROUPS = ("cg_symbol", "cg_error", "cg_backpressure", "cg_commit", "cg_reset", "cg_dl_error", "cg_dl_ready")
 
 
 class InputError(Exception):
@@ -211,7 +211,7 @@ def main():
         elif passed:
             errors.append(f"run {name} passed but left no coverage file")
             print(f"  FAIL  {name} (no coverage file)")
-        elif name in known:
+        elif name in known and rc != "missing":
             print(f"  KNOWN {name} (rc={rc}, listed in the known issues, not merged)")
         else:
             errors.append(f"run {name} failed (rc={rc}, log {log_path})")

@@ -22,6 +22,22 @@
 `ifdef CM_TB_TRX
   cm_dl_in_if dl_in (.clk(clk));
   cm_dl_out_if dl_out (.clk(clk));
+
+  // DL ports past N_PORT stay idle in a reduced build
+  logic [N_PORT-1:0] dl_tvalid;
+  logic [N_PORT-1:0][BEAT_W-1:0] dl_tdata;
+  logic [N_PORT-1:0][TAG_W-1:0] dl_tuser;
+  logic [N_PORT-1:0] dl_tlast;
+  always_comb begin
+    dl_out.tvalid = '0;
+    dl_out.tvalid[N_PORT-1:0] = dl_tvalid;
+    dl_out.tdata = '0;
+    dl_out.tdata[N_PORT-1:0] = dl_tdata;
+    dl_out.tuser = '0;
+    dl_out.tuser[N_PORT-1:0] = dl_tuser;
+    dl_out.tlast = '0;
+    dl_out.tlast[N_PORT-1:0] = dl_tlast;
+  end
 `endif
 
   logic [N_BEAM*CPX_W-1:0] beam_tdata;
@@ -56,14 +72,14 @@
 `ifdef CM_TB_TRX
       .s_dl_tvalid  (dl_in.tvalid),
       .s_dl_tready  (dl_in.tready),
-      .s_dl_tdata   (dl_in.tdata),
+      .s_dl_tdata   (dl_in.tdata[N_BEAM*CPX_W-1:0]),
       .s_dl_tuser   (dl_in.tuser),
       .s_dl_tlast   (dl_in.tlast),
-      .m_dl_tvalid  (dl_out.tvalid),
-      .m_dl_tready  (dl_out.tready),
-      .m_dl_tdata   (dl_out.tdata),
-      .m_dl_tuser   (dl_out.tuser),
-      .m_dl_tlast   (dl_out.tlast),
+      .m_dl_tvalid  (dl_tvalid),
+      .m_dl_tready  (dl_out.tready[N_PORT-1:0]),
+      .m_dl_tdata   (dl_tdata),
+      .m_dl_tuser   (dl_tuser),
+      .m_dl_tlast   (dl_tlast),
 `else
       .s_dl_tvalid  (1'b0),
       .s_dl_tready  (),

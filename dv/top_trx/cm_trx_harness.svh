@@ -1,5 +1,8 @@
-// The shared top-level harness on the TRX64 build, and the port rules of the TRX testbenches.
-  localparam int unsigned N_ANT = 64;
+// The shared top-level harness on the TRX build, and the port rules of the TRX testbenches.
+`ifndef CM_N_ANT
+  `define CM_N_ANT 64
+`endif
+  localparam int unsigned N_ANT = `CM_N_ANT;
 `define CM_TB_TRX
   `include "cm_tb_harness.svh"
 `undef CM_TB_TRX
