@@ -557,6 +557,17 @@ sva_weights_TOP := tb_weights
 sva_weights_SEED := 1
 sva_weights_ARGS := dv/formal/cm_weight_store_sva.sv
 
+# WEIGHT STORE WITH THE ARRAY NEVER IDLE (old banks released by reads of the new slot alone)
+TESTS += weights_busy_ul16 weights_busy_trx64
+weights_busy_ul16_FILES := dv/weights/tb_weights.f
+weights_busy_ul16_TOP := tb_weights
+weights_busy_ul16_SEED := 9
+weights_busy_ul16_ARGS := +busy_array
+weights_busy_trx64_FILES := dv/weights/tb_weights.f
+weights_busy_trx64_TOP := tb_weights
+weights_busy_trx64_SEED := 10
+weights_busy_trx64_ARGS := $(call SIM_PARAM,N_ANT=64) $(call SIM_PARAM,N_BEAM=16) $(call SIM_PARAM,TRX_EN=1) +busy_array
+
 # WEIGHT STORE, TRX64 (DL activation, calibration tables, soft reset between the two activations)
 TESTS += weights_trx64 weights_trx64_random_state sva_weights_trx64
 weights_trx64_FILES := dv/weights/tb_weights.f

@@ -309,6 +309,10 @@ cycle class, and epochs are committed and retired under traffic.
      - the same in both directions, a set completed on the DL go-live pulse, soft reset between the DL and UL
        activation and between the UL and DL activation, a DL pulse back to an entered slot and repeated,
        calibration commits while reads run
+   * - ``weights_busy_ul16``, ``weights_busy_trx64``
+     - UL16, TRX64
+     - every slot at ``D = 2`` with a read in every cycle and both idle inputs low, so that only reads of the
+       new slot release the old banks, and ``ws_seq_bank_free`` high in the cycle after each release
 
 Synthesis of the unit alone at the slow corner gave the figures below, at UL64 sizes (the ``cm_weight_store`` rule
 of ``make synth-ul64``) and in the TRX build with 64 antennas and 4 beams (the same rule with

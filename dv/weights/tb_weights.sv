@@ -315,8 +315,10 @@ module tb_weights;
     end
   end
 
-  assign mac_ws_ul_idle = !(mac_ws_rd_valid && !read_is_dl) && (slot_cycle > 8);
-  assign mac_ws_dl_idle = !(mac_ws_rd_valid && read_is_dl) && (dl_cycle > 8);
+  bit busy_array;  // the array always holds a vector, so neither direction is ever idle
+
+  assign mac_ws_ul_idle = !busy_array && !(mac_ws_rd_valid && !read_is_dl) && (slot_cycle > 8);
+  assign mac_ws_dl_idle = !busy_array && !(mac_ws_rd_valid && read_is_dl) && (dl_cycle > 8);
 
   // CALIBRATION MODEL
   // Shadow, next and current tables kept apart from the design and moved by the same pulses.
@@ -533,12 +535,114 @@ module tb_weights;
              reads_checked, alarms_seen);
   endtask
 
+  // RELEASE OF THE OLD BANK
+  // After each boundary that switches a set, the old bank of that direction is released by the first
+  // read request of the new slot or later, or by an idle array, and ws_seq_bank_free rises in the next
+  // cycle once every direction has released it. Checked while release_check is set.
+  bit release_check;
+  bit release_wait[2];  // a switch of this direction waits for its release
+  int unsigned switch_slot[2];
+  logic [SUBBAND_MAX-1:0] switch_mask;
+  bit free_pending;  // the UL switch is seen and its banks are not yet due
+  longint unsigned free_due;  // cycle in which the switched subbands must be free (0 for none)
+  int unsigned releases_checked;
+
+  function automatic bit switches_at(cm_dir_e dir, int unsigned slot);
+    foreach (activations[i]) begin
+      if (activations[i].dir == dir && activations[i].slot == slot && activations[i].cycle == 0)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [SUBBAND_MAX-1:0] switched_subbands(cm_dir_e dir, int unsigned slot);
+    foreach (activations[i]) begin
+      if (activations[i].dir == dir && activations[i].slot == slot && activations[i].cycle == 0) begin
+        return activations[i].mask;
+      end
+    end
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !release_check) begin
+      release_wait = '{default: 0};
+      free_pending = 0;
+      free_due = 0;
+    end else begin
+      bit idle[2];
+      idle[DIR_UL] = mac_ws_ul_idle;
+      idle[DIR_DL] = mac_ws_dl_idle;
+
+      // the cycle in which the bank must be free
+      if (free_due != 0 && cycle_count == free_due) begin
+        if ((ws_seq_bank_free & switch_mask) != switch_mask) begin
+          $error(
+              "slot %0d: old banks of subbands %b not free in the cycle after their release (%b)",
+              current_slot, switch_mask, ws_seq_bank_free);
+          errors++;
+
+          // The next job waits for these banks, so every later read would fail as well
+          finish_test(0);
+        end
+        releases_checked++;
+        free_due = 0;
+      end
+
+      // releases by a request of the switch slot or later, or by an idle array
+      for (int dir = 0; dir < (TRX_EN ? 2 : 1); dir++) begin
+        bit request_new;
+        request_new = mac_ws_rd_valid && (read_is_dl == (dir == DIR_DL)) && read_slot >= switch_slot[dir];
+        if (release_wait[dir] && (request_new || idle[dir])) release_wait[dir] = 0;
+      end
+      if (free_pending && !release_wait[DIR_UL] && !release_wait[DIR_DL]) begin
+        free_due     = cycle_count + 1;
+        free_pending = 0;
+      end
+
+      // switches, seen in the cycle of the boundary pulse
+      if (tim_ws_ul_slot_valid && switches_at(DIR_UL, tim_ws_ul_abs_slot)) begin
+        release_wait[DIR_UL] = 1;
+        switch_slot[DIR_UL]  = tim_ws_ul_abs_slot;
+        switch_mask          = switched_subbands(DIR_UL, tim_ws_ul_abs_slot);
+        free_pending         = 1;
+      end
+      if (TRX_EN && tim_ws_dl_slot_start && switches_at(DIR_DL, tim_ws_dl_abs_slot)) begin
+        release_wait[DIR_DL] = 1;
+        switch_slot[DIR_DL]  = tim_ws_dl_abs_slot;
+      end
+    end
+  end
+
   // WATCHDOG
   // A lost handshake or a bank that is never freed would otherwise hang the run.
   initial begin
     repeat (200_000) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
   end
+
+  // RESULT
+  task automatic finish_test(bit calibration_run);
+    if (reads_checked == 0) begin
+      $error("no read compared");
+      errors++;
+    end
+    if (TRX_EN && calibration_run && (dl_reads_checked == 0 || commits_seen < 3 || retires_seen == 0 ||
+                                      cal_reads_split == 0 || cal_entries_set == 0)) begin
+      $error(
+          "calibration not exercised: %0d DL reads, %0d commits, %0d retires, %0d split reads, %0d entries set",
+          dl_reads_checked, commits_seen, retires_seen, cal_reads_split, cal_entries_set);
+      errors++;
+    end
+    $display("%0d reads compared (%0d DL), %0d alarms, %0d commits, %0d split reads, %0d errors",
+             reads_checked, dl_reads_checked, alarms_seen, commits_seen, cal_reads_split, errors);
+    if (errors == 0) $display("TEST PASSED tb_weights checks=%0d", reads_checked);
+    else begin
+      $display("TEST FAILED tb_weights errors=%0d", errors);
+      $fatal(1, "FAIL");
+    end
+    $finish;
+  endtask
 
   // SCENARIOS
   initial begin
@@ -563,6 +667,9 @@ module tb_weights;
     cal_write_percent = TRX_EN ? 5 : 0;
     cal_reads_split = 0;
     cal_entries_set = 0;
+    busy_array = 0;
+    release_check = 0;
+    releases_checked = 0;
     read_s1.valid = 0;
     read_s2.valid = 0;
     cal_reset();
@@ -601,6 +708,28 @@ module tb_weights;
     // While disabled the calibration tables follow the shadow table.
     repeat (40) @(negedge clk);
     ctl_all_enable = 1'b1;
+
+    // With the array never idle only reads of the new slot release the old banks, and sounding in
+    // every slot at D = 2 must still keep up.
+    if ($test$plusargs("busy_array")) begin
+      busy_array = 1;
+      read_percent = 100;
+      release_check = 1;
+      for (int unsigned slot = 10; slot < 20; slot++) begin
+        add_occasion(slot, 2, '0, 0, 0);
+        expect_live(slot + 2, '1, slot);
+      end
+      fork
+        run_slots(23);
+        run_sequencer();
+      join
+      check_alarms("every slot, D = 2, array never idle");
+      if (releases_checked != 10) begin
+        $error("%0d bank releases checked, expected 10", releases_checked);
+        errors++;
+      end
+      finish_test(0);
+    end
 
     // Sounding in every slot at D = 2: each set goes live two slots after its occasion.
     for (int unsigned slot = 10; slot < 20; slot++) begin
@@ -805,25 +934,7 @@ module tb_weights;
     join
     check_alarms("slot number wrap");
 
-    if (reads_checked == 0) begin
-      $error("no read compared");
-      errors++;
-    end
-    if (TRX_EN && (dl_reads_checked == 0 || commits_seen < 3 || retires_seen == 0 ||
-                   cal_reads_split == 0 || cal_entries_set == 0)) begin
-      $error(
-          "calibration not exercised: %0d DL reads, %0d commits, %0d retires, %0d split reads, %0d entries set",
-          dl_reads_checked, commits_seen, retires_seen, cal_reads_split, cal_entries_set);
-      errors++;
-    end
-    $display("%0d reads compared (%0d DL), %0d alarms, %0d commits, %0d split reads, %0d errors",
-             reads_checked, dl_reads_checked, alarms_seen, commits_seen, cal_reads_split, errors);
-    if (errors == 0) $display("TEST PASSED tb_weights checks=%0d", reads_checked);
-    else begin
-      $display("TEST FAILED tb_weights errors=%0d", errors);
-      $fatal(1, "FAIL");
-    end
-    $finish;
+    finish_test(1);
   end
 
 endmodule
