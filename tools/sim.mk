@@ -7,6 +7,11 @@ SIM_PARAM = -G $(1)
 # Random start state of every register below module $(1), drawn from seed $(2)
 SIM_RANDOM_INIT = --two-state=random:$(2) --two-state-module $(1)
 SIM_VERSION = poppy --version
+# One build for many runs: $(1) time-out of a run in seconds, $(2) lanes file with the seed and arguments of
+# one run a line, $(3) batch folder, $(4) test folder, $(5) file list, $(6) top, $(7) test names in lane order.
+# Each test gets its .log, .rc and .time in the test folder.
+SIM_BATCH = tools/sim_batch.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)
+SIM_LANE = --seed $(1) $(2)
 
 # ELABORATION CHECK
 # $(1) top, $(2) file list, $(3) parameter assignments NAME=VALUE, $(4) macro models, read as trusted black boxes
