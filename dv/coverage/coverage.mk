@@ -145,14 +145,17 @@ $(call cov_run,jacobi_array_ul16,jacobi_array_ul16,)
 
 
 # TARGETS
-.PHONY: coverage coverage-builds coverage-runs cov-force
+.PHONY: coverage coverage-report coverage-builds coverage-runs cov-force
 
-# A run counts only when it exits 0 and prints its PASSED line, which the summary checks.
 coverage:
 	@mkdir -p $(COV_DIR) && rm -rf $(COV_DIR)/run && mkdir -p $(COV_DIR)/run
 	@start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) coverage-runs || true; \
 	  echo "coverage runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
+
+# A run counts only when it exits 0 and prints its PASSED line, which the summary checks.
+coverage-report:
 	python3 dv/coverage/cov_summary.py --runs $(COV_DIR)/run --known dv/known_failures.txt \
 	  --exclusions dv/coverage/exclusions.txt --rtl rtl --annotate $(COV_DIR)/annotated \
 	  $(COV_RUNS)

@@ -16,22 +16,33 @@ ifeq ($(FORMAL_FULL),1)
 FORMAL_PROOFS += cm_timing_commit:ul_full cm_timing_commit:trx_full
 endif
 
-.PHONY: formal
+formal_name = $(patsubst %_,%,$(subst :,_,$(1)))
+$(foreach proof,$(FORMAL_PROOFS),$(eval formal_file_$(call formal_name,$(proof)) := $(firstword $(subst :, ,$(proof))))\
+  $(eval formal_task_$(call formal_name,$(proof)) := $(word 2,$(subst :, ,$(proof)))))
+FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call formal_name,$(proof)).rc)
+
+.PHONY: formal formal-report
+
+formal:
+	@rm -rf $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(FORMAL_RESULTS) || true
+	@$(MAKE) --no-print-directory formal-report
+
+$(FORMAL_DIR)/%.rc:
+	@mkdir -p $(@D)
+	@echo "prove $*"
+	@sby -f dv/formal/$(formal_file_$*).sby -d $(FORMAL_DIR)/$* $(formal_task_$*) > $(FORMAL_DIR)/$*.log 2>&1; \
+	  echo $$? > $@
 
 # Every proof is a prove-mode task, and a pass is unbounded, but for the bounded check of the weight-store
 # lifetimes in TRX, which pdr did not finish. The line names the method, and for k-induction or a bounded
-# check its depth. The proofs run side by side; each .sby has its own time-out.
-formal:
-	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof#*:}; name=$$file$${task:+_$$task}; \
-	  ( sby -f dv/formal/$$file.sby -d $(FORMAL_DIR)/$$name $$task > $(FORMAL_DIR)/$$name.log 2>&1 ) & \
-	done; wait
+# check its depth. Each .sby has its own time-out.
+formal-report:
 	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof#*:}; name=$$file$${task:+_$$task}; \
+	for result in $(FORMAL_RESULTS); do \
+	  name=$$(basename $$result .rc); \
 	  log=$(FORMAL_DIR)/$$name.log; \
-	  if grep -q "DONE (PASS" $$log; then \
+	  if [ -f $$log ] && grep -q "DONE (PASS" $$log; then \
 	    if grep -q "k-induction" $$log; then \
 	      depth=$$(sed -n 's/^.*induction: starting process.* -t \([0-9]*\) .*$$/\1/p' $$log | head -1); \
 	      echo "PASS $$name unbounded (k-induction, depth $$depth)"; \
@@ -42,7 +53,7 @@ formal:
 	      echo "PASS $$name bounded (bmc, depth $$depth)"; \
 	    fi; \
 	  else \
-	    echo "FAIL $$name $$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), see $$log"; \
+	    echo "FAIL $$name $$(grep -o 'DONE ([A-Z]*' $$log 2>/dev/null | tail -1 | cut -c7-), see $$log"; \
 	    failed=1; \
 	  fi; \
 	done; \

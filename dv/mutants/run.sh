@@ -2,11 +2,14 @@
 # Apply each mutant of the table to its own copy of the tree and run its test there.
 # These are deliberate test bugs, never applied to the product tree.
 # A mutant is killed when its test fails; a copy that does not build is reported as such, never as killed.
+# With no argument every selected mutant runs and the summary follows. "list" prints the selected ids,
+# "one ID" runs one mutant into ID.result, and "report" gives the summary of those results.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
-out=$root/build/mutants
+out=${MUTANT_DIR:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
+mode=${1:-all}
 mkdir -p "$out"
 
 run_one() {
@@ -46,11 +49,42 @@ PY
 export -f run_one
 export out root
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line class operator old new test; do
-  [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
-  grep -q "^$test\b" "$root/dv/mutants/ci_tests.txt" 2>/dev/null || [ -n "${ALL:-}" ] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$out/results.tsv"
+# SELECTION
+# Rows whose test is not in the CI list run only with ALL set
+selected_rows() {
+  tail -n +2 "$table" | while IFS=$'\t' read -r id file line class operator old new test; do
+    [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $id "* ]] || continue
+    grep -q "^$test\b" "$root/dv/mutants/ci_tests.txt" 2>/dev/null || [ -n "${ALL:-}" ] || continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+  done
+}
+
+case $mode in
+  list)
+    selected_rows | cut -f1
+    exit 0
+    ;;
+  one)
+    row=$(selected_rows | grep "^$2"$'\t') || { echo "mutant $2 is not selected"; exit 1; }
+    IFS=$'\t' read -r id file line old new test <<< "$row"
+    start=$(date +%s)
+    run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$id.result"
+    echo $(($(date +%s) - start)) > "$out/$id.time"
+    exit 0
+    ;;
+  report)
+    selected_rows | while IFS=$'\t' read -r id file line old new test; do
+      cat "$out/$id.result" 2>/dev/null || printf '%s\tmissing\t%s\n' "$id" "$test"
+    done | sort > "$out/results.tsv"
+    ;;
+  all)
+    selected_rows | tr '\t\n' '\0\0' | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$out/results.tsv"
+    ;;
+  *)
+    echo "usage: $0 [list | one ID | report]"
+    exit 1
+    ;;
+esac
 
 cat "$out/results.tsv"
 total=$(wc -l < "$out/results.tsv")
@@ -60,6 +94,11 @@ echo "mutants: $killed killed of $total run"
 status=0
 while IFS=$'\t' read -r id result test; do
   [ "$result" = killed ] && continue
+  if [ "$result" = missing ]; then
+    echo "$id has no result"
+    status=1
+    continue
+  fi
   if grep -q "^$id\b" "$root/dv/mutants/equivalent.txt" 2>/dev/null; then
     echo "$id $result, proved equivalent by dv/mutants/prove_equivalent.sh"
   elif grep -q "^$id\b" "$root/dv/mutants/known_survivors.txt" 2>/dev/null; then
