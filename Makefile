@@ -214,7 +214,7 @@ $(CI_DIR)/%.status:
 
 # Job durations of the last make ci in this build folder, for dv/ci_durations.txt
 ci-durations:
-	@python3 dv/scripts/ci_order.py record $(BUILD) $(TEST_RESULTS) $(CI_OTHER_JOBS)
+	@python3 dv/scripts/ci_order.py record $(BUILD) --durations dv/ci_durations.txt $(TEST_RESULTS) $(CI_OTHER_JOBS)
 
 versions:
 	@$(SIM_VERSION); $(ELAB_VERSION); verilator --version; slang --version

@@ -5,6 +5,7 @@ import argparse
 import os
 import pathlib
 import subprocess
+import sys
 
 SUFFIXES = (".rc", ".result", ".batch")
 DEFAULT_SECONDS = 60  # a job with no recorded duration
@@ -29,6 +30,8 @@ def job_log(build, job):
 
 
 def measured_seconds(build, job):
+    if not pathlib.Path(job).exists():
+        return None
     time_file = pathlib.Path(build, job_key(build, job) + ".time")
     if time_file.exists():
         return int(time_file.read_text().split()[0])
@@ -86,14 +89,16 @@ def main():
     parser.add_argument("jobs", nargs="*")
     args = parser.parse_intermixed_args()
 
+    # Measured durations replace the recorded ones, and a job that did not run keeps its recorded one
     if args.mode == "record":
-        rows = []
+        durations = read_durations(args.durations) if args.durations else {}
         for job in args.jobs:
             seconds = measured_seconds(args.build, job)
-            if seconds is None:
-                raise SystemExit(f"no duration for {job}")
-            rows.append((seconds, job_key(args.build, job)))
-        for seconds, key in sorted(rows, key=lambda row: (-row[0], row[1])):
+            if seconds is not None:
+                durations[job_key(args.build, job)] = seconds
+            elif job_key(args.build, job) not in durations:
+                print(f"no duration for {job}", file=sys.stderr)
+        for key, seconds in sorted(durations.items(), key=lambda item: (-item[1], item[0])):
             print(f"{seconds} {key}")
         return
 
