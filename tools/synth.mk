@@ -5,6 +5,7 @@ GATE_DIR := $(SYN_DIR)/gate
 SYN_THREADS ?= 2
 PNR_CORES ?= 3
 EQ_BUDGET_S ?= 1200
+EQ_THREADS ?= 2
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -66,7 +67,7 @@ UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =
 # Black boxes apply to the UL64 runs only; the UL16 units for layout are synthesized whole.
 UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(if $(filter ul64,$(2)),$(UNIT_BOXES_$(1)))
 
-.PHONY: synth synth-ul16 synth-ul64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
+.PHONY: synth synth-report synth-ul16 synth-ul64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
 
 RTL_SOURCES = $(shell cat $(RTL_F))
 .PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
@@ -76,22 +77,34 @@ SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc tools/syn_cm_top.tcl
 # A unit fails where its run relaxed the clock to reach a path (FLOW-042) or where the written
 # netlist misses setup. Worst slack is that of the netlist timed alone; the estimate after
 # buffering is the figure of FLOW-040.
+# $(1) build, $(2) units
+define SYNTH_TABLE
+status=0; \
+printf '%-20s %9s %9s %11s %8s %9s  %s\n' unit cells "slack ps" "tns ps" estimate "reset ps" "worst data path"; \
+for unit in $(2); do \
+  dir=$(SYN_DIR)/$(1)/$$unit; \
+  cells=$$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' $$dir/gatesyn.log 2>/dev/null | head -1); \
+  estimate=$$(sed -n 's/.*\[FLOW-040\].* met with \([0-9.]*\) ps.*/\1/p; s/.*\[FLOW-040\].* missed by \([0-9.]*\) ps.*/-\1/p' \
+    $$dir/gatesyn.log 2>/dev/null | head -1); \
+  read -r slack tns path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$6, $$10 "->" $$12}' $$dir/sta.rpt 2>/dev/null)"; \
+  reset=$$(awk '/^setup reset worst_slack/ {print $$4}' $$dir/sta.rpt 2>/dev/null); \
+  flag=""; \
+  if grep -q "FLOW-042" $$dir/gatesyn.log 2>/dev/null; then flag="RELAXED"; status=1; fi; \
+  if ! [[ "$$slack" =~ ^-?[0-9.]+$$ ]] || [ -z "$$cells" ]; then flag="$$flag NOREPORT"; status=1; \
+  elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then flag="$$flag FAIL"; status=1; fi; \
+  printf '%-20s %9s %9s %11s %8s %9s  %s %s\n' $$unit "$$cells" "$$slack" "$$tns" "$$estimate" "$$reset" "$$path" "$$flag"; \
+done; [ $$status -eq 0 ]
+endef
+
 synth: synth-ul64
-	@status=0; \
-	printf '%-20s %9s %9s %11s %8s %9s  %s\n' unit cells "slack ps" "tns ps" estimate "reset ps" "worst data path"; \
-	for unit in $(UNITS_ul64); do \
-	  dir=$(SYN_DIR)/ul64/$$unit; \
-	  cells=$$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' $$dir/gatesyn.log | head -1); \
-	  estimate=$$(sed -n 's/.*\[FLOW-040\].* met with \([0-9.]*\) ps.*/\1/p; s/.*\[FLOW-040\].* missed by \([0-9.]*\) ps.*/-\1/p' \
-	    $$dir/gatesyn.log | head -1); \
-	  read -r slack tns path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$6, $$10 "->" $$12}' $$dir/sta.rpt)"; \
-	  reset=$$(awk '/^setup reset worst_slack/ {print $$4}' $$dir/sta.rpt); \
-	  flag=""; \
-	  if grep -q "FLOW-042" $$dir/gatesyn.log; then flag="RELAXED"; status=1; fi; \
-	  if [ -z "$$slack" ] || [ -z "$$cells" ]; then flag="$$flag NOREPORT"; status=1; \
-	  elif awk -v s=$$slack 'BEGIN {exit !(s < 0)}'; then flag="$$flag FAIL"; status=1; fi; \
-	  printf '%-20s %9s %9s %11s %8s %9s  %s %s\n' $$unit "$$cells" "$$slack" "$$tns" "$$estimate" "$$reset" "$$path" "$$flag"; \
-	done; exit $$status
+	@$(call SYNTH_TABLE,ul64,$(UNITS_ul64))
+
+# The table alone, for units synthesized by their own targets
+SYNTH_BUILD ?= ul64
+SYNTH_UNITS ?= $(UNITS_$(SYNTH_BUILD))
+
+synth-report:
+	@$(call SYNTH_TABLE,$(SYNTH_BUILD),$(SYNTH_UNITS))
 
 synth-ul64: $(foreach unit,$(UNITS_ul64),$(SYN_DIR)/ul64/$(unit)/sta.rpt)
 synth-ul16-units: $(foreach unit,$(PNR_UNITS),$(SYN_DIR)/ul16/$(unit)/netlist.v)
@@ -120,7 +133,7 @@ $(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v syn/time_netlist.tcl
 define TIME_NETLIST
 @perl -pe 's/^(\s*\w+) #\((?:[^()]|\((?:[^()])*\))*\) /$$1 /' $< > $(@D)/netlist_sta.v
 @DESIGN_NAME=$* TIME_NETLIST=$(@D)/netlist_sta.v TIME_SDC=syn/cm_top.sdc TIME_REPORT=$@ \
-	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -no_splash -exit syn/time_netlist.tcl > $(@D)/sta.log 2>&1
+	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -threads $(SYN_THREADS) -no_splash -exit syn/time_netlist.tcl > $(@D)/sta.log 2>&1
 endef
 
 # Whole UL16 design, for the gate-level tests
@@ -188,6 +201,7 @@ eqcheck-%:
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
 	  "budget_wall_s: $(EQ_BUDGET_S)" \
+	  "threads: $(EQ_THREADS)" \
 	  "report_json: eqcheck.json" \
 	  > $(EQ_DIR)/$*/job.yaml
 	cd $(EQ_DIR)/$* && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
