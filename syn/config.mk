@@ -31,8 +31,10 @@ export MACRO_PLACE_HALO = 2 2
 # FLOORPLAN
 # Pins take every track, because the wide buses of the unit ports outnumber the slots of
 # every second track on the smaller dies. The eigenvector processor has 9,000 port bits
-# for 42,000 cells, so it gets a larger die.
+# for 42,000 cells, so it gets a larger die. The Jacobi processor gets room for some 60,000 hold
+# buffers on its input paths.
 CM_UTILIZATION_cm_eigvec_proc = 30
+CM_UTILIZATION_cm_jacobi_proc = 35
 export CORE_UTILIZATION = $(or $(CM_UTILIZATION_$(PNR_UNIT)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
@@ -46,4 +48,5 @@ export HOLD_SLACK_MARGIN = 20
 # HOOKS
 export PRE_FLOORPLAN_TCL = $(CM_ROOT)/syn/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(CM_ROOT)/syn/reset_timed.tcl
+export POST_CTS_TCL = $(CM_ROOT)/syn/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(CM_ROOT)/syn/report_corners.tcl
