@@ -28,6 +28,9 @@ UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_se
 UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array
 UNITS_ul64 := $(UNITS_WHOLE) $(UNITS_SHELL) $(UNITS_ARRAY_ELEMENTS) cm_top
 
+# The TRX64 set holds the downlink units and the units whose logic changes with TRX_EN.
+UNITS_trx64 := cm_dl_ingress cm_dl_egress cm_weight_store cm_timing cm_control cm_mac_col
+
 # Top parameters that each unit takes from the build, and fixed ones
 UNIT_TAKES_cm_control := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_timing := TRX_EN
@@ -37,7 +40,9 @@ UNIT_TAKES_cm_report_axi := N_ANT
 UNIT_TAKES_cm_normalizer := N_ANT
 UNIT_TAKES_cm_cov_store := N_ANT
 UNIT_TAKES_cm_subspace_sel := N_ANT N_BEAM
-UNIT_TAKES_cm_weight_store := N_ANT N_BEAM
+UNIT_TAKES_cm_weight_store := N_ANT N_BEAM TRX_EN
+UNIT_TAKES_cm_dl_ingress := N_BEAM
+UNIT_TAKES_cm_dl_egress := N_ANT
 UNIT_TAKES_cm_mac_array := N_ANT N_BEAM
 UNIT_TAKES_cm_jacobi_array := N_ANT
 UNIT_TAKES_cm_eigvec_array := N_ANT
@@ -67,10 +72,10 @@ UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =
 # Black boxes apply to the UL64 runs only; the UL16 units for layout are synthesized whole.
 UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(if $(filter ul64,$(2)),$(UNIT_BOXES_$(1)))
 
-.PHONY: synth synth-report synth-ul16 synth-ul64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
+.PHONY: synth synth-report synth-ul16 synth-ul64 synth-trx64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
 
 RTL_SOURCES = $(shell cat $(RTL_F))
-.PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
+.PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/trx64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
 SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc tools/syn_cm_top.tcl
 
 # SYNTHESIS
@@ -96,8 +101,9 @@ for unit in $(2); do \
 done; [ $$status -eq 0 ]
 endef
 
-synth: synth-ul64
-	@$(call SYNTH_TABLE,ul64,$(UNITS_ul64))
+synth: synth-ul64 synth-trx64
+	@$(call SYNTH_TABLE,ul64,$(UNITS_ul64)); ul64_status=$$?; \
+	  $(call SYNTH_TABLE,trx64,$(UNITS_trx64)) && [ $$ul64_status -eq 0 ]
 
 # The table alone, for units synthesized by their own targets
 SYNTH_BUILD ?= ul64
@@ -107,10 +113,14 @@ synth-report:
 	@$(call SYNTH_TABLE,$(SYNTH_BUILD),$(SYNTH_UNITS))
 
 synth-ul64: $(foreach unit,$(UNITS_ul64),$(SYN_DIR)/ul64/$(unit)/sta.rpt)
+synth-trx64: $(foreach unit,$(UNITS_trx64),$(SYN_DIR)/trx64/$(unit)/sta.rpt)
 synth-ul16-units: $(foreach unit,$(PNR_UNITS),$(SYN_DIR)/ul16/$(unit)/netlist.v)
 
 $(SYN_DIR)/ul64/%/netlist.v: $(SYN_INPUTS)
 	$(call SYNTH_UNIT,$*,ul64)
+
+$(SYN_DIR)/trx64/%/netlist.v: $(SYN_INPUTS)
+	$(call SYNTH_UNIT,$*,trx64)
 
 $(SYN_DIR)/ul16/%/netlist.v: $(SYN_INPUTS)
 	$(call SYNTH_UNIT,$*,ul16)
@@ -123,6 +133,9 @@ DESIGN_NAME=$(1) SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $
 endef
 
 $(SYN_DIR)/ul64/%/sta.rpt: $(SYN_DIR)/ul64/%/netlist.v syn/time_netlist.tcl
+	$(TIME_NETLIST)
+
+$(SYN_DIR)/trx64/%/sta.rpt: $(SYN_DIR)/trx64/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
 $(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v syn/time_netlist.tcl
