@@ -3,7 +3,9 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 900
+# A wall-clock guard against a hung run, per test. The tests share the machine with the coverage builds and
+# the mutants in make ci, so a UL64 sounding test can take more than twice its time alone.
+TEST_TIMEOUT ?= 1800
 SOAK_TIMEOUT ?= 5400
 
 TOP := cm_top
