@@ -150,14 +150,15 @@ cannot happen, because the block has one clock and one reset.
        the DL output section allows a late vector only when a contract was broken, but both contracts were kept. An
        early or late frame pulse whose frame starts with a sounding symbol does the same.
      - medium
-     - Open: while a commit request is pending with ``DL_ADVANCE`` 0, look up the lead in the shadow table as well,
-       and count a ``SYMTAB`` write made in the last 131 cycles before the boundary into the next commit. For a
-       realignment, have DL egress drop a vector that arrives after its due cycle and count it with
-       ``dl_egress_drop``, so that nothing is sent in the wrong air symbol, and add the case to the DL errors
-       table.
-     - None yet. A TRX64 test at ``DL_ADVANCE`` 0 that commits a sounding symbol 0 behind a DL symbol with
-       traffic, and one with an early pulse into a sounding symbol 0, each checking every DL vector's presentation
-       cycle or drop count against the model.
+     - The commit case is fixed: with ``DL_ADVANCE`` 0 the hold is raised in the last 128 cycles of every slot
+       whose end can still take a commit, whatever the next symbol's type turns out to be, and 128 cycles ahead of
+       the frame start of a pending frame pulse. Open: a realignment with a ``pulse_offset`` below 127 still gets a
+       lead of only ``pulse_offset + 1`` cycles, because the pulse arrives ``pulse_offset + 5`` cycles before its
+       frame start. The proposed fix for it is a drop in DL egress of a vector that arrives after its due cycle,
+       counted with ``dl_egress_drop``.
+     - ``timing_trx_hold_lead`` (a commit at the boundary, an early and a late realignment, each window required
+       whole) and the hold assertions of the timing checker. No TRX64 top-level test realigns the frame with DL
+       traffic.
    * - S7
      - TRX64 at 30 kHz, 273 PRBs, ``DL_ADVANCE`` 2, UL sounding in symbol 13 of slot m (cycles S to E) and a DL
        slot m+1. The DL boundary into m+1 falls at the start of UL symbol 12, so DL symbol 0 (long) runs from
