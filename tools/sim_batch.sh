@@ -12,7 +12,7 @@ top=$6
 shift 6
 
 rm -rf "$out"
-poppy batch --plain -j 1 --timeout "$timeout" --lanes "$lanes" --out "$out" -f "$files" --top "$top" \
+poppy batch --plain -j 1 --threads "${SIM_THREADS:-1}" --timeout "$timeout" --lanes "$lanes" --out "$out" -f "$files" --top "$top" \
   > "$out.log" 2>&1
 
 # ROWS
