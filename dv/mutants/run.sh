@@ -4,6 +4,7 @@
 # A mutant is killed when its test fails; a copy that does not build is reported as such, never as killed.
 # With no argument every selected mutant runs and the summary follows. "list" prints the selected ids,
 # "one ID" runs one mutant into ID.result, and "report" gives the summary of those results.
+# "try ID TEST" runs a row's fault against another test, to check a cheaper test before the row names it.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -35,8 +36,9 @@ PY
   (cd "$copy" && make --no-print-directory test-"$test" BUILD=build > "$copy/run.log" 2>&1)
   local log=$copy/build/test/$test.log rc
   rc=$(cat "$copy/build/test/$test.rc" 2>/dev/null || echo missing)
-  if [ "$rc" = "missing" ] || { grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)" "$log" 2>/dev/null &&
-    ! grep -q "^TEST" "$log"; }; then
+  # A compiler-style "FILE:LINE: error:" line before any verdict is a build error, whatever its wording
+  if [ "$rc" = "missing" ] || { grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)|^[^ :]+:[0-9]+(:[0-9]+)?: error:" \
+    "$log" 2>/dev/null && ! grep -q "^TEST" "$log"; }; then
     printf '%s\tno-build\t%s\n' "$id" "$test"
   elif [ "$rc" = "0" ] && grep -q "^TEST PASSED" "$log"; then
     printf '%s\tsurvived\t%s\n' "$id" "$test"
@@ -72,6 +74,14 @@ case $mode in
     echo $(($(date +%s) - start)) > "$out/$id.time"
     exit 0
     ;;
+  try)
+    row=$(ALL=1 selected_rows | grep "^$2"$'\t') || { echo "no mutant $2 in the table"; exit 1; }
+    IFS=$'\t' read -r id file line old new test <<< "$row"
+    out=$out/try/$3
+    mkdir -p "$out"
+    run_one "$id" "$file" "$line" "$old" "$new" "$3"
+    exit 0
+    ;;
   report)
     selected_rows | while IFS=$'\t' read -r id file line old new test; do
       cat "$out/$id.result" 2>/dev/null || printf '%s\tmissing\t%s\n' "$id" "$test"
@@ -81,12 +91,15 @@ case $mode in
     selected_rows | tr '\t\n' '\0\0' | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$out/results.tsv"
     ;;
   *)
-    echo "usage: $0 [list | one ID | report]"
+    echo "usage: $0 [list | one ID | try ID TEST | report]"
     exit 1
     ;;
 esac
 
 cat "$out/results.tsv"
+ALL=1 selected_rows | while IFS=$'\t' read -r id file line old new test; do
+  grep -q "^$id"$'\t' "$out/results.tsv" || echo "$id not run, because $test is not in dv/mutants/ci_tests.txt"
+done
 total=$(wc -l < "$out/results.tsv")
 killed=$(grep -c $'\tkilled\t' "$out/results.tsv")
 echo "mutants: $killed killed of $total run"
