@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to its own copy of the tree and run its test there.
 # These are deliberate test bugs, never applied to the product tree.
-# A mutant is killed when its test fails; a copy that does not build is reported as such, never as killed.
+# A mutant is killed when its test fails. A copy that does not build, a time-out and a crash are reported as
+# such, never as killed.
 # With no argument every selected mutant runs and the summary follows. "list" prints the selected ids,
 # "one ID" runs one mutant into ID.result, and "report" gives the summary of those results.
 # "try ID TEST" runs a row's fault against another test, to check a cheaper test before the row names it.
@@ -44,6 +45,9 @@ PY
     printf '%s\tsurvived\t%s\n' "$id" "$test"
   elif [ "$rc" = "124" ]; then
     printf '%s\ttimeout\t%s\n' "$id" "$test"
+  elif [ "$rc" -ge 128 ] 2>/dev/null; then
+    # A run ended by a signal is a crash of the simulator or the machine, not a failed test
+    printf '%s\tcrashed\t%s\n' "$id" "$test"
   else
     printf '%s\tkilled\t%s\n' "$id" "$test"
   fi
