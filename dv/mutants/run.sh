@@ -38,8 +38,9 @@ PY
   local log=$copy/build/test/$test.log rc
   rc=$(cat "$copy/build/test/$test.rc" 2>/dev/null || echo missing)
   # A compiler-style "FILE:LINE: error:" line before any verdict is a build error, whatever its wording
-  if [ "$rc" = "missing" ] || { grep -qiE "error.*(syntax|parse|elaborat|undeclared|unknown)|^[^ :]+:[0-9]+(:[0-9]+)?: error:" \
-    "$log" 2>/dev/null && ! grep -q "^TEST" "$log"; }; then
+  local build_error="error.*(syntax|parse|elaborat|undeclared|unknown)|^[^ :]+:[0-9]+(:[0-9]+)?: error:"
+  if [ "$rc" = "missing" ] ||
+    { ! grep -q "^TEST" "$log" 2>/dev/null && grep -qiE "$build_error" "$log" 2>/dev/null; }; then
     printf '%s\tno-build\t%s\n' "$id" "$test"
   elif [ "$rc" = "0" ] && grep -q "^TEST PASSED" "$log"; then
     printf '%s\tsurvived\t%s\n' "$id" "$test"
