@@ -375,6 +375,11 @@ top_egress_stall_FILES := dv/top/sim.f
 top_egress_stall_TOP := tb
 top_egress_stall_SEED := 1
 top_egress_stall_ARGS := --timescale 1ns/1ps +TEST=egress_stall +SEED=cedar
+TESTS += top_egress_long_stall_ul16
+top_egress_long_stall_ul16_FILES := dv/top/sim.f
+top_egress_long_stall_ul16_TOP := tb
+top_egress_long_stall_ul16_SEED := 1
+top_egress_long_stall_ul16_ARGS := --timescale 1ns/1ps +define+CM_N_ANT=16 +TEST=egress_long_stall +SEED=tamarack
 TESTS += top_report_axi_error
 top_report_axi_error_FILES := dv/top/sim.f
 top_report_axi_error_TOP := tb
@@ -653,6 +658,7 @@ TESTS += trx_dl_random_ready \
   trx_dl_port_stalls \
   trx_dl_errors \
   trx_dl_overflow \
+  trx_dl_long_stall \
   trx_cal_commit \
   trx_switch_hold \
   trx_reset_hw \
@@ -677,6 +683,10 @@ trx_dl_overflow_FILES := dv/top_trx/tb_trx.f
 trx_dl_overflow_TOP := tb_trx
 trx_dl_overflow_SEED := 1
 trx_dl_overflow_ARGS := --timescale 1ns/1ps +TEST=trx_dl_overflow +SEED=hazel
+trx_dl_long_stall_FILES := dv/top_trx/tb_trx.f
+trx_dl_long_stall_TOP := tb_trx
+trx_dl_long_stall_SEED := 1
+trx_dl_long_stall_ARGS := --timescale 1ns/1ps +TEST=trx_dl_long_stall +SEED=sequoia
 trx_cal_commit_FILES := dv/top_trx/tb_trx.f
 trx_cal_commit_TOP := tb_trx
 trx_cal_commit_SEED := 1

@@ -257,6 +257,11 @@ package cm_tb_pkg;
     bit any_transfer;
     string cases[$];
     int max_report = 20;
+    bit keep_record;  // every compared beat with its cycles, for directed checks
+    longint unsigned record_egress[$];
+    longint unsigned record_due[$];
+    longint unsigned record_presented[$];
+    longint unsigned record_taken[$];
 
     function void expect_beat(cm_beam_beat beat);
       expected.push_back(beat);
@@ -393,6 +398,12 @@ package cm_tb_pkg;
         if (on_time == 0 || latency < latency_min) latency_min = latency;
         if (on_time == 0 || latency > latency_max) latency_max = latency;
         on_time++;
+      end
+      if (keep_record) begin
+        record_egress.push_back(want.egress_arrival);
+        record_due.push_back(want.due);
+        record_presented.push_back(presented);
+        record_taken.push_back(taken);
       end
       last_transfer = taken;
       any_transfer  = 1'b1;

@@ -8,6 +8,7 @@ package cm_ul_test_pkg;
   import cm_sound_test_pkg::*;
 
   localparam int LIVE_SLOT = 2;  // first slot on the weights sounded in slot 0
+  localparam int LONG_STALL = 40000;  // beam stall past half the 16-bit cycle range
 
   class cm_tb_test;
     cm_sound_env env;
@@ -56,6 +57,7 @@ package cm_ul_test_pkg;
         "err_short_symbol": error_case(UL_ERR_SHORT_SYMBOL);
         "err_overrun": error_case(UL_ERR_OVERRATE);
         "egress_stall": egress_stall();
+        "egress_long_stall": egress_long_stall();
         "report_axi_error": report_case(1'b1);
         "report_ring_full": report_case(1'b0);
         "apb_rules": apb_rules();
@@ -161,6 +163,63 @@ package cm_ul_test_pkg;
       env.drain();
       env.check_counters();
       if (env.scoreboard.egress_drops == 0) env.fail("the stall dropped no beat");
+    endtask
+
+    // A stall of 40,000 cycles from early in symbol 0 of the live slot, which
+    // takes the oldest held beat more than 2^15 cycles past its due cycle
+    task egress_long_stall();
+      longint unsigned stall_from;
+      longint unsigned stall_until;
+      int backlog = 0;
+      int first = -1;
+      int recovered = -1;
+      int on_time_after = 0;
+      env.cov_ready_mode = int'(READY_STALLS);
+      env.cg_backpressure.sample();
+      env.scoreboard.keep_record = 1'b1;
+      start_live();
+      stall_from = env.model.timing.symbol_start(LIVE_SLOT, 0) + 3000;
+      stall_until = stall_from + LONG_STALL;
+      env.beam_monitor.stall_from = stall_from;
+      env.beam_monitor.stall_until = stall_until;
+      env.plan_symbols(LIVE_SLOT, 0, 5);
+      env.drain();
+      env.check_counters();
+      $display("egress_long_stall: tready low in cycles %0d to %0d, %0d beats predicted dropped", stall_from,
+               stall_until - 1, env.scoreboard.egress_drops);
+      if (env.scoreboard.egress_drops == 0) env.fail("the stall dropped no beat");
+
+      // backlog, one beat a cycle from the first ready cycle
+      foreach (env.scoreboard.record_taken[i]) begin
+        if (env.scoreboard.record_egress[i] >= stall_until || env.scoreboard.record_taken[i] < stall_until) continue;
+        if (first < 0) first = i;
+        if (i != first + backlog || env.scoreboard.record_taken[i] != stall_until + backlog)
+          env.fail($sformatf("held beat %0d of the backlog taken in cycle %0d, expected %0d", backlog,
+                             env.scoreboard.record_taken[i], stall_until + backlog));
+        backlog++;
+      end
+      env.counters_checked++;
+      if (backlog != MODEL_EGRESS_HELD)
+        env.fail($sformatf("%0d beats held through the stall left after it, expected %0d", backlog, MODEL_EGRESS_HELD));
+
+      // fixed latency again once the backlog is gone
+      foreach (env.scoreboard.record_taken[i]) begin
+        if (env.scoreboard.record_egress[i] < stall_until) continue;
+        if (recovered < 0 && env.scoreboard.record_presented[i] == env.scoreboard.record_due[i]) recovered = i;
+        if (recovered >= 0) begin
+          if (env.scoreboard.record_presented[i] != env.scoreboard.record_due[i])
+            env.fail($sformatf("beat presented in cycle %0d after the recovery, due in %0d",
+                               env.scoreboard.record_presented[i], env.scoreboard.record_due[i]));
+          else on_time_after++;
+        end
+      end
+      env.counters_checked++;
+      if (recovered < 0 || on_time_after < 1000)
+        env.fail($sformatf("only %0d beats presented in their due cycle after the stall", on_time_after));
+      else
+        $display("egress_long_stall: %0d held beats left in cycles %0d to %0d, fixed latency from cycle %0d, %0d beats on time after it",
+                 backlog, stall_until, stall_until + backlog - 1, env.scoreboard.record_presented[recovered],
+                 on_time_after);
     endtask
 
     task random_config();

@@ -154,6 +154,11 @@ package cm_trx_tb_pkg;
     int min_compared = 100;
     string cases[$];
     int max_report = 20;
+    bit keep_record;  // every compared vector with its cycles, for directed checks
+    longint unsigned record_taken[$];
+    longint unsigned record_due[$];
+    longint unsigned record_presented[$];
+    longint unsigned record_complete[$];
     bit keep_seen;  // keep every matching vector with its layer 0
     logic [DL_PORTS*BEAT_W-1:0] seen_data[$];  // antenna a at bits [32a+31:32a]
     logic [CPX_W-1:0] seen_layer[$];
@@ -261,6 +266,12 @@ package cm_trx_tb_pkg;
                        want.describe(), want.taken, at, at - want.taken, presented, presented - want.taken));
       end
       if (presented == want.due) on_time++;
+      if (keep_record) begin
+        record_taken.push_back(want.taken);
+        record_due.push_back(want.due);
+        record_presented.push_back(presented);
+        record_complete.push_back(complete);
+      end
       if (keep_seen && data_ok) begin
         seen_data.push_back({seen.data[3], seen.data[2], seen.data[1], seen.data[0]});
         seen_layer.push_back(want.layer[0]);

@@ -31,6 +31,7 @@ class cm_trx_test;
       "trx_dl_port_stalls": port_stalls();
       "trx_dl_errors": dl_errors();
       "trx_dl_overflow": overflow();
+      "trx_dl_long_stall": long_stall();
       "trx_cal_commit": cal_commit();
       "trx_switch_hold": switch_hold();
       "trx_reset_hw": reset_hardware();
@@ -223,6 +224,66 @@ class cm_trx_test;
     env.wait_for_slot(2);
     env.drain_trx();
     if (env.dl_scoreboard.egress_drops == 0) env.fail("the stall dropped no DL vector");
+  endtask
+
+  // Port 2 stalled for 40,000 cycles in DL symbols 2 to 5 of slot 2, which
+  // have no UL traffic beside them, so the oldest held vector is more than
+  // 2^15 cycles past its due cycle when the stall ends
+  task long_stall();
+    int port = (env.dl_out.n_port_used > 2) ? 2 : 0;
+    longint unsigned stall_from;
+    longint unsigned stall_until;
+    int backlog = 0;
+    int first = -1;
+    int recovered = -1;
+    int on_time_after = 0;
+    env.dl_scoreboard.egress_capacity = DL_EGRESS_HELD;
+    env.dl_scoreboard.egress_offset = DL_OFFER_DELAY + DL_MAC_LATENCY;
+    env.dl_scoreboard.keep_record = 1'b1;
+    live_set();
+    env.plan_dl_symbols(2, 2, 4);
+    stall_from = env.dl.symbol_start(2, 2) + 200;
+    stall_until = stall_from + DL_LONG_STALL;
+    env.dl_out.stall_from[port] = stall_from;
+    env.dl_out.stall_until[port] = stall_until;
+    env.wait_for_slot(2);
+    env.drain_trx();
+    $display("trx_dl_long_stall: port %0d tready low in cycles %0d to %0d, %0d vectors predicted dropped", port,
+             stall_from, stall_until - 1, env.dl_scoreboard.egress_drops);
+    if (env.dl_scoreboard.egress_drops == 0) env.fail("the stall dropped no DL vector");
+
+    // backlog, one vector a cycle from the first ready cycle
+    foreach (env.dl_scoreboard.record_complete[i]) begin
+      longint unsigned arrival = env.dl_scoreboard.record_taken[i] + env.dl_scoreboard.egress_offset;
+      if (arrival >= stall_until || env.dl_scoreboard.record_complete[i] < stall_until) continue;
+      if (first < 0) first = i;
+      if (i != first + backlog || env.dl_scoreboard.record_complete[i] != stall_until + backlog)
+        env.fail($sformatf("held DL vector %0d of the backlog completed in cycle %0d, expected %0d", backlog,
+                           env.dl_scoreboard.record_complete[i], stall_until + backlog));
+      backlog++;
+    end
+    env.dl_checks++;
+    if (backlog != DL_EGRESS_HELD)
+      env.fail($sformatf("%0d DL vectors held through the stall left after it, expected %0d", backlog, DL_EGRESS_HELD));
+
+    // fixed latency again once the backlog is gone
+    foreach (env.dl_scoreboard.record_complete[i]) begin
+      if (env.dl_scoreboard.record_taken[i] + env.dl_scoreboard.egress_offset < stall_until) continue;
+      if (recovered < 0 && env.dl_scoreboard.record_presented[i] == env.dl_scoreboard.record_due[i]) recovered = i;
+      if (recovered >= 0) begin
+        if (env.dl_scoreboard.record_presented[i] != env.dl_scoreboard.record_due[i])
+          env.fail($sformatf("DL vector presented in cycle %0d after the recovery, due in %0d",
+                             env.dl_scoreboard.record_presented[i], env.dl_scoreboard.record_due[i]));
+        else on_time_after++;
+      end
+    end
+    env.dl_checks++;
+    if (recovered < 0 || on_time_after < 1000)
+      env.fail($sformatf("only %0d DL vectors presented in their due cycle after the stall", on_time_after));
+    else
+      $display("trx_dl_long_stall: %0d held vectors left in cycles %0d to %0d, fixed latency from cycle %0d, %0d vectors on time after it",
+               backlog, stall_until, stall_until + backlog - 1, env.dl_scoreboard.record_presented[recovered],
+               on_time_after);
   endtask
 
   // ---------------------------------------------------------------------------
