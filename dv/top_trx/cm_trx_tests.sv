@@ -226,9 +226,9 @@ class cm_trx_test;
     if (env.dl_scoreboard.egress_drops == 0) env.fail("the stall dropped no DL vector");
   endtask
 
-  // Port 2 stalled for 40,000 cycles in DL symbols 2 to 5 of slot 2, which
-  // have no UL traffic beside them, so the oldest held vector is more than
-  // 2^15 cycles past its due cycle when the stall ends
+  // Port 2 stalled for 40,000 cycles from DL symbol 2 of slot 2 into symbol
+  // 5, so the oldest held vector is more than 2^15 cycles past its due cycle
+  // when the stall ends. Symbols 2 to 7 have no UL traffic beside them.
   task long_stall();
     int port = (env.dl_out.n_port_used > 2) ? 2 : 0;
     longint unsigned stall_from;
@@ -241,7 +241,7 @@ class cm_trx_test;
     env.dl_scoreboard.egress_offset = DL_OFFER_DELAY + DL_MAC_LATENCY;
     env.dl_scoreboard.keep_record = 1'b1;
     live_set();
-    env.plan_dl_symbols(2, 2, 4);
+    env.plan_dl_symbols(2, 2, 6);
     stall_from = env.dl.symbol_start(2, 2) + 200;
     stall_until = stall_from + DL_LONG_STALL;
     env.dl_out.stall_from[port] = stall_from;
@@ -278,7 +278,7 @@ class cm_trx_test;
       end
     end
     env.dl_checks++;
-    if (recovered < 0 || on_time_after < 1000)
+    if (recovered < 0 || on_time_after < SUBCARRIERS_PER_PRB * env.settings.n_prb)
       env.fail($sformatf("only %0d DL vectors presented in their due cycle after the stall", on_time_after));
     else
       $display("trx_dl_long_stall: %0d held vectors left in cycles %0d to %0d, fixed latency from cycle %0d, %0d vectors on time after it",
