@@ -203,8 +203,9 @@ Normal operation
   handshake, the DL upstream contract and the hold around UL sounding symbols are given in the ingress section (DL
   input). The hold window itself is given in the timing section.
 * A DL vector taken in cycle ``t`` is presented on every active ``m_dl`` port in cycle ``t + L_DL`` (modulo 2^16)
-  when no port stalls. ``L_DL``, the stall rule and the stall that the output buffer absorbs are given in the egress
-  section (DL output).
+  when no port stalls. A vector that reaches DL egress too late for that cycle is dropped with ``dl_egress_drop``,
+  so no DL vector leaves late unless a port stalled. ``L_DL``, the stall rule, the late rule and the stall that the
+  output buffer absorbs are given in the egress section (DL output).
 * A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing. A beat already
   presented when ``ANT64`` changes is held until it is taken, and the egress section (DL output) gives the cycle
   from which the new setting applies.
@@ -265,6 +266,10 @@ DL errors
      - vector dropped
      - ``dl_sched_drop``
    * - DL output buffer full under a long stall
+     - DL egress
+     - antenna vector dropped, held vectors keep their place
+     - ``dl_egress_drop``
+   * - DL vector that reaches DL egress fewer than 4 cycles before its due cycle
      - DL egress
      - antenna vector dropped, held vectors keep their place
      - ``dl_egress_drop``

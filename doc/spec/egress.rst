@@ -90,13 +90,33 @@ ingress section, with a margin:
    * - ``L_UL``
      - 112
 
+Due pointer
+~~~~~~~~~~~
+
+Egress judges the due cycle of a beat once, when the beat arrives, and compares no cycle numbers after that. A beat
+that arrives from the MAC array in cycle ``e`` (``mac_egr_beam_valid`` high) with arrival stamp ``a`` has the age
+``g = (e - a) mod 2^16``.
+
+* With ``g <= L_UL - 4`` the beat is on time. It is due in cycle ``e + L_UL - g``, at least 4 cycles after it
+  arrived.
+* With ``g >= L_UL - 3`` the beat is late and due at once. It is presented as early as the buffer allows, 4 cycles
+  after it arrived at the earliest, and the fixed latency is lost for it. Only a broken contract makes a beat late.
+
+A due pointer in the playout buffer passes each on-time beat in time for its presentation in its due cycle, and a
+late beat when it is written. A beat behind the pointer stays due however long it is held, so no stall can make
+a held beat look not yet due. Since at most one beat arrives a cycle and the due cycles rise in arrival order, the pointer
+passes at most one beat a cycle. Egress sees only the 16-bit stamp, so a beat that reaches it ``2^16`` or more
+cycles after its port 0 beat is judged by its age modulo ``2^16``. No path in front of egress is that slow.
+
 Stall rule
 ~~~~~~~~~~
 
 Beats leave in the order they arrived. A beat is presented in the later of its due cycle and the cycle after the
 previous beat was taken. A downstream stall therefore delays only the hand-off, and every later beat keeps its own
-due cycle. Once the stall ends the buffer presents one beat per cycle until it has caught up. ``m_beam_tvalid``
-never falls without a transfer, and ``tdata``, ``tuser`` and ``tlast`` hold while ``tvalid`` is high.
+due cycle. The rule holds after a stall of any length. The backlog leaves one beat a cycle, in arrival order, from
+the first cycle in which ``m_beam_tready`` is high again, and this goes on while ``tready`` stays high until a beat
+that is not yet due is reached. ``m_beam_tvalid`` never falls without a transfer, and ``tdata``, ``tuser`` and
+``tlast`` hold while ``tvalid`` is high.
 
 Playout buffer
 ~~~~~~~~~~~~~~
@@ -107,17 +127,20 @@ and the presented beat sits in the output register, so egress holds 130 beats in
 A beat that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped, with one
 ``egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the beats already held
 keep their place. A beat taken on the port in cycle ``e`` makes room in time and a beat taken in cycle ``e + 1``
-does not. With the RAM full a beat is always fetched and one presented, so the limit is 130 held beats. The only
-exception is a fetched head that is not yet due with nothing presented, which needs more than 128 beats that are
-not yet due and is outside the upstream contract.
+does not. At most ``L_UL - 2`` held beats are not yet due, so with the RAM full the fetched head is due and a beat
+is presented. The RAM is therefore full exactly when 130 beats are held. A beat that arrives in cycle ``e`` is
+dropped when 130 earlier beats, none of them dropped, are still held at the end of cycle ``e``, that is, after the
+take of that cycle.
+
+During a stall longer than the buffer absorbs the port holds one beat, the buffer fills, and from then on every
+arriving beat is dropped until the port takes again. Each dropped beat gives one ``egress_drop`` pulse and one
+count of ``ALARM_COUNT[4]``. When the stall ends the backlog leaves one beat a cycle, and while ``tready`` stays
+high no later beat is dropped, because at most one beat arrives a cycle.
 
 The beats held during a stall that starts in cycle ``s`` are those whose port 0 beats were taken from cycle
 ``s - L_UL`` on. Under the contract of the ingress section a stall of ``T`` cycles therefore leaves at most
 ``(T + L_UL) / 4 + B + 1`` beats held, and a stall of up to ``4 * (130 - B - 1) - L_UL = 340`` cycles is
 absorbed without loss. Without a stall egress holds at most ``L_UL / 4 + B + 1 = 45`` beats.
-
-A beat that arrives after its due cycle, because the upstream broke the contract, is not dropped. It is presented
-as early as the buffer allows, 4 cycles after it arrived at the earliest, and the fixed latency is lost for it.
 
 Soft reset
 ~~~~~~~~~~
@@ -194,8 +217,22 @@ The active ports always present one vector together. A vector is presented, on e
 cycle, in the later of its due cycle and the cycle after the last active port took its beat of the previous
 vector. Each port keeps ``tvalid`` high until its own beat is taken, and ``tdata``, ``tuser`` and ``tlast`` hold
 meanwhile. A port that has handed over its beat shows ``tvalid`` low until the next vector. A stall on any port
-therefore delays only the hand-off, and later vectors keep their due cycles. A vector that arrives from the array
-after its due cycle, because a contract was broken, is presented 4 cycles after it arrived at the earliest.
+therefore delays only the hand-off, and later vectors keep their due cycles. As in UL, the rule holds after a stall
+of any length, and the backlog leaves one vector a cycle from the first cycle in which every active port that
+holds a beat takes it.
+
+Due-ness is judged on arrival with the due pointer of the UL egress, with ``L_DL`` in place of ``L_UL``. A DL vector
+that arrives from the array in cycle ``e`` with arrival stamp ``t`` (its take on ``s_dl``) is on time when
+``(e - t) mod 2^16 <= L_DL - 4 = 124``, so that it can be presented in its due cycle. Otherwise it is late and is
+dropped, with one ``dl_egress_drop`` pulse in cycle ``e + 2``, and the vectors already held keep their place. The
+array delivers a precoded vector ``L_PRECODE`` cycles after it takes the precode operation (MAC section), so a DL
+vector is dropped as late exactly when the array takes it in cycle ``t + 115`` or later. A late vector is never
+written to the buffer and takes no place in it.
+
+A DL vector is therefore presented in its due cycle unless a port held back the vector before it, and a vector
+that could not be presented in time is dropped and counted. Under the DL and UL contracts no vector is late. A
+realignment with a small ``pulse_offset`` (timing section, DL hold around UL sounding) shortens the hold lead, and
+DL vectors taken just before it can then wait behind the sounding vectors in the array until they are late.
 
 DL latency budget
 ~~~~~~~~~~~~~~~~~
@@ -247,16 +284,18 @@ of the array only follows a sounding run shortened by dropped vectors, which is 
 DL playout buffer
 ~~~~~~~~~~~~~~~~~
 
-The buffer holds 128 DL vectors of ``N_ANT x 32`` bits with their tag, last flag and due cycle in a one-read
+The buffer holds 128 DL vectors of ``N_ANT x 32`` bits with their tag and last flag in a one-read
 one-write RAM behind the RAM wrapper, which maps it to 33 register-file macros of 128 x 64 bits. The next vector is
 fetched ahead of its due cycle and the presented vector sits in the four port registers, so egress holds 130
 vectors in all.
 
-A vector that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped, with one
-``dl_egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the vectors already held
-keep their place. The last port take of the presented vector in cycle ``e`` makes room in time, and one in cycle
-``e + 1`` does not. With the RAM full the limit is 130 held vectors, with the same exception as the UL buffer (a
-fetched head that is not yet due with nothing presented).
+An on-time vector that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped,
+with one ``dl_egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the vectors
+already held keep their place. The last port take of the presented vector in cycle ``e`` makes room in time, and
+one in cycle ``e + 1`` does not. As in UL, the RAM is full exactly when 130 vectors are held, so an on-time vector
+that arrives in cycle ``e`` is dropped when 130 earlier vectors, none of them dropped, are still held at the end of
+cycle ``e``. A vector that is both late and finds the buffer full gives one pulse. Every ``dl_egress_drop`` pulse
+adds one to ``ALARM_COUNT[15]``.
 
 The vectors held during a stall that starts in cycle ``s`` are those taken on ``s_dl`` from cycle ``s - L_DL`` on.
 Under the DL contract a stall of ``T`` cycles therefore leaves at most ``(T + L_DL) / 4 + 17`` vectors held, and a

@@ -167,7 +167,9 @@ symbol turns out to have:
 
 The first term costs at most 128 cycles of DL input a slot, and the second 128 cycles a frame. A pulse is seen only
 ``pulse_offset + 5`` cycles before its frame start, so the lead of a realigned sounding symbol is whole only with a
-``pulse_offset`` of 127 or more. With a smaller offset it is ``pulse_offset + 1`` cycles. The first start of the
+``pulse_offset`` of 127 or more. With a smaller offset it is ``pulse_offset + 1`` cycles, and a DL vector that is
+delayed by the sounding vectors until it cannot leave in its due cycle is dropped by DL egress with
+``dl_egress_drop`` (egress section, DL fixed latency and stall rule). The first start of the
 counters has no lead, because the hold is low while ``tim_ing_ul_valid`` is low, but a DL vector taken before it
 fails the tag check and never reaches the array. The tail follows the symbols that were published, whatever
 happened after them.
