@@ -666,7 +666,9 @@ TESTS += trx_dl_random_ready \
   trx_r3_d4_alternate \
   trx_r3_d_lowered \
   trx_r5_single_ue \
-  trx_r7_soft_reset_split
+  trx_r7_soft_reset_split \
+  trx_realign_early_dl \
+  trx_realign_late_dl
 trx_dl_random_ready_FILES := dv/top_trx/tb_trx.f
 trx_dl_random_ready_TOP := tb_trx
 trx_dl_random_ready_SEED := 1
@@ -719,6 +721,14 @@ trx_r7_soft_reset_split_FILES := dv/top_trx/tb_trx.f
 trx_r7_soft_reset_split_TOP := tb_trx
 trx_r7_soft_reset_split_SEED := 1
 trx_r7_soft_reset_split_ARGS := --timescale 1ns/1ps +TEST=trx_r7_soft_reset_split +SEED=elder
+trx_realign_early_dl_FILES := dv/top_trx/tb_trx.f
+trx_realign_early_dl_TOP := tb_trx
+trx_realign_early_dl_SEED := 1
+trx_realign_early_dl_ARGS := --timescale 1ns/1ps +TEST=trx_realign_early_dl +SEED=hawthorn
+trx_realign_late_dl_FILES := dv/top_trx/tb_trx.f
+trx_realign_late_dl_TOP := tb_trx
+trx_realign_late_dl_SEED := 1
+trx_realign_late_dl_ARGS := --timescale 1ns/1ps +TEST=trx_realign_late_dl +SEED=blackthorn
 
 # TOP LEVEL, UPLINK TESTS ON TRX64 (a subset in the regression, all of them in test-trx-full)
 TESTS += top_full_load_trx64 \

@@ -12,6 +12,10 @@ class cm_dl_vector;
   int n_beam;
   bit nonzero;
   bit optional;  // may be lost to a reset
+  bit precode = 1'b1;  // cleared for a vector the array drops by its symbol type
+  longint unsigned array_take;  // cycle the MAC array takes it, 0 until known
+  longint unsigned arrival;  // cycle it reaches DL egress, 0 until known
+  bit late;  // too late for its due cycle, dropped by DL egress
 
   function string describe();
     return $sformatf("DL slot %0d symbol %0d subband %0d subcarrier %0d", tag.slot, tag.symbol, tag.subband,
@@ -57,6 +61,14 @@ class cm_dl_chain;
   cm_tag_t previous_tag;
   bit symbol_open;
   cm_tag_t open_tag;
+  bit mark_pending;  // realignment seen, no DL beat taken since
+  longint unsigned mark_from;
+
+  // MAC array arbitration
+  cm_dl_vector offered[$];  // passed vectors not yet taken by the array
+  longint unsigned array_free;  // first cycle of the next operation boundary
+  longint unsigned schedule_cycle;  // next cycle to arbitrate
+  int late;
 
   function new(cm_model_chain ul);
     this.ul = ul;
@@ -73,12 +85,23 @@ class cm_dl_chain;
     passed = 0;
     precoded = 0;
     nonzero = 0;
+    late = 0;
   endfunction
 
-  // Hardware or soft reset: the next vector starts a new symbol
+  // Hardware or soft reset: the next vector starts a new symbol, and the
+  // vectors waiting for the array are lost
   function void reset();
     check_started = 1'b0;
     symbol_open = 1'b0;
+    mark_pending = 1'b0;
+    offered.delete();
+    array_free = 0;
+  endfunction
+
+  // The timeline was realigned in this cycle
+  function void realign(longint unsigned cycle);
+    mark_pending = 1'b1;
+    mark_from = cycle;
   endfunction
 
   function void set_advance(int dl_advance);
@@ -126,8 +149,11 @@ class cm_dl_chain;
 
   // DL input is held from DL_HOLD_BEFORE cycles ahead of a UL sounding symbol
   // to DL_HOLD_AFTER cycles past its end. Symbols are far longer than the
-  // window, so probing both ends and the cycle itself is exact.
+  // window, so probing both ends and the cycle itself is exact. Ahead of the
+  // frame start the hold is not predicted: the first start has no lead, and
+  // the lead of a realignment comes from the pulse.
   function bit in_hold(longint unsigned cycle);
+    if (!ul.timing.aligned || cycle < ul.timing.frame_start) return 1'b0;
     return ul_sounding(cycle) || ul_sounding(cycle + DL_HOLD_BEFORE) ||
         (cycle >= DL_HOLD_AFTER && ul_sounding(cycle - DL_HOLD_AFTER));
   endfunction
@@ -165,6 +191,10 @@ class cm_dl_chain;
     valid = position(cycle, abs_slot, slot, symbol);
     epoch = (ul.epochs.size() > 0) ? ul.epoch_of(abs_slot) : null;
     new_symbol = !check_started || tag.slot != previous_tag.slot || tag.symbol != previous_tag.symbol;
+    if (mark_pending && cycle >= mark_from) begin
+      new_symbol = 1'b1;
+      mark_pending = 1'b0;
+    end
 
     if (symbol_open && new_symbol) begin
       events[DL_EVENT_UNDERRUN]++;
@@ -195,11 +225,57 @@ class cm_dl_chain;
     passed++;
 
     if (epoch.symbol_table[slot][symbol] != SYM_DL) begin
+      cm_dl_vector dropped = new();
       events[DL_EVENT_SCHED_DROP]++;
       if (debug) $display("DL model %0d: DL vector in a symbol of type %0d dropped", cycle, epoch.symbol_table[slot][symbol]);
+      dropped.tag = tag;
+      dropped.taken = cycle;
+      dropped.precode = 1'b0;
+      offered.push_back(dropped);
       return;
     end
     produce(cycle, data, tag, last, abs_slot, epoch);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAC ARRAY ARBITRATION
+  // ---------------------------------------------------------------------------
+  // Replays the scheduler over cycles up to the given one. At a free boundary
+  // the UL vector goes first, the DL vector otherwise. The UL operations are
+  // those of the UL model, whose take cycle stands in for the offer: when
+  // the UL model has the array busy up to that take, every boundary here lies
+  // at or after it, so the choice at each boundary is the same.
+  function void schedule(longint unsigned last_cycle);
+    while (schedule_cycle <= last_cycle) begin
+      longint unsigned c = schedule_cycle;
+      bit ul_offered = ul.ops.size() > 0 && ul.ops[0].take - ul.ops[0].closing <= c;
+      bit dl_offered = offered.size() > 0 && offered[0].taken + DL_OFFER_DELAY <= c;
+      schedule_cycle++;
+      if (c < array_free) continue;
+
+      // a run that the UL vector does not continue is closed in a cycle of its own
+      if (ul_offered && ul.ops[0].closing) begin
+        ul.ops[0].closing = 1'b0;
+        array_free = c + 1;
+      end else if (ul_offered) begin
+        array_free = c + ul.ops[0].cycles;
+        void'(ul.ops.pop_front());
+      end else if (dl_offered) begin
+        cm_dl_vector vector = offered.pop_front();
+        vector.array_take = c;
+        array_free = c + (vector.precode ? 2 : 1);
+        if (vector.precode) begin
+          vector.arrival = c + DL_MAC_LATENCY;
+          vector.late = 16'(vector.arrival - vector.taken) > 16'(DL_LATENCY - DL_EGRESS_MIN);
+          if (vector.late) begin
+            late++;
+            if (debug)
+              $display("DL model %0d: %s taken by the array, too late for its due cycle %0d", c, vector.describe(),
+                       vector.due);
+          end
+        end
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -228,5 +304,6 @@ class cm_dl_chain;
     precoded++;
     if (out.nonzero) nonzero++;
     produced.push_back(out);
+    offered.push_back(out);
   endfunction
 endclass

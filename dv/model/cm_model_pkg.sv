@@ -250,6 +250,13 @@ package cm_model_pkg;
     logic mark;  // first port 0 beat after a realignment
   } cm_model_beat_t;
 
+  // One operation of a UL vector in the MAC array
+  typedef struct packed {
+    logic [63:0] take;
+    logic [3:0]  cycles;
+    logic        closing;  // one cycle spent closing the open run before the take
+  } cm_model_op_t;
+
   typedef enum int {
     EVENT_TAG,
     EVENT_UNDERRUN,
@@ -304,6 +311,8 @@ package cm_model_pkg;
     // elastic buffer and scheduler
     longint unsigned taken_cycles[$];  // MAC take cycle of every buffered vector
     longint unsigned mac_free;
+    bit keep_ops;  // record every UL operation for the DL arbitration of the TRX model
+    cm_model_op_t ops[$];
     bit run_open;
     cm_tag_t run_tag;
     int run_abs_slot;
@@ -338,6 +347,7 @@ package cm_model_pkg;
       check_started = 1'b0;
       symbol_open = 1'b0;
       taken_cycles.delete();
+      ops.delete();
       mac_free = 0;
       run_open = 1'b0;
       sounding_of.delete();
@@ -635,7 +645,7 @@ package cm_model_pkg;
       if (take < mac_free) take = mac_free;
       taken_cycles.push_back(take);
       if (ended) run_end(run_abs_slot, take + 3);
-
+      if (keep_ops) ops.push_back('{take, (kind == SYM_UL_DATA) ? 4'd2 : (kind == SYM_UL_SOUND) ? 4'd4 : 4'd1, ended});
 
       case (kind)
         SYM_UL_DATA: mac_free = take + 2;

@@ -47,6 +47,7 @@ class cm_trx_env extends cm_sound_env;
                int n_ant_build, longint unsigned seed);
     super.new(sys, ul, beam, apb_if, axi_if, n_ant_build, seed);
     dl = new(model);
+    model.keep_ops = 1'b1;
     dl_scoreboard = new();
     scoreboard.dl_subject = 1'b1;
     dl_driver = new(dl_in, sys);
@@ -324,6 +325,61 @@ class cm_trx_env extends cm_sound_env;
     for (int y = first_symbol; y < first_symbol + count; y++) plan_dl_symbol(abs_slot, y);
   endfunction
 
+  // A DL symbol that a realignment cuts. Vectors follow every dl_spacing
+  // cycles up to a burst of DL_CUT_BURST vectors offered back to back from
+  // DL_CUT_BURST + 2 cycles before last_take, which fills the DL ingress as
+  // the hold rises. That is 16 vectors above the rate, as the contract allows.
+  function void plan_dl_cut(int abs_slot, int symbol, longint unsigned last_take);
+    int n_sc = SUBCARRIERS_PER_PRB * settings.n_prb;
+    int slot = slot_in_frame(abs_slot);
+    cm_model_epoch epoch = model.epoch_of(abs_slot);
+    longint unsigned start = dl.symbol_start(abs_slot, symbol) + dl_lead;
+    longint unsigned burst_from = last_take - DL_CUT_BURST - 2;
+    int burst = 0;
+    cov_symbol = epoch.symbol_table[slot][symbol];
+    cg_symbol.sample();
+    for (int i = 0; i < n_sc && burst < DL_CUT_BURST; i++) begin
+      cm_dl_beat beat = new();
+      beat.cycle = start + dl_spacing * i;
+      if (beat.cycle >= burst_from) begin
+        beat.cycle = burst_from + burst;
+        burst++;
+      end
+      beat.data = random_layers();
+      beat.tag = '0;
+      beat.tag.slot = SLOT_W'(slot);
+      beat.tag.symbol = SYMBOL_W'(symbol);
+      beat.tag.subcarrier = SUBCARRIER_W'(i);
+      beat.tag.subband = SUBBAND_W'(model.subband_of(i, int'(epoch.cfg.n_subband)));
+      beat.last = (i == n_sc - 1);
+      dl_driver.add(beat);
+    end
+  endfunction
+
+  // A sounding occasion on the timeline that a realignment in cycle start
+  // sets up. The model keeps the old timeline until that cycle, so the
+  // symbol is planned against a copy aligned ahead of time.
+  function void occasion_after(longint unsigned start, int abs_slot, int symbol);
+    cm_model_timing running = model.timing;
+    cm_model_timing ahead = new();
+    ahead.scs30 = running.scs30;
+    ahead.align(start, abs_slot);
+    model.timing = ahead;
+    occasion_trx(abs_slot, symbol);
+    model.timing = running;
+  endfunction
+
+  // Both timelines realigned in cycle start, slot abs_slot starting there
+  task realign_at(longint unsigned start, int abs_slot, bit early);
+    wait_until(start);
+    model.timing.align(start, abs_slot);
+    model.realign(start);
+    dl.realign(start);
+    realigned = 1'b1;
+    if (early) model.events[EVENT_PULSE_EARLY]++;
+    else model.events[EVENT_PULSE_LATE]++;
+  endtask
+
   // A DL beat that is never taken ends the wait after four symbols, and fails
   task drain_trx();
     longint unsigned give_up;
@@ -341,7 +397,7 @@ class cm_trx_env extends cm_sound_env;
   task check_dl_counters(string what = "");
     logic [31:0] value;
     int want[DL_EVENT_KINDS];
-    dl.events[DL_EVENT_EGRESS_DROP] = dl_scoreboard.egress_drops;
+    dl.events[DL_EVENT_EGRESS_DROP] = dl_scoreboard.egress_drops + dl_scoreboard.late_drops;
     foreach (want[k]) want[k] = (dl.events[k] > 16'hFFFF) ? 16'hFFFF : dl.events[k];
     for (int k = 0; k < DL_EVENT_KINDS; k++) begin
       read_reg(REG_ALARM_COUNT + 12'(4 * (ALARM_DL_TAG + k)), value);

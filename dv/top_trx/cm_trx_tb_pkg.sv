@@ -105,6 +105,8 @@ package cm_trx_tb_pkg;
         @(posedge vif.clk);
         beat_now = vif.tvalid === 1'b1 && vif.tready === 1'b1;
         if (enabled) model.step(sys.cycle, beat_before);
+        // two cycles behind, so that every UL and DL offer of a cycle is known before it is arbitrated
+        if (sys.cycle >= 2) model.schedule(sys.cycle - 2);
         beat_before = beat_now;
         if (beat_now) begin
           beats++;
@@ -146,8 +148,8 @@ package cm_trx_tb_pkg;
     int missing;
     int on_time;
     int egress_drops;  // predicted from the stall pattern
+    int late_drops;  // predicted from the array arbitration
     int egress_capacity;  // antenna vectors held in egress, 0 if not predicted
-    int egress_offset;  // DL beat taken to the vector reaching the output buffer
     longint unsigned last_complete;
     bit any_complete;
     int min_nonzero_percent = 50;
@@ -155,6 +157,7 @@ package cm_trx_tb_pkg;
     string cases[$];
     int max_report = 20;
     bit keep_record;  // every compared vector with its cycles, for directed checks
+    longint unsigned record_arrival[$];
     longint unsigned record_taken[$];
     longint unsigned record_due[$];
     longint unsigned record_presented[$];
@@ -267,6 +270,7 @@ package cm_trx_tb_pkg;
       end
       if (presented == want.due) on_time++;
       if (keep_record) begin
+        record_arrival.push_back(want.arrival);
         record_taken.push_back(want.taken);
         record_due.push_back(want.due);
         record_presented.push_back(presented);
@@ -280,14 +284,20 @@ package cm_trx_tb_pkg;
       any_complete  = 1'b1;
     endfunction
 
-    // Egress drop prediction: a vector that reaches the output buffer while
-    // it holds egress_capacity earlier vectors is dropped
+    // Egress drops of the vectors that reach DL egress in this cycle: a late
+    // one always, and an on-time one that finds egress_capacity earlier
+    // vectors still held
     function void egress_arrivals(longint unsigned cycle);
-      if (egress_capacity == 0) return;
       for (int i = 0; i < expected.size(); i++) begin
-        longint unsigned arrival = expected[i].taken + egress_offset;
-        if (arrival > cycle) break;
-        if (arrival == cycle && i >= egress_capacity) begin
+        cm_dl_vector vector = expected[i];
+        if (vector.arrival == 0 && vector.optional) continue;
+        if (vector.arrival == 0 || vector.arrival > cycle) break;
+        if (vector.arrival < cycle) continue;
+        if (vector.late) begin
+          expected.delete(i);
+          late_drops++;
+          i--;
+        end else if (egress_capacity != 0 && i >= egress_capacity) begin
           expected.delete(i);
           egress_drops++;
           i--;
@@ -304,8 +314,8 @@ package cm_trx_tb_pkg;
       end
       $display("%s: %0d DL vectors compared (%0d non-zero), %0d mismatches, %0d unexpected, %0d missing", test_name,
                compared, compared_nonzero, mismatches, unexpected, missing);
-      $display("%s: %0d DL vectors presented in their due cycle, %0d predicted egress drops", test_name, on_time,
-               egress_drops);
+      $display("%s: %0d DL vectors presented in their due cycle, %0d predicted egress drops, %0d of them late",
+               test_name, on_time, egress_drops + late_drops, late_drops);
       if (compared < min_compared) begin
         $error("%s: only %0d DL vectors compared, at least %0d wanted", test_name, compared, min_compared);
         return 1'b0;

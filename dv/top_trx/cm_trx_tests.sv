@@ -40,6 +40,8 @@ class cm_trx_test;
       "trx_r3_d_lowered": r3_lowered();
       "trx_r5_single_ue": r5_single_ue();
       "trx_r7_soft_reset_split": r7_split();
+      "trx_realign_early_dl": realign_dl(1'b1);
+      "trx_realign_late_dl": realign_dl(1'b0);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     sample_ready_modes();
@@ -216,7 +218,6 @@ class cm_trx_test;
     env.cov_dl_error = DL_ERR_OVERFLOW;
     env.cg_dl_error.sample();
     env.dl_scoreboard.egress_capacity = DL_EGRESS_HELD;
-    env.dl_scoreboard.egress_offset = DL_OFFER_DELAY + DL_MAC_LATENCY;
     live_set();
     env.plan_dl_symbols(2, 2, 2);
     env.dl_out.stall_from[port]  = env.dl.symbol_start(2, 2) + 200;
@@ -238,7 +239,6 @@ class cm_trx_test;
     int recovered = -1;
     int on_time_after = 0;
     env.dl_scoreboard.egress_capacity = DL_EGRESS_HELD;
-    env.dl_scoreboard.egress_offset = DL_OFFER_DELAY + DL_MAC_LATENCY;
     env.dl_scoreboard.keep_record = 1'b1;
     live_set();
     env.plan_dl_symbols(2, 2, 6);
@@ -254,8 +254,7 @@ class cm_trx_test;
 
     // backlog, one vector a cycle from the first ready cycle
     foreach (env.dl_scoreboard.record_complete[i]) begin
-      longint unsigned arrival = env.dl_scoreboard.record_taken[i] + env.dl_scoreboard.egress_offset;
-      if (arrival >= stall_until || env.dl_scoreboard.record_complete[i] < stall_until) continue;
+      if (env.dl_scoreboard.record_arrival[i] >= stall_until || env.dl_scoreboard.record_complete[i] < stall_until) continue;
       if (first < 0) first = i;
       if (i != first + backlog || env.dl_scoreboard.record_complete[i] != stall_until + backlog)
         env.fail($sformatf("held DL vector %0d of the backlog completed in cycle %0d, expected %0d", backlog,
@@ -268,7 +267,7 @@ class cm_trx_test;
 
     // fixed latency again once the backlog is gone
     foreach (env.dl_scoreboard.record_complete[i]) begin
-      if (env.dl_scoreboard.record_taken[i] + env.dl_scoreboard.egress_offset < stall_until) continue;
+      if (env.dl_scoreboard.record_arrival[i] < stall_until) continue;
       if (recovered < 0 && env.dl_scoreboard.record_presented[i] == env.dl_scoreboard.record_due[i]) recovered = i;
       if (recovered >= 0) begin
         if (env.dl_scoreboard.record_presented[i] != env.dl_scoreboard.record_due[i])
@@ -284,6 +283,89 @@ class cm_trx_test;
       $display("trx_dl_long_stall: %0d held vectors left in cycles %0d to %0d, fixed latency from cycle %0d, %0d vectors on time after it",
                backlog, stall_until, stall_until + backlog - 1, env.dl_scoreboard.record_presented[recovered],
                on_time_after);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REALIGNMENT WITH DL TRAFFIC
+  // ---------------------------------------------------------------------------
+  // A frame pulse at a small offset cuts a DL symbol at the contract rate, and
+  // the new frame starts with a UL sounding symbol. DL_ADVANCE is 0, so the
+  // hold has a lead of pulse_offset + 1 cycles only. The cut symbol ends in a
+  // burst that fills the DL ingress, and the source stops it when the pulse
+  // comes. The sounding vectors arrive from the frame start at one every 4
+  // cycles without skew, which keeps a UL vector offered at every operation
+  // boundary until the symbol ends, so the DL vectors still in the ingress
+  // wait that long. Early: the pulse cuts DL symbol 5 of slot 2, which carries
+  // the weights of slot 0. Late: it cuts DL symbol 2 of slot 0 (zero weights),
+  // and the sounding symbol of the restarted slot 0 gives the set of slot 2.
+  task realign_dl(bit early);
+    int offset = early ? 2 : 4;
+    int abs_slot;
+    int cut_slot = early ? 2 : 0;
+    int cut_symbol = early ? 5 : 2;
+    int late_before;
+    longint unsigned start;
+    longint unsigned pulse;
+    longint unsigned sound_end;
+    void'($value$plusargs("PULSE_OFFSET=%d", offset));
+    env.dl_advance = 0;
+    env.settings.pulse_offset = offset;
+    env.settings.lead = 0;
+    env.settings.bursts = 1'b0;
+    env.settings.skew_max = 0;
+    foreach (env.settings.symbol_table[s, y])
+      env.settings.symbol_table[s][y] = (s == 0 && y == 0) ? SYM_UL_SOUND : (s == 1 && y >= 12) ? SYM_UL_DATA : SYM_DL;
+    env.new_channel();
+    env.start_traffic_trx();
+    if (early) begin
+      env.occasion_trx(0, 0);
+      env.plan_data(1, 12);
+      env.plan_data(1, 13);
+      env.plan_dl_symbol(2, 4);
+    end
+
+    // the cut symbol and the pulse
+    start = env.dl.symbol_start(cut_slot, cut_symbol) + env.dl_lead + env.dl_spacing * 150;
+    pulse = start - offset - PULSE_TO_FRAME;
+    env.plan_dl_cut(cut_slot, cut_symbol, pulse + 4);
+    env.pulse_gen.schedule(pulse);
+    if (env.model.timing.pulse_is_late(start) == early) env.fail("pulse case set up wrongly");
+    abs_slot = early ? env.model.timing.abs_slot_at(start) + 1 : 0;
+    env.occasion_after(start, abs_slot, 0);
+    env.wait_until(pulse);
+    env.dl_driver.flush();
+    env.realign_at(start, abs_slot, early);
+    sound_end = env.model.timing.symbol_start(abs_slot, 1);
+    $display("%s: pulse in cycle %0d at offset %0d, frame start %0d in absolute slot %0d, sounding to cycle %0d",
+             name, pulse, offset, start, abs_slot, sound_end);
+
+    // DL symbol 1 loses its first 129 cycles to the hold, so traffic resumes in symbol 2
+    if (early) begin
+      env.plan_dl_symbol(abs_slot, 2);
+    end else begin
+      env.plan_data(1, 12);
+      env.plan_data(1, 13);
+      env.plan_dl_symbols(2, 0, 2);
+    end
+
+    // every DL vector left behind the sounding vectors has reached DL egress
+    env.wait_until(sound_end + DL_HOLD_AFTER + 64);
+    late_before = env.dl.late;
+    env.check_dl_counters("after the sounding symbol: ");
+    env.dl_checks++;
+    if (late_before == 0) env.fail("no DL vector was left behind the sounding vectors");
+    else $display("%s: the model has %0d DL vectors too late for their due cycle", name, late_before);
+
+    // the occasion after the realignment closes and the model runs it
+    if (early) env.wait_until(env.model.timing.slot_start(abs_slot + 1) + SOUND_CLOSE_GUARD + 100);
+    else env.wait_for_slot(2);
+    env.drain_trx();
+    env.dl_checks++;
+    if (env.dl.late != late_before || env.dl_scoreboard.late_drops != late_before)
+      env.fail($sformatf("late DL vectors: %0d after the sounding symbol, %0d in the model and %0d dropped at the end",
+                         late_before, env.dl.late, env.dl_scoreboard.late_drops));
+    if (early) expect_live(abs_slot, abs_slot + 2);
+    else expect_live(0, 2);
   endtask
 
   // ---------------------------------------------------------------------------
