@@ -113,6 +113,13 @@ regression.
      - cedar
      - one stall of 600 cycles, longer than the playout buffer absorbs: 130 beats held, later ones dropped and
        counted, the backlog leaves one beat a cycle
+   * - ``egress_long_stall`` on UL16
+     - tamarack
+     - one stall of 40,000 cycles from symbol 0 of slot 2, so that the oldest held beat is more than 2^15 cycles
+       past its due cycle: 130 beats held, every later beat of the stall dropped as the model predicts and
+       counted, the 130 leave in the cycles right after the stall, one a cycle, and every beat after the backlog
+       is presented ``L_UL`` cycles after its port 0 beat. On UL16, because the playout buffer does not depend
+       on the antenna count
    * - ``report_axi_error``
      - quill
      - the occasion in symbol 12 of slot 0, one job and one report per subband, every write response SLVERR:
@@ -402,6 +409,15 @@ and saturation, then the Q2.14 calibration factor of the vector's epoch with its
 vector is due ``L_DL`` cycles after its take. The model's arithmetic is checked against hand-worked answers at the
 start of every test.
 
+The model also replays the MAC array scheduler to find the cycle in which the array takes each DL vector. A DL
+vector is offered 3 cycles after its take, one a cycle at most, and at every free operation boundary a UL vector
+goes first. The UL operations come from the uplink model, whose take cycle stands in for the UL offer, so the
+replay sees the same choice at each boundary as the array. From the array take the model places the vector's
+arrival at DL egress, ``L_PRECODE`` cycles later, and marks it late when that arrival leaves fewer than 4 cycles to
+its due cycle. The scoreboard drops a late vector at its arrival and counts it with ``dl_egress_drop``. In a test
+that predicts the output buffer, an on-time vector that arrives while 130 earlier vectors are held is dropped and
+counted as well.
+
 The model makes a set live at the DL boundary of its go-live slot, which comes first in TRX64. The sounding model
 judges deadlines at UL boundaries, so a test fails its own set-up when a set could complete between the DL and the
 UL boundary of a slot.
@@ -474,6 +490,13 @@ Tests
      - hazel
      - port 2 stalled for 2,000 cycles with no UL traffic near: 130 vectors held, later ones dropped and
        counted with ``dl_egress_drop``, the backlog then leaves in order
+   * - ``trx_dl_long_stall``
+     - sequoia
+     - DL traffic in symbols 2 to 7 of slot 2 and port 2 stalled for 40,000 cycles from symbol 2 into symbol 5,
+       the other ports ready: 130 vectors
+       held, every later vector of the stall dropped as the model predicts and counted with ``dl_egress_drop``,
+       the 130 complete in the cycles right after the stall, one a cycle, and every vector after the backlog is
+       presented ``L_DL`` cycles after its take
    * - ``trx_cal_commit``
      - willow
      - a full calibration table of random factors (magnitude 0.5 to 1.5) and ``dl_shift`` 3 written and committed
@@ -514,6 +537,18 @@ Tests
      - design review R7: soft reset between the DL and the UL activation of a set, which ends live in both
        directions (a UL vector of slot 1 taken after the reset already uses it, as the weights section states),
        then an occasion in slot 2 that goes live at slot 4 in both directions on time
+   * - ``trx_realign_early_dl``
+     - hawthorn
+     - design review S6: ``DL_ADVANCE`` 0, UL sounding in symbol 0 of slot 0, and an early frame pulse at
+       ``pulse_offset`` 2 that cuts DL symbol 5 of slot 2 while its source sends a burst of 22 vectors. The
+       sounding symbol of the new frame arrives from its first cycle at one vector every 4 cycles without skew,
+       so the DL vectors still in the DL ingress wait for the whole symbol. Every DL vector is checked, the late
+       ones must be dropped and counted with ``dl_egress_drop`` (read after the sounding symbol and at the end),
+       the cut symbol gives one ``dl_underrun``, and DL symbol 2 of the new slot 0 follows on time
+   * - ``trx_realign_late_dl``
+     - blackthorn
+     - the same with a late pulse at ``pulse_offset`` 4 that cuts DL symbol 2 of slot 0 (zero weights), and
+       whose restarted slot 0 sounds the set that DL symbols 0 and 1 of slot 2 use
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -530,7 +565,7 @@ hits the DL bin (and the idle bin through ``trx_dl_errors``). ``cg_dl_error`` ha
 error kind, and ``cg_dl_ready`` a bin for each DL port pattern, sampled for every active port at the end of each
 test. They are collected in Verilator like the others.
 
-``make coverage`` runs the twelve tests of the table on a 16-antenna TRX build (one DL port, four layers), built
+``make coverage`` runs the first twelve tests of the table on a 16-antenna TRX build (one DL port, four layers), built
 with ``+define+CM_N_ANT=16``, because the 64-antenna build is too large to compile in Verilator within the target.
 At that size the stall tests stall the one port there is.
 
@@ -610,7 +645,8 @@ seconds.
 Limits
 ~~~~~~
 
-The DL tests keep the frame pulse on time, so a realignment with DL traffic is not run at the top level. The DL
-output-buffer drop is predicted only where no UL traffic competes for the array, because the array's take of a DL
-vector is not visible at the ports. The hold is checked as a window in which ``tready`` must be low, but a cycle
+Only ``trx_realign_early_dl`` and ``trx_realign_late_dl`` realign the frame with DL traffic. The array take of a
+DL vector is not visible at the ports, so the late drop rests on the model's replay of the scheduler, which takes
+the UL run-closing cycle from the uplink model and has no covariance drain stall. The output-buffer drop is
+predicted only in the tests that stall a port for long. The hold is checked as a window in which ``tready`` must be low, but a cycle
 of ``tready`` low outside it (a full DL ingress) is only counted and reported.
