@@ -72,9 +72,10 @@ module cm_dl_egress
   assign ports_free = &(~m_dl_tvalid | m_dl_tready);
 
   cm_playout_buffer #(
-      .WIDTH  (N_PORT * BEAT_W),
-      .LATENCY(L_DL),
-      .DEPTH  (DEPTH)
+      .WIDTH    (N_PORT * BEAT_W),
+      .LATENCY  (L_DL),
+      .DEPTH    (DEPTH),
+      .LATE_DROP(1'b1)
   ) u_playout (
       .clk               (clk),
       .rst_n             (rst_n),

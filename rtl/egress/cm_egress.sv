@@ -40,9 +40,10 @@ module cm_egress
   // PLAYOUT BUFFER
   // ---------------------------------------------------------------------------
   cm_playout_buffer #(
-      .WIDTH  (BEAM_W),
-      .LATENCY(L_UL),
-      .DEPTH  (DEPTH)
+      .WIDTH    (BEAM_W),
+      .LATENCY  (L_UL),
+      .DEPTH    (DEPTH),
+      .LATE_DROP(1'b0)
   ) u_playout (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -2,9 +2,10 @@
 module cm_playout_buffer
   import cm_pkg::*;
 #(
-    parameter int unsigned WIDTH   = 512,
-    parameter int unsigned LATENCY = 112,  // arrival stamp to presentation, in cycles
-    parameter int unsigned DEPTH   = 128
+    parameter int unsigned WIDTH     = 512,
+    parameter int unsigned LATENCY   = 112,  // arrival stamp to presentation, in cycles
+    parameter int unsigned DEPTH     = 128,
+    parameter bit          LATE_DROP = 1'b0  // drop a vector too late for its due cycle
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,12 +31,16 @@ module cm_playout_buffer
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned DUE_W = $clog2(DEPTH + 2);  // written and not yet loaded, head included
+  // The earliest load is 2 cycles after the write, so an on-time vector arrives at least 4 cycles early
+  localparam int unsigned AGE_MAX = LATENCY - 4;
+  localparam int unsigned LINE_W = AGE_MAX + 1;
+  localparam int unsigned POS_W = $clog2(LINE_W);
 
   typedef struct packed {
-    logic [WIDTH-1:0]   data;
-    cm_tag_t            tag;
-    logic               last;
-    logic [STAMP_W-1:0] due;
+    logic [WIDTH-1:0] data;
+    cm_tag_t          tag;
+    logic             last;
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -43,17 +48,16 @@ module cm_playout_buffer
   // ---------------------------------------------------------------------------
   // CYCLE COUNTER
   // ---------------------------------------------------------------------------
-  // Runs in step with the ingress counters, all cleared by hardware reset.
-  // The look-ahead copy lets a vector be loaded in the cycle before it is due.
-  logic [STAMP_W-1:0] cycle_next;
+  // Runs in step with the ingress counters, all cleared by hardware reset
+  logic [STAMP_W-1:0] cycle_now;
   logic               soft_reset_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_next    <= STAMP_W'(1);
+      cycle_now     <= '0;
       soft_reset_s1 <= 1'b0;
     end else begin
-      cycle_next    <= cycle_next + 1'b1;
+      cycle_now     <= cycle_now + 1'b1;
       soft_reset_s1 <= ctl_all_soft_reset;
     end
   end
@@ -61,8 +65,9 @@ module cm_playout_buffer
   // ---------------------------------------------------------------------------
   // INPUT REGISTER
   // ---------------------------------------------------------------------------
-  logic   entry_valid_s1;
-  entry_t entry_s1;
+  logic                 entry_valid_s1;
+  entry_t               entry_s1;
+  logic   [STAMP_W-1:0] age_s1;  // arrival cycle minus stamp, modulo 2^16
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +82,47 @@ module cm_playout_buffer
       entry_s1.data <= in_data;
       entry_s1.tag  <= in_tag;
       entry_s1.last <= in_last;
-      entry_s1.due  <= in_arrival + STAMP_W'(LATENCY);
+      age_s1        <= cycle_now - in_arrival;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUE POINTER
+  // ---------------------------------------------------------------------------
+  // Due-ness is judged once, on arrival. Bit k of the due line is the pass of
+  // the due pointer k cycles from now, one cycle ahead of the load for the due
+  // cycle. A passed vector stays due, so no cycle numbers are compared later.
+  logic              on_time_s1;
+  logic [ POS_W-1:0] position_s1;
+  logic [LINE_W-1:0] line_insert;
+  logic [LINE_W-1:0] due_line;
+  logic [ DUE_W-1:0] due_count;  // passed and not yet loaded
+  logic              line_pass;
+  logic              late_pass;
+  logic              write;
+  logic              drop;
+  logic              full;
+  logic              keep;
+  logic              load;
+
+  assign on_time_s1  = age_s1 <= STAMP_W'(AGE_MAX);
+  assign position_s1 = POS_W'(AGE_MAX) - age_s1[POS_W-1:0];
+  assign line_insert = (write && on_time_s1) ? LINE_W'(1) << position_s1 : '0;
+  assign line_pass   = due_line[0];
+  assign late_pass   = write && !on_time_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_line  <= '0;
+      due_count <= '0;
+    end else if (ctl_all_soft_reset) begin
+      due_line  <= '0;
+      due_count <= '0;
+    end else begin
+      due_line <= (due_line >> 1) | line_insert;
+      if (line_pass || late_pass || load) begin
+        due_count <= due_count + DUE_W'(line_pass) + DUE_W'(late_pass) - DUE_W'(load);
+      end
     end
   end
 
@@ -87,23 +132,17 @@ module cm_playout_buffer
   logic   [  PTR_W-1:0] write_ptr;
   logic   [  PTR_W-1:0] read_ptr;
   logic   [COUNT_W-1:0] count;  // written and not yet fetched
-  logic                 write;
-  logic                 drop;
   logic                 fetch;
   logic                 head_fetched;
-  logic                 head_due;
-  logic                 load;
-  logic   [STAMP_W-1:0] due_distance;
   entry_t               head;
 
-  assign write = entry_valid_s1 && count != COUNT_W'(DEPTH) && !ctl_all_soft_reset;
-  assign drop = entry_valid_s1 && count == COUNT_W'(DEPTH) && !ctl_all_soft_reset;
+  assign full  = count == COUNT_W'(DEPTH);
+  assign keep  = on_time_s1 || !LATE_DROP;
+  assign write = entry_valid_s1 && !full && keep && !ctl_all_soft_reset;
+  assign drop  = entry_valid_s1 && (full || !keep) && !ctl_all_soft_reset;
 
-  // Due when the next cycle is at or past the due cycle, wrap safe
-  assign due_distance = cycle_next - head.due;
-  assign head_due = !due_distance[STAMP_W-1];
-
-  assign load = head_fetched && head_due && out_free && !ctl_all_soft_reset;
+  // The oldest vector is due whenever any vector is
+  assign load  = head_fetched && due_count != '0 && out_free && !ctl_all_soft_reset;
   assign fetch = count != '0 && (!head_fetched || load) && !ctl_all_soft_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
