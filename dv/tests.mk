@@ -45,6 +45,11 @@ egress_beams4_FILES := dv/egress/tb_egress.f
 egress_beams4_TOP := tb_egress
 egress_beams4_SEED := 2
 egress_beams4_ARGS := $(call SIM_PARAM,N_BEAM=4)
+TESTS += egress_long_stall
+egress_long_stall_FILES := dv/egress/tb_egress.f
+egress_long_stall_TOP := tb_egress
+egress_long_stall_SEED := 3
+egress_long_stall_ARGS := +long_stall
 
 # JACOBI CORE (update array, eigenvector array, bit-exact against the model, accuracy against eigh)
 TESTS += jacobi_core_ul16 jacobi_core_ul64
@@ -647,6 +652,15 @@ dl_egress_random_state_FILES := dv/dl_egress/tb_dl_egress.f
 dl_egress_random_state_TOP := tb_dl_egress
 dl_egress_random_state_SEED := 6
 dl_egress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_egress,6)
+TESTS += dl_egress_long_stall_ant64 dl_egress_long_stall_ant32
+dl_egress_long_stall_ant64_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_long_stall_ant64_TOP := tb_dl_egress
+dl_egress_long_stall_ant64_SEED := 3
+dl_egress_long_stall_ant64_ARGS := +long_stall
+dl_egress_long_stall_ant32_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_long_stall_ant32_TOP := tb_dl_egress
+dl_egress_long_stall_ant32_SEED := 4
+dl_egress_long_stall_ant32_ARGS := +ant32 +long_stall
 
 # TOP LEVEL, TRX64 DOWNLINK
 TESTS += trx_dl_random_ready \

@@ -38,6 +38,12 @@ module tb_dl_egress;
   localparam longint ANT64_SWITCH = 15400;
   localparam longint ANT64_STALL_END = 15500;
   localparam longint PHASE_END = 16500;
+  // The held vectors age past half the stamp range, so a wrapped comparison would read them as not yet due
+  localparam longint DEEP_STALL_START = 17000;
+  localparam longint DEEP_STALL_CYCLES = 40000;
+  localparam longint DEEP_STALL_END = DEEP_STALL_START + DEEP_STALL_CYCLES;
+  localparam longint DEEP_READY_END = DEEP_STALL_END + 400;
+  localparam longint DEEP_TRAFFIC_END = DEEP_STALL_END + 1500;
 
   class dl_vector;
     int unsigned                           id;
@@ -138,6 +144,20 @@ module tb_dl_egress;
   logic [N_PORT-1:0] switched_ports;  // active once ANT64 has changed
   int unsigned held_across_switch = 0;
   int unsigned switched_vectors = 0;
+  int deep_port = 1;  // active before and after the ANT64 change
+  bit long_stall = 1'b0;  // run on into the deep stall
+  longint traffic_end = PHASE_END;
+  longint test_end = PHASE_END + 400;
+  longint drop_pulses[$];  // cycles of the predicted dl_egress_drop pulses
+  int unsigned late_dropped = 0;
+  int unsigned last_in_time = 0;  // arrived exactly EARLIEST cycles before the due cycle
+  bit done_now = 1'b0;  // the last active port took its beat in this cycle
+  int deep_drops_model = 0;
+  int deep_drops_seen = 0;
+  int unsigned deep_backlog = 0;  // vectors held as the deep stall ends
+  int unsigned deep_run = 0;  // vectors done in consecutive cycles from the end of the deep stall
+  bit deep_run_open = 1'b0;
+  longint deep_head_age = 0;  // cycles since the due cycle of the oldest held vector
 
   task automatic fail(string what);
     errors++;
@@ -181,7 +201,7 @@ module tb_dl_egress;
           $urandom_range(0, L_DL_SPEC - EARLIEST - ARRAY_LATENCY_MIN);
       if (fastest) vector.deliver = t0 + ARRAY_LATENCY_MIN;
       if (late_every > 0 && vector.id % late_every == 0)
-        vector.deliver = t0 + L_DL_SPEC + $urandom_range(0, 8);
+        vector.deliver = t0 + L_DL_SPEC - EARLIEST + (vector.id / late_every) % 6;
       if (vector.deliver <= last_deliver) vector.deliver = last_deliver + 1;
       if (vector.deliver >= deliver_limit) continue;
       last_deliver = vector.deliver;
@@ -229,8 +249,14 @@ module tb_dl_egress;
   task automatic decide_arrival();
     if (arriving == null) return;
     if (rst_n && !ctl_all_soft_reset) begin
-      if (held.size() >= HOLD_MAX) begin
+      bit late;
+      late = arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC;
+      if (late) late_dropped++;
+      else if (arriving.deliver + EARLIEST == arriving.t0 + L_DL_SPEC) last_in_time++;
+      if (late || held.size() >= HOLD_MAX) begin
         drops_model++;
+        drop_pulses.push_back(cycle + 1);
+        if (in_deep_stall(cycle + 1)) deep_drops_model++;
         if (cycle < PHASE_OVERFLOW) fail("vector dropped inside an absorbed stall");
       end else held.push_back(arriving);
       if (held.size() > max_held) max_held = held.size();
@@ -262,7 +288,13 @@ module tb_dl_egress;
     end
   endtask
 
+  function automatic bit in_deep_stall(longint at);
+    return long_stall && at >= DEEP_STALL_START && at <= DEEP_STALL_END;
+  endfunction
+
   function automatic bit port_stalled(int port);
+    if (long_stall && port == deep_port && cycle >= DEEP_STALL_START && cycle < DEEP_STALL_END)
+      return 1'b1;
     // Every port alone for 200 cycles inside the random phase
     if (cycle >= PHASE_RANDOM + 300 + 600 * port && cycle < PHASE_RANDOM + 500 + 600 * port)
       return 1'b1;
@@ -289,6 +321,8 @@ module tb_dl_egress;
         cycle >= HARD_RESET_END + 100;
     for (int port = 0; port < int'(N_PORT); port++) begin
       if (port_stalled(port)) m_dl_tready[port] = 1'b0;
+      else if (long_stall && cycle >= DEEP_STALL_END && cycle < DEEP_READY_END)
+        m_dl_tready[port] = 1'b1;
       else if (cycle >= SOFT_RESET2_START - 5 && cycle <= SOFT_RESET2_END + 30)
         m_dl_tready[port] = 1'b1;
       else if (random_phase) m_dl_tready[port] = $urandom_range(0, 99) < 70;
@@ -304,9 +338,24 @@ module tb_dl_egress;
     return due;
   endfunction
 
-  task automatic monitor();
+  // Every pulse in exactly the cycle the model predicts
+  task automatic check_drops();
     if (!rst_n) return;
-    if (egr_ctl_dl_alarm.dl_egress_drop) drops_seen++;
+    if (egr_ctl_dl_alarm.dl_egress_drop) begin
+      drops_seen++;
+      if (in_deep_stall(cycle)) deep_drops_seen++;
+      if (drop_pulses.size() != 0 && drop_pulses[0] == cycle) void'(drop_pulses.pop_front());
+      else fail("dl_egress_drop pulse that the model does not predict");
+    end
+    while (drop_pulses.size() != 0 && drop_pulses[0] <= cycle) begin
+      fail($sformatf("dl_egress_drop pulse of cycle %0d missing", drop_pulses[0]));
+      void'(drop_pulses.pop_front());
+    end
+  endtask
+
+  task automatic monitor();
+    done_now = 1'b0;
+    if (!rst_n) return;
     if (egr_ctl_dl_alarm != cm_alarm_t
 '{dl_egress_drop: egr_ctl_dl_alarm.dl_egress_drop, default: 1'b0}
         )
@@ -352,7 +401,19 @@ module tb_dl_egress;
       void'(held.pop_front());
       previous_done = cycle;
       vectors_done++;
+      done_now = 1'b1;
     end
+  endtask
+
+  // The backlog of the deep stall leaves one vector a cycle from its end
+  task automatic track_deep_stall();
+    if (long_stall && cycle == DEEP_STALL_END) begin
+      deep_backlog  = held.size() + (done_now ? 1 : 0);
+      deep_run_open = 1'b1;
+    end
+    if (!deep_run_open) return;
+    if (done_now) deep_run++;
+    else deep_run_open = 1'b0;
   endtask
 
   task automatic check_quiet();
@@ -367,11 +428,17 @@ module tb_dl_egress;
   // ---------------------------------------------------------------------------
   initial begin
     ant32 = $test$plusargs("ant32");
+    long_stall = $test$plusargs("long_stall");
+    if (long_stall) begin
+      traffic_end = DEEP_TRAFFIC_END;
+      test_end = DEEP_TRAFFIC_END + 300;
+    end
     for (int port = 0; port < int'(N_PORT); port++) active_ports[port] = !ant32 || port < 2;
     for (int port = 0; port < int'(N_PORT); port++) switched_ports[port] = ant32 || port < 2;
     if (ant32) begin
       one_port  = 1;
       last_port = 1;
+      deep_port = 3;
     end
     if (cm_pkg::L_DL != L_DL_SPEC) $error("package L_DL %0d, specification %0d", L_DL, L_DL_SPEC);
 
@@ -397,9 +464,9 @@ module tb_dl_egress;
     plan_traffic(HARD_RESET_END + 2, SOFT_RESET2_START - 250, 1'b0, 0, SOFT_RESET2_START - 70);
     add_vector(SOFT_RESET2_START - L_DL_SPEC, SOFT_RESET2_START - 60);
     add_vector(SOFT_RESET2_START - L_DL_SPEC + 1, SOFT_RESET2_START - 59);
-    plan_traffic(SOFT_RESET2_END + 2, PHASE_END, 1'b0, 0, PHASE_END);
+    plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
 
-    while (cycle < PHASE_END + 400) begin
+    while (cycle < test_end) begin
       @(negedge clk);
       if (cycle == 5) rst_n = 1'b1;
       ctl_all_soft_reset = (cycle >= SOFT_RESET_START && cycle <= SOFT_RESET_END) ||
@@ -429,10 +496,15 @@ module tb_dl_egress;
         else fail("no beat held on the stalled port at the ANT64 change");
       end
 
+      if (long_stall && cycle == DEEP_STALL_END && held.size() != 0)
+        deep_head_age = cycle - (held[0].t0 + L_DL_SPEC);
+
       record_arrivals();
       drive_mac();
       drive_ready();
+      check_drops();
       monitor();
+      track_deep_stall();
 
       #0.2;
       check_quiet();
@@ -444,6 +516,21 @@ module tb_dl_egress;
     if (drops_model == 0) fail("overflow never reached");
     if (exact_due == 0 || late_presented == 0) fail("due rule not exercised both ways");
     if (split_takes == 0) fail("ports never took one vector in different cycles");
+    if (drop_pulses.size() != 0)
+      fail($sformatf("%0d dl_egress_drop pulses missing", drop_pulses.size()));
+    if (late_dropped == 0 || last_in_time == 0)
+      fail("late rule not exercised on both sides of its limit");
+    if (long_stall) begin
+      if (deep_head_age <= 32768)
+        fail("the deep stall left no vector held past half the stamp range");
+      if (deep_backlog != HOLD_MAX)
+        fail($sformatf("%0d vectors held at the end of the deep stall", deep_backlog));
+      if (deep_run < deep_backlog)
+        fail($sformatf(
+             "deep stall backlog of %0d left in %0d consecutive cycles", deep_backlog, deep_run));
+      if (deep_drops_model == 0 || deep_drops_seen != deep_drops_model)
+        fail($sformatf("deep stall drops %0d, model %0d", deep_drops_seen, deep_drops_model));
+    end
     if (held_across_switch != 1 || switched_vectors == 0)
       fail("ANT64 change not exercised with a held beat and later vectors");
     // Arrivals trail their takes by the array latency, so the bound is not quite reached
@@ -456,6 +543,18 @@ module tb_dl_egress;
     $display(
         "drops %0d (model %0d), most vectors held %0d, stall of %0d cycles absorbed with %0d held",
         drops_seen, drops_model, max_held, STALL_ABSORBED, max_held_absorbed);
+    $display("late arrivals dropped %0d, arrivals just in time %0d", late_dropped, last_in_time);
+    if (long_stall)
+      $display(
+          "deep stall of %0d cycles on port %0d: head %0d cycles past due, %0d dropped (model %0d), backlog %0d left in %0d cycles",
+          DEEP_STALL_CYCLES,
+          deep_port,
+          deep_head_age,
+          deep_drops_seen,
+          deep_drops_model,
+          deep_backlog,
+          deep_run
+      );
     if (errors == 0) begin
       $display("TEST PASSED tb_dl_egress checks=%0d", port_takes + exact_due + late_presented + 1);
     end else begin

@@ -34,6 +34,12 @@ module tb_egress;
   localparam longint SOFT_RESET2_START = 14500;  // lands on a due cycle with the port free
   localparam longint SOFT_RESET2_END = 14510;
   localparam longint PHASE_END = 15000;
+  // The held beats age past half the stamp range, so a wrapped comparison would read them as not yet due
+  localparam longint DEEP_STALL_START = 15500;
+  localparam longint DEEP_STALL_CYCLES = 40000;
+  localparam longint DEEP_STALL_END = DEEP_STALL_START + DEEP_STALL_CYCLES;
+  localparam longint DEEP_READY_END = DEEP_STALL_END + 400;
+  localparam longint DEEP_TRAFFIC_END = DEEP_STALL_END + 1500;
 
   class beam_beat;
     int unsigned               id;
@@ -124,6 +130,17 @@ module tb_egress;
   int unsigned max_held_absorbed = 0;  // inside the stall that must not drop
   longint previous_take = -10;
   bit soft_reset_previous = 1'b0;
+  bit long_stall = 1'b0;  // run on into the deep stall
+  longint traffic_end = PHASE_END;
+  longint test_end = PHASE_END + 400;
+  longint drop_pulses[$];  // cycles of the predicted egress_drop pulses
+  bit took = 1'b0;  // a beat was taken in this cycle
+  int deep_drops_model = 0;
+  int deep_drops_seen = 0;
+  int unsigned deep_backlog = 0;  // beats held as the deep stall ends
+  int unsigned deep_run = 0;  // takes in consecutive cycles from the end of the deep stall
+  bit deep_run_open = 1'b0;
+  longint deep_head_age = 0;  // cycles since the due cycle of the oldest held beat
 
   task automatic fail(string what);
     errors++;
@@ -211,6 +228,8 @@ module tb_egress;
     if (rst_n && !ctl_all_soft_reset) begin
       if (held.size() >= HOLD_MAX) begin
         drops_model++;
+        drop_pulses.push_back(cycle + 1);
+        if (in_deep_stall(cycle + 1)) deep_drops_model++;
         if (cycle < PHASE_OVERFLOW) fail("beat dropped inside the absorbed stall");
       end else held.push_back(arriving);
       if (held.size() > max_held) max_held = held.size();
@@ -241,7 +260,12 @@ module tb_egress;
     end
   endtask
 
+  function automatic bit in_deep_stall(longint at);
+    return long_stall && at >= DEEP_STALL_START && at <= DEEP_STALL_END;
+  endfunction
+
   function automatic bit stalled();
+    if (long_stall && cycle >= DEEP_STALL_START && cycle < DEEP_STALL_END) return 1'b1;
     if (cycle >= LONG_STALL_START && cycle < LONG_STALL_START + STALL_ABSORBED) return 1'b1;
     if (cycle >= OVERFLOW_TAKES_START && cycle < OVERFLOW_TRAFFIC_END && cycle % 8 == 0)
       return 1'b0;
@@ -255,14 +279,30 @@ module tb_egress;
     random_phase = (cycle >= PHASE_BACKPRESSURE && cycle < PHASE_LONG_STALL) ||
         cycle >= HARD_RESET_END + 100;
     if (stalled()) m_beam_tready = 1'b0;
+    else if (long_stall && cycle >= DEEP_STALL_END && cycle < DEEP_READY_END) m_beam_tready = 1'b1;
     else if (cycle >= SOFT_RESET2_START - 5 && cycle <= SOFT_RESET2_END + 30) m_beam_tready = 1'b1;
     else if (random_phase) m_beam_tready = $urandom_range(0, 99) < 70;
     else m_beam_tready = 1'b1;
   endtask
 
-  task automatic monitor();
+  // Every pulse in exactly the cycle the model predicts
+  task automatic check_drops();
     if (!rst_n) return;
-    if (egr_ctl_alarm.egress_drop) drops_seen++;
+    if (egr_ctl_alarm.egress_drop) begin
+      drops_seen++;
+      if (in_deep_stall(cycle)) deep_drops_seen++;
+      if (drop_pulses.size() != 0 && drop_pulses[0] == cycle) void'(drop_pulses.pop_front());
+      else fail("egress_drop pulse that the model does not predict");
+    end
+    while (drop_pulses.size() != 0 && drop_pulses[0] <= cycle) begin
+      fail($sformatf("egress_drop pulse of cycle %0d missing", drop_pulses[0]));
+      void'(drop_pulses.pop_front());
+    end
+  endtask
+
+  task automatic monitor();
+    took = 1'b0;
+    if (!rst_n) return;
     if (egr_ctl_alarm != cm_alarm_t'{egress_drop: egr_ctl_alarm.egress_drop, default: 1'b0})
       fail("alarm bit outside egress_drop");
 
@@ -295,7 +335,19 @@ module tb_egress;
       void'(held.pop_front());
       previous_take = cycle;
       taken++;
+      took = 1'b1;
     end
+  endtask
+
+  // The backlog of the deep stall leaves one beat a cycle from its end
+  task automatic track_deep_stall();
+    if (long_stall && cycle == DEEP_STALL_END) begin
+      deep_backlog  = held.size() + (took ? 1 : 0);
+      deep_run_open = 1'b1;
+    end
+    if (!deep_run_open) return;
+    if (took) deep_run++;
+    else deep_run_open = 1'b0;
   endtask
 
   task automatic check_quiet();
@@ -308,6 +360,12 @@ module tb_egress;
   // MAIN SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
+    long_stall = $test$plusargs("long_stall");
+    if (long_stall) begin
+      traffic_end = DEEP_TRAFFIC_END;
+      test_end = DEEP_TRAFFIC_END + 300;
+    end
+
     rst_n = 1'b0;
     ctl_all_enable = 1'b1;
     ctl_all_soft_reset = 1'b0;
@@ -327,9 +385,9 @@ module tb_egress;
     plan_traffic(HARD_RESET_END + 2, SOFT_RESET2_START - 250, 1'b0, 0, SOFT_RESET2_START - 70);
     add_beat(SOFT_RESET2_START - L_UL, SOFT_RESET2_START - 60);
     add_beat(SOFT_RESET2_START - L_UL + 1, SOFT_RESET2_START - 59);
-    plan_traffic(SOFT_RESET2_END + 2, PHASE_END, 1'b0, 0, PHASE_END);
+    plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
 
-    while (cycle < PHASE_END + 400) begin
+    while (cycle < test_end) begin
       @(negedge clk);
       if (cycle == 5) rst_n = 1'b1;
       ctl_all_soft_reset = (cycle >= SOFT_RESET_START && cycle <= SOFT_RESET_END) ||
@@ -345,11 +403,15 @@ module tb_egress;
         held.delete();
       end
       if (cycle == HARD_RESET_END + 1) rst_n = 1'b1;
+      if (long_stall && cycle == DEEP_STALL_END && held.size() != 0)
+        deep_head_age = cycle - (held[0].t0 + L_UL);
 
       record_arrivals();
       drive_mac();
       drive_ready();
+      check_drops();
       monitor();
+      track_deep_stall();
 
       #0.2;
       check_quiet();
@@ -360,6 +422,19 @@ module tb_egress;
       fail($sformatf("egress_drop %0d, model %0d", drops_seen, drops_model));
     if (drops_model == 0) fail("overflow never reached");
     if (exact_due == 0 || late_presented == 0) fail("due rule not exercised both ways");
+    if (drop_pulses.size() != 0)
+      fail($sformatf("%0d egress_drop pulses missing", drop_pulses.size()));
+    if (long_stall) begin
+      if (deep_head_age <= 32768)
+        fail("the deep stall left no beat held past half the stamp range");
+      if (deep_backlog != HOLD_MAX)
+        fail($sformatf("%0d beats held at the end of the deep stall", deep_backlog));
+      if (deep_run < deep_backlog)
+        fail($sformatf(
+             "deep stall backlog of %0d left in %0d consecutive cycles", deep_backlog, deep_run));
+      if (deep_drops_model == 0 || deep_drops_seen != deep_drops_model)
+        fail($sformatf("deep stall drops %0d, model %0d", deep_drops_seen, deep_drops_model));
+    end
 
     $display(
         "egress N_BEAM=%0d: %0d beats planned, %0d taken, %0d on their due cycle, %0d after it",
@@ -367,6 +442,16 @@ module tb_egress;
     $display(
         "drops %0d (model %0d), most beats held %0d, stall of %0d cycles absorbed with %0d held",
         drops_seen, drops_model, max_held, STALL_ABSORBED, max_held_absorbed);
+    if (long_stall)
+      $display(
+          "deep stall of %0d cycles: head %0d cycles past due, %0d dropped (model %0d), backlog %0d left in %0d cycles",
+          DEEP_STALL_CYCLES,
+          deep_head_age,
+          deep_drops_seen,
+          deep_drops_model,
+          deep_backlog,
+          deep_run
+      );
     if (errors == 0) begin
       $display("TEST PASSED tb_egress checks=%0d", taken + exact_due + late_presented + 1);
     end else begin
