@@ -9,8 +9,7 @@ the proof target (``make formal``).
 A third review covered the changes since then: the TRX64 downlink (DL ingress, the hold around UL sounding, the
 precode mode, the DL direction of the weight store with its calibration tables, DL egress) and the report record
 that the selector now holds until the report writer takes it. It worked cases from the specification alone, and
-no simulation or proof was run for it. S5, S7, S8, S10 and S11 are fixed, S5 and S7 in the specification alone.
-S6 and S9 are open: their fix column gives the fix we propose and the last column the test that would cover it.
+no simulation or proof was run for it. S5 to S11 are fixed, S5 and S7 in the specification alone.
 The review found no fault in the ``L_DL`` budget (a DL vector reaches the array at most 100 cycles after its take,
 which leaves 14 cycles inside the 128), the 324-cycle DL stall, the
 DL credit handshake, a soft reset between a DL vector's take by the array and its presentation, the report writer
@@ -152,13 +151,17 @@ cannot happen, because the block has one clock and one reset.
      - medium
      - The commit case is fixed: with ``DL_ADVANCE`` 0 the hold is raised in the last 128 cycles of every slot
        whose end can still take a commit, whatever the next symbol's type turns out to be, and 128 cycles ahead of
-       the frame start of a pending frame pulse. Open: a realignment with a ``pulse_offset`` below 127 still gets a
-       lead of only ``pulse_offset + 1`` cycles, because the pulse arrives ``pulse_offset + 5`` cycles before its
-       frame start. The proposed fix for it is a drop in DL egress of a vector that arrives after its due cycle,
-       counted with ``dl_egress_drop``.
+       the frame start of a pending frame pulse. A realignment with a ``pulse_offset`` below 127 still gets a lead
+       of only ``pulse_offset + 1`` cycles, because the pulse arrives ``pulse_offset + 5`` cycles before its frame
+       start. For that case DL egress drops, with ``dl_egress_drop``, a vector that reaches it fewer than 4 cycles
+       before its due cycle, when it can no longer be presented in time. No DL vector then leaves after its due
+       cycle unless a port held back the vector before it. The egress section (DL fixed latency and stall rule)
+       gives the exact limit.
      - ``timing_trx_hold_lead`` (a commit at the boundary, an early and a late realignment, each window required
-       whole) and the hold assertions of the timing checker. No TRX64 top-level test realigns the frame with DL
-       traffic.
+       whole) and the hold assertions of the timing checker. ``dl_egress_*`` (vectors that arrive from 4 cycles
+       before to 1 cycle after their due cycle, each drop pulse checked in its cycle) and the playout buffer
+       checker, which asserts that every late vector is dropped and that an on-time vector leaves late only behind
+       a held port.
    * - S7
      - TRX64 at 30 kHz, 273 PRBs, ``DL_ADVANCE`` 2, UL sounding in symbol 13 of slot m (cycles S to E) and a DL
        slot m+1. The DL boundary into m+1 falls at the start of UL symbol 12, so DL symbol 0 (long) runs from
@@ -200,11 +203,15 @@ cannot happen, because the block has one clock and one reset.
        waits that long with nothing presented while every arriving vector is dropped. Another reading presents it
        at once. The beam port has the same gap.
      - medium
-     - Open: keep a due pointer in each playout buffer that passes an entry in the cycle its due cycle is reached.
-       At most one vector is taken a cycle, so the pointer moves at most one entry a cycle. An entry behind the
-       pointer is due whatever the stall length, and the egress section states this.
-     - None yet. ``tb_dl_egress`` and the UL egress unit test with a 40,000-cycle stall, checking that the
-       backlog leaves one beat a cycle as soon as the stall ends.
+     - Each playout buffer judges a vector once, on arrival, from its age (arrival cycle minus stamp, modulo
+       2^16), and a due pointer passes it in time for its due cycle, or at once when it is late. At most one vector
+       arrives a cycle, so the pointer passes at most one a cycle. A vector behind the pointer stays due whatever
+       the stall length, and no cycle numbers are compared after arrival. The egress section states the rule,
+       the backlog after a stall and which arrivals are dropped while the buffer is full.
+     - ``egress_long_stall``, ``dl_egress_long_stall_ant64`` and ``dl_egress_long_stall_ant32`` (a 40,000-cycle
+       stall under contract traffic on the beam port and on one DL port: the 130 held vectors leave one a cycle
+       from the first ready cycle, and the drops and their pulses match the model cycle by cycle). The playout
+       buffer checker compares the due pointer with a model of unwrapped due cycles in every test that binds it.
    * - S10
      - TRX64, ``DL_ADVANCE`` 2, a complete set due at slot g, and a soft reset whose first cycle carries the DL
        boundary pulse of g. The weights section says that a soft reset abandons a set not yet live in any

@@ -312,7 +312,10 @@ whichever is later, and stays high until the soft reset ends. The enable bit doe
 
 The unit test ``tb_dl_egress`` (``make test-dl_egress_ant64``, ``test-dl_egress_ant32`` and
 ``test-dl_egress_random_state``) checks every port in every cycle against a model of these rules, with random
-``tready`` per port, a 324-cycle stall on one port and on two ports in turn at the contract's full rate (126
-vectors held at most, no loss), an overflow with ports that take one at a time, late arrivals, soft and
-hardware resets in mid-traffic with a vector from the array in the first cycle after each, and an ``ant64`` change
-while one port holds a beat.
+``tready`` per port, a 324-cycle stall on one port and on two ports in turn at the contract's full rate (126 vectors
+held at most, no loss), an overflow with ports that take one at a time, arrivals from 4 cycles before to 1 cycle
+after the due cycle, on both sides of the late limit, soft and hardware resets in mid-traffic with a vector from the
+array in the first cycle after each, and an ``ant64`` change while one port holds a beat. Each ``dl_egress_drop``
+pulse is checked in the cycle the model predicts. ``test-dl_egress_long_stall_ant64`` and
+``test-dl_egress_long_stall_ant32`` add a 40,000-cycle stall on one port under contract traffic. The UL unit test
+``tb_egress`` covers the same rules on the beam port, and ``test-egress_long_stall`` adds the same long stall.
