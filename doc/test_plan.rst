@@ -598,6 +598,10 @@ compared every DL vector that the model predicts, with its cycle, and every beam
      - pass
      - 426
      - 150 ``dl_egress_drop``
+   * - ``trx_dl_long_stall``
+     - pass
+     - 829
+     - 899 ``dl_egress_drop``
    * - ``trx_cal_commit``
      - pass
      - 4,896
@@ -630,9 +634,21 @@ compared every DL vector that the model predicts, with its cycle, and every beam
      - pass
      - 1,119
      - 1 ``dl_tag_error``
+   * - ``trx_realign_early_dl``
+     - pass
+     - 735
+     - 2 ``dl_egress_drop`` (vectors left behind the sounding vectors), 1 ``dl_underrun`` (the cut symbol)
+   * - ``trx_realign_late_dl``
+     - pass
+     - 735
+     - 1 ``dl_egress_drop``, 1 ``dl_underrun``
 
 Every compared DL vector was non-zero except the 288 that ``trx_reset_hw`` sends after the hardware reset, when the
-weights are zero again. On TRX64 ``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) and eleven uplink tests
+weights are zero again, and the 159 of the cut symbol of ``trx_realign_late_dl``, which come before the first set.
+On the egress units that still compared 16-bit due cycles after a stall, ``trx_dl_long_stall`` and
+``egress_long_stall`` on UL16 failed: nothing was presented for about 25,500 cycles after the stall while arriving
+vectors were dropped. Before the late drop, the realignment tests failed because the vectors left behind the
+sounding vectors were presented about 1,000 cycles after their due cycle without an alarm. On TRX64 ``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) and eleven uplink tests
 pass: ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic``, ``top_reset_soft_traffic``,
 ``top_commit_before``, ``top_commit_late``, ``top_apb_rules``, ``top_egress_stall``, ``top_err_overrun``,
 ``top_report_axi_error`` and ``top_ant32``. The other 39 entries of ``make test-trx-full`` have not been run to the
