@@ -13,7 +13,6 @@ class cm_dl_vector;
   bit nonzero;
   bit optional;  // may be lost to a reset
   bit precode = 1'b1;  // cleared for a vector the array drops by its symbol type
-  longint unsigned array_take;  // cycle the MAC array takes it, 0 until known
   longint unsigned arrival;  // cycle it reaches DL egress, 0 until known
   bit late;  // too late for its due cycle, dropped by DL egress
 
@@ -262,7 +261,6 @@ class cm_dl_chain;
         void'(ul.ops.pop_front());
       end else if (dl_offered) begin
         cm_dl_vector vector = offered.pop_front();
-        vector.array_take = c;
         array_free = c + (vector.precode ? 2 : 1);
         if (vector.precode) begin
           vector.arrival = c + DL_MAC_LATENCY;
