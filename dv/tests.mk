@@ -45,6 +45,11 @@ egress_beams4_FILES := dv/egress/tb_egress.f
 egress_beams4_TOP := tb_egress
 egress_beams4_SEED := 2
 egress_beams4_ARGS := $(call SIM_PARAM,N_BEAM=4)
+TESTS += egress_long_stall
+egress_long_stall_FILES := dv/egress/tb_egress.f
+egress_long_stall_TOP := tb_egress
+egress_long_stall_SEED := 3
+egress_long_stall_ARGS := +long_stall
 
 # JACOBI CORE (update array, eigenvector array, bit-exact against the model, accuracy against eigh)
 TESTS += jacobi_core_ul16 jacobi_core_ul64
@@ -375,6 +380,11 @@ top_egress_stall_FILES := dv/top/sim.f
 top_egress_stall_TOP := tb
 top_egress_stall_SEED := 1
 top_egress_stall_ARGS := --timescale 1ns/1ps +TEST=egress_stall +SEED=cedar
+TESTS += top_egress_long_stall_ul16
+top_egress_long_stall_ul16_FILES := dv/top/sim.f
+top_egress_long_stall_ul16_TOP := tb
+top_egress_long_stall_ul16_SEED := 1
+top_egress_long_stall_ul16_ARGS := --timescale 1ns/1ps +define+CM_N_ANT=16 +TEST=egress_long_stall +SEED=tamarack
 TESTS += top_report_axi_error
 top_report_axi_error_FILES := dv/top/sim.f
 top_report_axi_error_TOP := tb
@@ -647,12 +657,22 @@ dl_egress_random_state_FILES := dv/dl_egress/tb_dl_egress.f
 dl_egress_random_state_TOP := tb_dl_egress
 dl_egress_random_state_SEED := 6
 dl_egress_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_dl_egress,6)
+TESTS += dl_egress_long_stall_ant64 dl_egress_long_stall_ant32
+dl_egress_long_stall_ant64_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_long_stall_ant64_TOP := tb_dl_egress
+dl_egress_long_stall_ant64_SEED := 3
+dl_egress_long_stall_ant64_ARGS := +long_stall
+dl_egress_long_stall_ant32_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_long_stall_ant32_TOP := tb_dl_egress
+dl_egress_long_stall_ant32_SEED := 4
+dl_egress_long_stall_ant32_ARGS := +ant32 +long_stall
 
 # TOP LEVEL, TRX64 DOWNLINK
 TESTS += trx_dl_random_ready \
   trx_dl_port_stalls \
   trx_dl_errors \
   trx_dl_overflow \
+  trx_dl_long_stall \
   trx_cal_commit \
   trx_switch_hold \
   trx_reset_hw \
@@ -660,7 +680,9 @@ TESTS += trx_dl_random_ready \
   trx_r3_d4_alternate \
   trx_r3_d_lowered \
   trx_r5_single_ue \
-  trx_r7_soft_reset_split
+  trx_r7_soft_reset_split \
+  trx_realign_early_dl \
+  trx_realign_late_dl
 trx_dl_random_ready_FILES := dv/top_trx/tb_trx.f
 trx_dl_random_ready_TOP := tb_trx
 trx_dl_random_ready_SEED := 1
@@ -677,6 +699,10 @@ trx_dl_overflow_FILES := dv/top_trx/tb_trx.f
 trx_dl_overflow_TOP := tb_trx
 trx_dl_overflow_SEED := 1
 trx_dl_overflow_ARGS := --timescale 1ns/1ps +TEST=trx_dl_overflow +SEED=hazel
+trx_dl_long_stall_FILES := dv/top_trx/tb_trx.f
+trx_dl_long_stall_TOP := tb_trx
+trx_dl_long_stall_SEED := 1
+trx_dl_long_stall_ARGS := --timescale 1ns/1ps +TEST=trx_dl_long_stall +SEED=sequoia
 trx_cal_commit_FILES := dv/top_trx/tb_trx.f
 trx_cal_commit_TOP := tb_trx
 trx_cal_commit_SEED := 1
@@ -709,6 +735,14 @@ trx_r7_soft_reset_split_FILES := dv/top_trx/tb_trx.f
 trx_r7_soft_reset_split_TOP := tb_trx
 trx_r7_soft_reset_split_SEED := 1
 trx_r7_soft_reset_split_ARGS := --timescale 1ns/1ps +TEST=trx_r7_soft_reset_split +SEED=elder
+trx_realign_early_dl_FILES := dv/top_trx/tb_trx.f
+trx_realign_early_dl_TOP := tb_trx
+trx_realign_early_dl_SEED := 1
+trx_realign_early_dl_ARGS := --timescale 1ns/1ps +TEST=trx_realign_early_dl +SEED=hawthorn
+trx_realign_late_dl_FILES := dv/top_trx/tb_trx.f
+trx_realign_late_dl_TOP := tb_trx
+trx_realign_late_dl_SEED := 1
+trx_realign_late_dl_ARGS := --timescale 1ns/1ps +TEST=trx_realign_late_dl +SEED=blackthorn
 
 # TOP LEVEL, UPLINK TESTS ON TRX64 (a subset in the regression, all of them in test-trx-full)
 TESTS += top_full_load_trx64 \
