@@ -50,6 +50,23 @@ egress_long_stall_FILES := dv/egress/tb_egress.f
 egress_long_stall_TOP := tb_egress
 egress_long_stall_SEED := 3
 egress_long_stall_ARGS := +long_stall
+TESTS += egress_stall_32768 egress_stall_65536 egress_late_limit egress_stale
+egress_stall_32768_FILES := dv/egress/tb_egress.f
+egress_stall_32768_TOP := tb_egress
+egress_stall_32768_SEED := 4
+egress_stall_32768_ARGS := +long_stall +deep_stall=32768
+egress_stall_65536_FILES := dv/egress/tb_egress.f
+egress_stall_65536_TOP := tb_egress
+egress_stall_65536_SEED := 5
+egress_stall_65536_ARGS := +long_stall +deep_stall=65536
+egress_late_limit_FILES := dv/egress/tb_egress.f
+egress_late_limit_TOP := tb_egress
+egress_late_limit_SEED := 6
+egress_late_limit_ARGS := +late_limit
+egress_stale_FILES := dv/egress/tb_egress.f
+egress_stale_TOP := tb_egress
+egress_stale_SEED := 7
+egress_stale_ARGS := +stale
 
 # JACOBI CORE (update array, eigenvector array, bit-exact against the model, accuracy against eigh)
 TESTS += jacobi_core_ul16 jacobi_core_ul64
@@ -661,6 +678,19 @@ dl_egress_long_stall_ant32_FILES := dv/dl_egress/tb_dl_egress.f
 dl_egress_long_stall_ant32_TOP := tb_dl_egress
 dl_egress_long_stall_ant32_SEED := 4
 dl_egress_long_stall_ant32_ARGS := +ant32 +long_stall
+TESTS += dl_egress_stall_32768 dl_egress_stall_65536 dl_egress_late_soft_reset
+dl_egress_stall_32768_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_stall_32768_TOP := tb_dl_egress
+dl_egress_stall_32768_SEED := 7
+dl_egress_stall_32768_ARGS := +long_stall +deep_stall=32768
+dl_egress_stall_65536_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_stall_65536_TOP := tb_dl_egress
+dl_egress_stall_65536_SEED := 8
+dl_egress_stall_65536_ARGS := +long_stall +deep_stall=65536
+dl_egress_late_soft_reset_FILES := dv/dl_egress/tb_dl_egress.f
+dl_egress_late_soft_reset_TOP := tb_dl_egress
+dl_egress_late_soft_reset_SEED := 9
+dl_egress_late_soft_reset_ARGS := +late_before_soft_reset
 
 # TOP LEVEL, TRX64 DOWNLINK
 TESTS += trx_dl_random_ready \

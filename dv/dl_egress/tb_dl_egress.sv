@@ -38,12 +38,9 @@ module tb_dl_egress;
   localparam longint ANT64_SWITCH = 15400;
   localparam longint ANT64_STALL_END = 15500;
   localparam longint PHASE_END = 16500;
-  // The held vectors age past half the stamp range, so a wrapped comparison would read them as not yet due
+  // The held vectors age for the whole stall, by default past half the stamp range, where a wrapped
+  // comparison would read them as not yet due
   localparam longint DEEP_STALL_START = 17000;
-  localparam longint DEEP_STALL_CYCLES = 40000;
-  localparam longint DEEP_STALL_END = DEEP_STALL_START + DEEP_STALL_CYCLES;
-  localparam longint DEEP_READY_END = DEEP_STALL_END + 400;
-  localparam longint DEEP_TRAFFIC_END = DEEP_STALL_END + 1500;
 
   class dl_vector;
     int unsigned                           id;
@@ -158,6 +155,10 @@ module tb_dl_egress;
   int unsigned deep_run = 0;  // vectors done in consecutive cycles from the end of the deep stall
   bit deep_run_open = 1'b0;
   longint deep_head_age = 0;  // cycles since the due cycle of the oldest held vector
+  longint deep_stall_cycles = 40000;
+  longint deep_stall_end;
+  longint deep_ready_end;
+  bit late_before_soft_reset = 1'b0;  // a late vector arrives in the cycle before a soft reset
 
   task automatic fail(string what);
     errors++;
@@ -249,11 +250,8 @@ module tb_dl_egress;
   task automatic decide_arrival();
     if (arriving == null) return;
     if (rst_n && !ctl_all_soft_reset) begin
-      bit late;
-      late = arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC;
-      if (late) late_dropped++;
-      else if (arriving.deliver + EARLIEST == arriving.t0 + L_DL_SPEC) last_in_time++;
-      if (late || held.size() >= HOLD_MAX) begin
+      if (arriving.deliver + EARLIEST == arriving.t0 + L_DL_SPEC) last_in_time++;
+      if (held.size() >= HOLD_MAX) begin
         drops_model++;
         drop_pulses.push_back(cycle + 1);
         if (in_deep_stall(cycle + 1)) deep_drops_model++;
@@ -284,16 +282,25 @@ module tb_dl_egress;
       mac_egr_dl_desc.sym_type = SYM_DL;
       mac_egr_dl_data          = vector.data;
       if (!rst_n || ctl_all_soft_reset || !vector.arrival_known) return;
+      // A late vector is dropped with a pulse 2 cycles after it arrives
+      if (vector.deliver + EARLIEST > vector.t0 + L_DL_SPEC) begin
+        late_dropped++;
+        drops_model++;
+        drop_pulses.push_back(cycle + 2);
+        if (in_deep_stall(cycle + 2)) deep_drops_model++;
+        if (cycle + 1 < PHASE_OVERFLOW) fail("vector dropped inside an absorbed stall");
+        return;
+      end
       arriving = vector;
     end
   endtask
 
   function automatic bit in_deep_stall(longint at);
-    return long_stall && at >= DEEP_STALL_START && at <= DEEP_STALL_END;
+    return long_stall && at >= DEEP_STALL_START && at <= deep_stall_end;
   endfunction
 
   function automatic bit port_stalled(int port);
-    if (long_stall && port == deep_port && cycle >= DEEP_STALL_START && cycle < DEEP_STALL_END)
+    if (long_stall && port == deep_port && cycle >= DEEP_STALL_START && cycle < deep_stall_end)
       return 1'b1;
     // Every port alone for 200 cycles inside the random phase
     if (cycle >= PHASE_RANDOM + 300 + 600 * port && cycle < PHASE_RANDOM + 500 + 600 * port)
@@ -321,7 +328,7 @@ module tb_dl_egress;
         cycle >= HARD_RESET_END + 100;
     for (int port = 0; port < int'(N_PORT); port++) begin
       if (port_stalled(port)) m_dl_tready[port] = 1'b0;
-      else if (long_stall && cycle >= DEEP_STALL_END && cycle < DEEP_READY_END)
+      else if (long_stall && cycle >= deep_stall_end && cycle < deep_ready_end)
         m_dl_tready[port] = 1'b1;
       else if (cycle >= SOFT_RESET2_START - 5 && cycle <= SOFT_RESET2_END + 30)
         m_dl_tready[port] = 1'b1;
@@ -407,7 +414,7 @@ module tb_dl_egress;
 
   // The backlog of the deep stall leaves one vector a cycle from its end
   task automatic track_deep_stall();
-    if (long_stall && cycle == DEEP_STALL_END) begin
+    if (long_stall && cycle == deep_stall_end) begin
       deep_backlog  = held.size() + (done_now ? 1 : 0);
       deep_run_open = 1'b1;
     end
@@ -429,9 +436,13 @@ module tb_dl_egress;
   initial begin
     ant32 = $test$plusargs("ant32");
     long_stall = $test$plusargs("long_stall");
+    late_before_soft_reset = $test$plusargs("late_before_soft_reset");
+    void'($value$plusargs("deep_stall=%d", deep_stall_cycles));
+    deep_stall_end = DEEP_STALL_START + deep_stall_cycles;
+    deep_ready_end = deep_stall_end + 400;
     if (long_stall) begin
-      traffic_end = DEEP_TRAFFIC_END;
-      test_end = DEEP_TRAFFIC_END + 300;
+      traffic_end = deep_stall_end + 1500;
+      test_end = traffic_end + 300;
     end
     for (int port = 0; port < int'(N_PORT); port++) active_ports[port] = !ant32 || port < 2;
     for (int port = 0; port < int'(N_PORT); port++) switched_ports[port] = ant32 || port < 2;
@@ -464,6 +475,7 @@ module tb_dl_egress;
     plan_traffic(HARD_RESET_END + 2, SOFT_RESET2_START - 250, 1'b0, 0, SOFT_RESET2_START - 70);
     add_vector(SOFT_RESET2_START - L_DL_SPEC, SOFT_RESET2_START - 60);
     add_vector(SOFT_RESET2_START - L_DL_SPEC + 1, SOFT_RESET2_START - 59);
+    if (late_before_soft_reset) add_vector(SOFT_RESET2_START - L_DL_SPEC + 2, SOFT_RESET2_START - 1);
     plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
 
     while (cycle < test_end) begin
@@ -496,7 +508,7 @@ module tb_dl_egress;
         else fail("no beat held on the stalled port at the ANT64 change");
       end
 
-      if (long_stall && cycle == DEEP_STALL_END && held.size() != 0)
+      if (long_stall && cycle == deep_stall_end && held.size() != 0)
         deep_head_age = cycle - (held[0].t0 + L_DL_SPEC);
 
       record_arrivals();
@@ -521,8 +533,8 @@ module tb_dl_egress;
     if (late_dropped == 0 || last_in_time == 0)
       fail("late rule not exercised on both sides of its limit");
     if (long_stall) begin
-      if (deep_head_age <= 32768)
-        fail("the deep stall left no vector held past half the stamp range");
+      if (deep_head_age + 64 < deep_stall_cycles)
+        fail("the deep stall held no vector for its whole length");
       if (deep_backlog != HOLD_MAX)
         fail($sformatf("%0d vectors held at the end of the deep stall", deep_backlog));
       if (deep_run < deep_backlog)
@@ -547,7 +559,7 @@ module tb_dl_egress;
     if (long_stall)
       $display(
           "deep stall of %0d cycles on port %0d: head %0d cycles past due, %0d dropped (model %0d), backlog %0d left in %0d cycles",
-          DEEP_STALL_CYCLES,
+          deep_stall_cycles,
           deep_port,
           deep_head_age,
           deep_drops_seen,

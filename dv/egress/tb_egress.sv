@@ -34,12 +34,12 @@ module tb_egress;
   localparam longint SOFT_RESET2_START = 14500;  // lands on a due cycle with the port free
   localparam longint SOFT_RESET2_END = 14510;
   localparam longint PHASE_END = 15000;
-  // The held beats age past half the stamp range, so a wrapped comparison would read them as not yet due
+  // The held beats age for the whole stall, by default past half the stamp range, where a wrapped
+  // comparison would read them as not yet due
   localparam longint DEEP_STALL_START = 15500;
-  localparam longint DEEP_STALL_CYCLES = 40000;
-  localparam longint DEEP_STALL_END = DEEP_STALL_START + DEEP_STALL_CYCLES;
-  localparam longint DEEP_READY_END = DEEP_STALL_END + 400;
-  localparam longint DEEP_TRAFFIC_END = DEEP_STALL_END + 1500;
+  // Two beats whose port 0 beats are more than 2^16 cycles old, as after a long disable
+  localparam longint STALE_T0 = PHASE_END + 100;
+  localparam longint STALE_AGE = 65537;  // 1 modulo 2^16
 
   class beam_beat;
     int unsigned               id;
@@ -141,6 +141,13 @@ module tb_egress;
   int unsigned deep_run = 0;  // takes in consecutive cycles from the end of the deep stall
   bit deep_run_open = 1'b0;
   longint deep_head_age = 0;  // cycles since the due cycle of the oldest held beat
+  longint deep_stall_cycles = 40000;
+  longint deep_stall_end;
+  longint deep_ready_end;
+  bit late_limit = 1'b0;  // late beats from 108 to 113 cycles old
+  bit stale = 1'b0;
+  int unsigned limit_on_time = 0;  // arrived exactly EARLIEST cycles before the due cycle
+  int unsigned limit_late = 0;  // one cycle later
 
   task automatic fail(string what);
     errors++;
@@ -182,7 +189,8 @@ module tb_egress;
       beat.t0 = t0;
       beat.deliver = t0 + MAC_LATENCY_MIN + $urandom_range(0, L_UL - EARLIEST - MAC_LATENCY_MIN);
       if (late_every > 0 && beat.id % late_every == 0)
-        beat.deliver = t0 + L_UL + $urandom_range(0, 8);
+        beat.deliver = late_limit ? t0 + L_UL - EARLIEST + (beat.id / late_every) % 6 :
+            t0 + L_UL + $urandom_range(0, 8);
       if (beat.deliver <= last_deliver) beat.deliver = last_deliver + 1;
       if (beat.deliver >= deliver_limit) continue;
       last_deliver = beat.deliver;
@@ -207,6 +215,14 @@ module tb_egress;
     pending_arrival.push_back(beat);
   endtask
 
+  // Due cycle from the age modulo 2^16, or 4 cycles after arrival for a late beat
+  function automatic longint due_of(beam_beat beat);
+    longint age;
+    age = (beat.deliver - beat.t0) % 65536;
+    if (age <= L_UL - EARLIEST) return beat.deliver + L_UL - age;
+    return beat.deliver + EARLIEST;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // CYCLE TASKS
   // ---------------------------------------------------------------------------
@@ -226,6 +242,8 @@ module tb_egress;
   task automatic decide_arrival();
     if (arriving == null) return;
     if (rst_n && !ctl_all_soft_reset) begin
+      if (arriving.deliver - arriving.t0 == L_UL - EARLIEST) limit_on_time++;
+      if (arriving.deliver - arriving.t0 == L_UL - EARLIEST + 1) limit_late++;
       if (held.size() >= HOLD_MAX) begin
         drops_model++;
         drop_pulses.push_back(cycle + 1);
@@ -261,11 +279,11 @@ module tb_egress;
   endtask
 
   function automatic bit in_deep_stall(longint at);
-    return long_stall && at >= DEEP_STALL_START && at <= DEEP_STALL_END;
+    return long_stall && at >= DEEP_STALL_START && at <= deep_stall_end;
   endfunction
 
   function automatic bit stalled();
-    if (long_stall && cycle >= DEEP_STALL_START && cycle < DEEP_STALL_END) return 1'b1;
+    if (long_stall && cycle >= DEEP_STALL_START && cycle < deep_stall_end) return 1'b1;
     if (cycle >= LONG_STALL_START && cycle < LONG_STALL_START + STALL_ABSORBED) return 1'b1;
     if (cycle >= OVERFLOW_TAKES_START && cycle < OVERFLOW_TRAFFIC_END && cycle % 8 == 0)
       return 1'b0;
@@ -279,7 +297,7 @@ module tb_egress;
     random_phase = (cycle >= PHASE_BACKPRESSURE && cycle < PHASE_LONG_STALL) ||
         cycle >= HARD_RESET_END + 100;
     if (stalled()) m_beam_tready = 1'b0;
-    else if (long_stall && cycle >= DEEP_STALL_END && cycle < DEEP_READY_END) m_beam_tready = 1'b1;
+    else if (long_stall && cycle >= deep_stall_end && cycle < deep_ready_end) m_beam_tready = 1'b1;
     else if (cycle >= SOFT_RESET2_START - 5 && cycle <= SOFT_RESET2_END + 30) m_beam_tready = 1'b1;
     else if (random_phase) m_beam_tready = $urandom_range(0, 99) < 70;
     else m_beam_tready = 1'b1;
@@ -309,8 +327,7 @@ module tb_egress;
     // A held beat that is due must be on the port
     if (held.size() != 0 && held[0].first_seen < 0) begin
       longint due;
-      due = held[0].t0 + L_UL;
-      if (held[0].deliver + EARLIEST > due) due = held[0].deliver + EARLIEST;
+      due = due_of(held[0]);
       if (previous_take + 1 > due) due = previous_take + 1;
       if (m_beam_tvalid && cycle != due)
         fail($sformatf("beat %0d presented in cycle %0d, due %0d", held[0].id, cycle, due));
@@ -341,7 +358,7 @@ module tb_egress;
 
   // The backlog of the deep stall leaves one beat a cycle from its end
   task automatic track_deep_stall();
-    if (long_stall && cycle == DEEP_STALL_END) begin
+    if (long_stall && cycle == deep_stall_end) begin
       deep_backlog  = held.size() + (took ? 1 : 0);
       deep_run_open = 1'b1;
     end
@@ -361,10 +378,16 @@ module tb_egress;
   // ---------------------------------------------------------------------------
   initial begin
     long_stall = $test$plusargs("long_stall");
+    late_limit = $test$plusargs("late_limit");
+    stale = $test$plusargs("stale");
+    void'($value$plusargs("deep_stall=%d", deep_stall_cycles));
+    deep_stall_end = DEEP_STALL_START + deep_stall_cycles;
+    deep_ready_end = deep_stall_end + 400;
     if (long_stall) begin
-      traffic_end = DEEP_TRAFFIC_END;
-      test_end = DEEP_TRAFFIC_END + 300;
+      traffic_end = deep_stall_end + 1500;
+      test_end = traffic_end + 300;
     end
+    if (stale) test_end = STALE_T0 + STALE_AGE + 400;
 
     rst_n = 1'b0;
     ctl_all_enable = 1'b1;
@@ -386,6 +409,12 @@ module tb_egress;
     add_beat(SOFT_RESET2_START - L_UL, SOFT_RESET2_START - 60);
     add_beat(SOFT_RESET2_START - L_UL + 1, SOFT_RESET2_START - 59);
     plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
+    // The first is on time by its age modulo 2^16 and the second, 4 cycles younger at the port
+    // 0 and 2 cycles behind at egress, is late
+    if (stale) begin
+      add_beat(STALE_T0, STALE_T0 + STALE_AGE);
+      add_beat(STALE_T0 + 4, STALE_T0 + STALE_AGE + 2);
+    end
 
     while (cycle < test_end) begin
       @(negedge clk);
@@ -403,7 +432,7 @@ module tb_egress;
         held.delete();
       end
       if (cycle == HARD_RESET_END + 1) rst_n = 1'b1;
-      if (long_stall && cycle == DEEP_STALL_END && held.size() != 0)
+      if (long_stall && cycle == deep_stall_end && held.size() != 0)
         deep_head_age = cycle - (held[0].t0 + L_UL);
 
       record_arrivals();
@@ -424,9 +453,11 @@ module tb_egress;
     if (exact_due == 0 || late_presented == 0) fail("due rule not exercised both ways");
     if (drop_pulses.size() != 0)
       fail($sformatf("%0d egress_drop pulses missing", drop_pulses.size()));
+    if (late_limit && (limit_on_time == 0 || limit_late == 0))
+      fail("late limit not exercised on both sides");
     if (long_stall) begin
-      if (deep_head_age <= 32768)
-        fail("the deep stall left no beat held past half the stamp range");
+      if (deep_head_age + 64 < deep_stall_cycles)
+        fail("the deep stall held no beat for its whole length");
       if (deep_backlog != HOLD_MAX)
         fail($sformatf("%0d beats held at the end of the deep stall", deep_backlog));
       if (deep_run < deep_backlog)
@@ -442,10 +473,11 @@ module tb_egress;
     $display(
         "drops %0d (model %0d), most beats held %0d, stall of %0d cycles absorbed with %0d held",
         drops_seen, drops_model, max_held, STALL_ABSORBED, max_held_absorbed);
+    if (late_limit) $display("at the late limit: %0d on time, %0d late", limit_on_time, limit_late);
     if (long_stall)
       $display(
           "deep stall of %0d cycles: head %0d cycles past due, %0d dropped (model %0d), backlog %0d left in %0d cycles",
-          DEEP_STALL_CYCLES,
+          deep_stall_cycles,
           deep_head_age,
           deep_drops_seen,
           deep_drops_model,
