@@ -27,7 +27,7 @@ include dv/coverage/coverage.mk
 .DEFAULT_GOAL := all
 
 .PHONY: all ci ci-run mutants mutants-report mutants-equivalence lint lint-report lint-verilator lint-slang elab \
-  elab-report test test-groups test-report soak clean versions ci-durations
+  elab-report test test-groups test-report regress soak clean versions ci-durations
 
 all: lint elab test
 
@@ -98,15 +98,18 @@ elab-%:
 	$(call ELAB_CHECK,$(TOP),$(RTL_F),$(PARAMS_$*),$(shell cat $(MACRO_F)))
 
 # SIMULATION REGRESSION
-# The tests of one testbench run in groups of about TEST_GROUP_SECONDS by their recorded durations. The
-# simulator builds each distinct build of a group once and runs its tests one after another.
+# make test runs the CI list and make regress the whole regression, each with its own build folder. The tests of
+# one testbench run in groups of about TEST_GROUP_SECONDS by their recorded durations. The simulator builds each
+# distinct build of a group once and runs its tests one after another.
+TEST_SET ?= ci
+TEST_LIST := $(if $(filter regress,$(TEST_SET)),$(REGRESS_TESTS),$(CI_TESTS))
 TEST_GROUP_SECONDS ?= 240
-TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .rc,$(TESTS)))
+TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .rc,$(TEST_LIST)))
 comma := ,
 
 ifneq ($(filter test-groups ci-run,$(MAKECMDGOALS)),)
 TEST_GROUPS := $(shell python3 dv/scripts/ci_order.py groups $(BUILD) --durations dv/ci_durations.txt \
-  --group-seconds $(TEST_GROUP_SECONDS) --tests $(foreach t,$(TESTS),$(t)@$($(t)_FILES):$($(t)_TOP)))
+  --group-seconds $(TEST_GROUP_SECONDS) --tests $(foreach t,$(TEST_LIST),$(t)@$($(t)_FILES):$($(t)_TOP)))
 $(foreach group,$(TEST_GROUPS),$(eval test_group_$(firstword $(subst =, ,$(group))) := \
   $(subst $(comma), ,$(word 2,$(subst =, ,$(group))))))
 TEST_BATCHES := $(foreach group,$(TEST_GROUPS),$(TEST_DIR)/$(firstword $(subst =, ,$(group))).batch)
@@ -118,6 +121,10 @@ test:
 	@$(MAKE) --no-print-directory test-report
 
 test-groups: $(TEST_BATCHES)
+
+# Every test of the regression in its present form, outside CI
+regress:
+	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress TEST_SET=regress
 
 test-report:
 	@missing=$$(for result in $(TEST_RESULTS); do [ -f $$result ] || echo $$result; done); \
@@ -198,7 +205,7 @@ endif
 
 ci-run: $(if $(filter ci-run,$(MAKECMDGOALS)),$(shell python3 dv/scripts/ci_order.py order $(BUILD) \
   --durations dv/ci_durations.txt --group-seconds $(TEST_GROUP_SECONDS) $(TEST_BATCHES) $(CI_OTHER_JOBS) \
-  --tests $(foreach t,$(TESTS),$(t)@$($(t)_FILES):$($(t)_TOP)))) \
+  --tests $(foreach t,$(TEST_LIST),$(t)@$($(t)_FILES):$($(t)_TOP)))) \
   $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_TARGETS)))
 
 $(CI_DIR)/lint.status: $(LINT_RESULTS)

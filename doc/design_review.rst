@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through
 it. A second review of the plan added four cases. Every finding up to S4 is listed below with the fix that the
-design carries and the test or run that covers it. Test names are those of the regression (``make test``) and of
-the proof target (``make formal``).
+design carries and the test or run that covers it. Test names are those of the regression (``make regress``,
+whose CI list ``make test`` runs, see the test plan) and of the proof target (``make formal``).
 
 A third review covered the changes since then: the TRX64 downlink (DL ingress, the hold around UL sounding, the
 precode mode, the DL direction of the weight store with its calibration tables, DL egress) and the report record

@@ -518,9 +518,9 @@ Tests
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
 entry and every ``dv/top_sound`` scenario has a ``_trx64`` entry in ``make test-trx-full``. ``make test`` runs
-``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic`` and ``sound_accuracy`` on TRX64, because a
-TRX64 run of the simulator takes two to three times as long as a UL64 run and the full set would take about three
-CPU hours.
+``top_full_load`` on TRX64, and ``make regress`` adds ``top_err_tag_mismatch``, ``sound_accuracy`` and
+``top_reset_hw_traffic`` besides the whole of ``make test-trx-full``, because a TRX64 run of the simulator takes
+two to three times as long as a UL64 run and the full set would take about three CPU hours.
 
 Cover points
 ~~~~~~~~~~~~
@@ -614,3 +614,49 @@ The DL tests keep the frame pulse on time, so a realignment with DL traffic is n
 output-buffer drop is predicted only where no UL traffic competes for the array, because the array's take of a DL
 vector is not visible at the ports. The hold is checked as a window in which ``tready`` must be low, but a cycle
 of ``tready`` low outside it (a full DL ingress) is only counted and reported.
+
+CI and the regression
+---------------------
+
+``make regress`` runs every test of ``dv/tests.mk`` and every entry of ``make test-trx-full``, each once and in its
+present form, with the batching and reports of ``make test``, in its own folder (``$(BUILD)/regress``). It runs
+outside CI, and we run it once in full on the final RTL before a release.
+
+``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
+``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
+regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
+and backpressure case, and it measures every target of the requirements at the size they give. So ``top_full_load``
+and ``top_full_load_stalls`` (the UL64 acceptance), ``top_ant32``, ``sound_accuracy_ul64``, ``sound_sweeps10_ul64``,
+``sound_ant_change_ul64``, ``jacobi_core_ul64``, ``mac_ul64``, ``trx_dl_random_ready``, ``trx_r5_single_ue`` and
+``top_full_load_trx64`` stay in it at full size.
+
+Most other top-level tests run in CI as a twin on 16 antennas. A twin gives the same stimulus and checks to the
+UL16 build, or to the 16-antenna TRX build with its one DL port, through ``+define+CM_N_ANT=16``, and it takes
+about a tenth of the CPU time of its UL64 or TRX64 entry. It is named after its entry with ``_ul16`` or ``_trx16``
+appended, and it belongs to the regression as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Only in ``make regress``
+     - In CI instead
+   * - every ``dv/top`` entry except ``top_full_load``, ``top_full_load_stalls``, ``top_ant32`` and
+       ``top_full_load_ul16`` (31 UL64 tests, ``TOP_UL16_TWINS``)
+     - the UL16 twin of each, for example ``top_commit_live_near_ul16`` for ``top_commit_live_near``
+   * - ``trx_dl_port_stalls``, ``trx_dl_errors``, ``trx_dl_overflow``, ``trx_cal_commit``, ``trx_switch_hold``,
+       ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered`` and
+       ``trx_r7_soft_reset_split`` (``TRX16_TWINS``)
+     - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
+       stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
+       TRX64 ports
+   * - ``sound_symbol13_ul64``, ``sound_prb24_full_ul64``, ``sound_every_slot_ul64``
+     - the UL16 entries of the same scenarios
+   * - ``top_err_tag_mismatch_trx64``, ``top_reset_hw_traffic_trx64``, ``sound_accuracy_trx64``
+     - ``top_err_tag_mismatch_ul16``, ``top_reset_hw_traffic_ul16`` and ``sound_accuracy_ul64``, with
+       ``top_full_load_trx64`` and the TRX tests on the TRX64 build
+   * - ``timing_trx_seed_one``
+     - ``sva_timing``, which runs the same seed and stimulus with the bound properties
+   * - ``timing_trx_seed_seven``
+     - ``sva_timing`` (a second seed)
+   * - the other 47 entries of ``make test-trx-full``
+     - their UL64 and UL16 entries

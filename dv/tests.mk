@@ -975,6 +975,27 @@ sound_ant_change_trx64_TOP := tb_sound_trx
 sound_ant_change_trx64_SEED := 1
 sound_ant_change_trx64_ARGS := +TEST=sound_ant_change +SEED=amber
 
+# TWINS ON 16 ANTENNAS
+# The same stimulus and checks on the UL16 build (one port, four beams) for CI, where 64 antennas add nothing to the
+# case. The UL64 and TRX64 entries above stay in the regression unchanged.
+TOP_UL16_TWINS := top_full_load_random_ready top_prb24 top_scs15 top_full_scale top_random_config top_zero_weights \
+  top_commit_live_before top_commit_live_near top_commit_gap top_pulse_late_cut top_commit_before top_commit_late \
+  top_apb_rules top_err_subcarrier top_err_subband top_err_symbol top_err_slot top_err_missing_beat \
+  top_err_short_symbol top_err_overrun top_err_tag_mismatch top_pulse_late top_pulse_early top_reset_soft_idle \
+  top_reset_soft_traffic top_reset_hw_idle top_reset_hw_traffic top_egress_stall top_report_axi_error \
+  top_report_ring_full top_full_load_random_state
+TRX16_TWINS := trx_dl_port_stalls trx_dl_errors trx_dl_overflow trx_cal_commit trx_switch_hold trx_reset_hw \
+  trx_reset_soft trx_r3_d4_alternate trx_r3_d_lowered trx_r7_soft_reset_split
+define twin_test
+TESTS += $(1)_$(2)
+$(1)_$(2)_FILES := $$($(1)_FILES)
+$(1)_$(2)_TOP := $$($(1)_TOP)
+$(1)_$(2)_SEED := $$($(1)_SEED)
+$(1)_$(2)_ARGS := $$($(1)_ARGS) +define+CM_N_ANT=16
+endef
+$(foreach t,$(TOP_UL16_TWINS),$(eval $(call twin_test,$(t),ul16)))
+$(foreach t,$(TRX16_TWINS),$(eval $(call twin_test,$(t),trx16)))
+
 .PHONY: test-trx-full
 
 test-trx-full:
@@ -982,3 +1003,16 @@ test-trx-full:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(BUILD)/trx-full \
 	  $(addprefix $(BUILD)/trx-full/test/,$(addsuffix .rc,$(TRX_FULL_TESTS))) || true
 	@dv/scripts/regress_summary.sh $(BUILD)/trx-full/test dv/known_failures.txt
+
+# CI LIST
+# make test (and so make ci) runs every test of TESTS except the ones below, which only make regress runs. A
+# UL64 or TRX64 top-level test leaves CI where its twin on 16 antennas checks the same case, and a test leaves
+# where another CI test runs the same stimulus with more checks. New tests join CI when they are added to TESTS.
+REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
+  sound_symbol13_ul64 sound_prb24_full_ul64 sound_every_slot_ul64 \
+  top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
+  timing_trx_seed_one timing_trx_seed_seven
+CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
+
+# The whole regression, each test once: every entry of TESTS and of test-trx-full
+REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
