@@ -120,7 +120,10 @@ test:
 	@$(MAKE) --no-print-directory -k $(PARALLEL) test-groups || true
 	@$(MAKE) --no-print-directory test-report
 
-test-groups: $(TEST_BATCHES)
+# Longest groups first, as in make ci
+test-groups: $(if $(filter test-groups,$(MAKECMDGOALS)),$(shell python3 dv/scripts/ci_order.py order $(BUILD) \
+  --durations dv/ci_durations.txt --group-seconds $(TEST_GROUP_SECONDS) $(TEST_BATCHES) \
+  --tests $(foreach t,$(TEST_LIST),$(t)@$($(t)_FILES):$($(t)_TOP))))
 
 # Every test of the regression in its present form, outside CI
 regress:
