@@ -416,6 +416,7 @@ TESTS += sound_accuracy_ul16 \
   sound_pulse_late_ul16 \
   sound_pulse_early_ul16 \
   sound_pulse_missing_ul16 \
+  sound_ingress_errors_ul16 \
   sound_random_ul16_amber \
   sound_random_ul16_damson \
   sound_random_ul16_fig \
@@ -509,6 +510,12 @@ sound_pulse_missing_ul16_FILES := dv/top_sound/tb_sound.f
 sound_pulse_missing_ul16_TOP := tb_sound
 sound_pulse_missing_ul16_SEED := 1
 sound_pulse_missing_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_missing +SEED=amber
+sound_ingress_errors_ul16_FILES := dv/top_sound/tb_sound.f
+sound_ingress_errors_ul16_TOP := tb_sound
+sound_ingress_errors_ul16_SEED := 1
+sound_ingress_errors_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_ingress_errors +SEED=sloe \
+  +DUMP=$(BUILD)/test/sound_ingress_errors_ul16.dump
+sound_ingress_errors_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_ingress_errors_ul16.dump
 sound_random_ul16_amber_FILES := dv/top_sound/tb_sound.f
 sound_random_ul16_amber_TOP := tb_sound
 sound_random_ul16_amber_SEED := 1

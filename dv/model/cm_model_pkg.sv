@@ -266,6 +266,15 @@ package cm_model_pkg;
     EVENT_KINDS
   } cm_model_event_e;
 
+  // Receives every sounding vector that reaches the MAC array and every run
+  // end, in the order of the MAC array
+  virtual class cm_sounding_sink;
+    pure virtual function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband,
+                                               logic [CPX_W-1:0] antenna[64], longint unsigned take);
+    pure virtual function void run_end(int abs_slot, longint unsigned copy);
+    pure virtual function void run_lost();
+  endclass
+
   class cm_model_chain;
     int n_ant_build;
     bit ant64;
@@ -284,6 +293,7 @@ package cm_model_pkg;
     int sounding;
     int sounding_of[int];  // sounding vectors that reached the MAC array, per absolute slot
     longint unsigned first_drain[int];  // first drain beat of each slot's sounding, per absolute slot
+    cm_sounding_sink sounding_sink;  // the sounding model, in testbenches that have one
     int late;  // beats predicted after their due cycle
     int nonzero;  // beats with a beam other than zero
     bit debug;
@@ -342,12 +352,14 @@ package cm_model_pkg;
       run_open = 1'b0;
       sounding_of.delete();
       first_drain.delete();
+      if (sounding_sink != null) sounding_sink.run_lost();
     endfunction
 
     // The accumulators of a run move to the drain registers in the copy cycle,
     // and the first beat is offered in the cycle after
     function void run_end(int abs_slot, longint unsigned copy);
       if (!first_drain.exists(abs_slot)) first_drain[abs_slot] = copy + 1;
+      if (sounding_sink != null) sounding_sink.run_end(abs_slot, copy);
     endfunction
 
     function int n_ant();
@@ -615,27 +627,34 @@ package cm_model_pkg;
       cm_tag_t tag = beats[0].tag;
       cm_beam_beat out;
 
-      while (taken_cycles.size() > 0 && taken_cycles[0] < write) void'(taken_cycles.pop_front());
-      if (taken_cycles.size() >= MODEL_ELASTIC_DEPTH) begin
+      // Full when the vectors not taken by the end of the forming cycle, the
+      // offered one aside, fill the buffer. The vector formed a cycle earlier
+      // is already counted.
+      while (taken_cycles.size() > 0 && taken_cycles[0] <= formed_cycle) void'(taken_cycles.pop_front());
+      if (taken_cycles.size() >= MODEL_ELASTIC_DEPTH + 1) begin
         events[EVENT_OVERRUN]++;
         if (debug) $display("model %0d: elastic buffer full, subcarrier %0d dropped", formed_cycle, tag.subcarrier);
         return;
       end
 
-      // a sounding run that the next vector does not continue costs a cycle
+      // A vector that does not continue the open sounding run copies it 3
+      // cycles after its take. When it also carries the last flag, the
+      // scheduler first spends a cycle closing the run alone.
       take  = write + 1;
       ended = 1'b0;
       if (run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
                        abs_slot != run_abs_slot)) begin
-        if (mac_free < take) mac_free = take;
-        mac_free++;
+        if (beats[0].last) begin
+          if (mac_free < take) mac_free = take;
+          mac_free++;
+        end
         run_open = 1'b0;
         ended = 1'b1;
       end
       if (take < mac_free) take = mac_free;
       taken_cycles.push_back(take);
-      if (ended) run_end(run_abs_slot, take + 3);
-
+      if (ended) run_end(run_abs_slot, beats[0].last ? take + 2 : take + 3);
+      for (int a = 0; a < 64; a++) antenna[a] = (a < n_ant()) ? beats[a/PORT_ANT].data[CPX_W*(a%PORT_ANT)+:CPX_W] : '0;
 
       case (kind)
         SYM_UL_DATA: mac_free = take + 2;
@@ -644,6 +663,8 @@ package cm_model_pkg;
           run_open = !beats[0].last;
           run_tag = tag;
           run_abs_slot = abs_slot;
+          if (sounding_sink != null)
+            sounding_sink.sounding_vector(abs_slot, epoch.cfg, int'(tag.subband), antenna, take);
           if (beats[0].last) run_end(abs_slot, take + 7);
           sounding++;
           if (sounding_of.exists(abs_slot)) sounding_of[abs_slot]++;
@@ -657,7 +678,6 @@ package cm_model_pkg;
         end
       endcase
 
-      for (int a = 0; a < 64; a++) antenna[a] = (a < n_ant()) ? beats[a/PORT_ANT].data[CPX_W*(a%PORT_ANT)+:CPX_W] : '0;
       out = new();
       out.tag = tag;
       out.last = beats[0].last;

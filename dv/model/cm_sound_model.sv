@@ -1,12 +1,15 @@
 // ---------------------------------------------------------------------------
 // SOUNDING CHAIN
 // ---------------------------------------------------------------------------
-// Occasions in, weight sets out. Each subband keeps its own AVG through a
-// cm_jacobi_job. The job cycle count is the specification's, so the set
-// completion is known to a window whose width covers the hand-offs that the
-// specification leaves open, and the go-live slot and the deadline alarm
-// follow from it unless a slot boundary falls inside that window.
-class cm_sound_model;
+// Occasions in, weight sets out. The ingress model hands over each sounding
+// vector that reaches the MAC array and each run end, and a run's vectors
+// join their occasion when its drain reaches the covariance store. Each
+// subband keeps its own AVG through a cm_jacobi_job. The job cycle count is
+// the specification's, so the set completion is known to a window whose width
+// covers the hand-offs that the specification leaves open, and the go-live
+// slot and the deadline alarm follow from it unless a slot boundary falls
+// inside that window.
+class cm_sound_model extends cm_sounding_sink;
 
   int n_build;
   int n_beam_build;
@@ -22,13 +25,27 @@ class cm_sound_model;
   longint unsigned report_taken_late;
   int report_slack;  // record offered to record taken, with the port open
   int skipped;  // occasions skipped for want of a bank (no_bank alarms)
-  int open_window = 2000;  // first sounding vector to the bank taken at the first drain beat
   int job_slack = 64;  // per job, sequencer and selector hand-offs
   int deadlines;  // deadline alarms predicted
   bit keep_samples;
   string errors[$];
 
+  // run of the MAC array not yet drained
+  cm_antenna_t run_vectors[$];
+  int run_slot;
+  int run_subband;
+  cm_epoch_cfg_t run_cfg;
+
+  // occasions the covariance store has opened, and its newest slot
+  int opened_slot[$];
+  longint unsigned opened_cycle[$];
+  bit newest_valid;
+  int newest_slot;
+  bit given_up[int];  // slots whose occasion a soft reset abandoned
+  int drained_late;  // runs dropped because they drained after their occasion closed
+
   function new(int n_build, cm_model_timing timing);
+    super.new();
     this.n_build = n_build;
     this.n_beam_build = n_build / 4;
     this.timing = timing;
@@ -48,6 +65,8 @@ class cm_sound_model;
   function void hardware_reset(longint unsigned cycle);
     foreach (chain[s]) chain[s].average.valid = 1'b0;
     occasions.delete();
+    run_lost();
+    forget_slots();
     abandon_pending(cycle);
     sequencer_free = 0;
     sequencer_free_late = 0;
@@ -55,15 +74,50 @@ class cm_sound_model;
     report_taken_late = 0;
   endfunction
 
-  // Antenna count change: AVG invalid, contents never used again
+  // Antenna count change: AVG invalid, contents never used again. The
+  // setting only changes while the block is disabled, and the store forgets
+  // its newest slot then.
   function void antenna_change();
     foreach (chain[s]) chain[s].average.valid = 1'b0;
+    forget_slots();
   endfunction
 
-  // Soft reset: open and closed occasions and every set not yet live are
-  // dropped. The caller has already applied the AVG passes it let finish.
+  function void forget_slots();
+    opened_slot.delete();
+    opened_cycle.delete();
+    newest_valid = 1'b0;
+  endfunction
+
+  // Soft reset from `cycle`: open and closed occasions, the open run and every
+  // set not yet live are dropped. The store keeps its newest slot, so later
+  // vectors of an abandoned occasion's slot add nothing. The caller has
+  // already applied the AVG passes it let finish.
   function void soft_reset(longint unsigned cycle);
+    int kept_slot[$];
+    longint unsigned kept_cycle[$];
+    foreach (opened_slot[i]) begin
+      if (opened_cycle[i] + SOUND_TAKE_SLACK >= cycle && opened_cycle[i] <= cycle + SOUND_TAKE_SLACK)
+        errors.push_back($sformatf(
+                         "the first drain beat of occasion %0d in cycle %0d is too close to the soft reset in cycle %0d",
+                         opened_slot[i],
+                         opened_cycle[i],
+                         cycle
+                         ));
+      if (opened_cycle[i] < cycle) begin
+        kept_slot.push_back(opened_slot[i]);
+        kept_cycle.push_back(opened_cycle[i]);
+      end
+    end
+    opened_slot  = kept_slot;
+    opened_cycle = kept_cycle;
+    newest_valid = 1'b0;
+    foreach (opened_slot[i]) begin
+      if (!newest_valid || opened_slot[i] > newest_slot) newest_slot = opened_slot[i];
+      newest_valid = 1'b1;
+    end
+    foreach (occasions[i]) if (occasions[i].open_cycle < cycle) given_up[occasions[i].abs_slot] = 1'b1;
     occasions.delete();
+    run_lost();
     abandon_pending(cycle);
     sequencer_free = 0;
     sequencer_free_late = 0;
@@ -83,24 +137,78 @@ class cm_sound_model;
   // ---------------------------------------------------------------------------
   // ACCUMULATION
   // ---------------------------------------------------------------------------
-  function cm_sound_occasion occasion_of(int abs_slot, cm_epoch_cfg_t cfg);
-    foreach (occasions[i]) if (occasions[i].abs_slot == abs_slot) return occasions[i];
-    begin
-      cm_sound_occasion occasion = new(n_build, abs_slot, cfg);
-      occasions.push_back(occasion);
-      return occasion;
+  // A sounding vector taken by the MAC array joins the open run
+  virtual function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband, logic [CPX_W-1:0] antenna[64],
+                                        longint unsigned take);
+    cm_antenna_t kept = antenna;
+    if (run_vectors.size() > 0 && (abs_slot != run_slot || subband != run_subband))
+      errors.push_back($sformatf("a vector of slot %0d subband %0d joins a run of slot %0d subband %0d", abs_slot,
+                                 subband, run_slot, run_subband));
+    if (run_vectors.size() == 0) begin
+      run_slot = abs_slot;
+      run_subband = subband;
+      run_cfg = cfg;
     end
+    run_vectors.push_back(kept);
   endfunction
 
-  function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband, logic [CPX_W-1:0] antenna[64],
-                                longint unsigned cycle);
-    cm_sound_occasion occasion = occasion_of(abs_slot, cfg);
-    if (occasion.vectors.sum() == 0) begin
-      occasion.open_cycle = cycle;
-      occasion.take_early = cycle;
-      occasion.take_late  = cycle + open_window;
+  // Soft reset, hardware reset or disable: the open run is abandoned
+  virtual function void run_lost();
+    run_vectors.delete();
+  endfunction
+
+  // The run's accumulators are copied in cycle `copy` and drained from the
+  // cycle after. The store opens an occasion on the first beat of a newer
+  // slot, adds the beats of the newest slot to its open occasion, and drops
+  // the rest.
+  virtual function void run_end(int abs_slot, longint unsigned copy);
+    cm_sound_occasion occasion = null;
+    longint unsigned first_beat = copy + 1;
+    longint unsigned last_beat = copy + 2 * words();
+    longint unsigned close = timing.slot_start(run_slot + 1) + SOUND_CLOSE_GUARD;
+    if (run_vectors.size() == 0) return;
+    if (abs_slot != run_slot)
+      errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
+
+    // A beat after the close is dropped. Whether such a beat still opens an
+    // occasion is left open, so the model refuses to guess.
+    if (last_beat >= close) begin
+      if (first_beat < close || !newest_valid || run_slot > newest_slot)
+        errors.push_back($sformatf(
+                         "a drain of slot %0d from cycle %0d meets the close of its occasion in cycle %0d",
+                         run_slot,
+                         first_beat,
+                         close
+                         ));
+      drained_late++;
+      run_vectors.delete();
+      return;
     end
-    occasion.add(subband, antenna, keep_samples);
+
+    if (!newest_valid || run_slot > newest_slot) begin
+      occasion = new(n_build, run_slot, run_cfg);
+      occasion.open_cycle = first_beat;
+      occasion.take_early = first_beat - SOUND_TAKE_SLACK;
+      occasion.take_late = first_beat + SOUND_TAKE_SLACK;
+      occasions.push_back(occasion);
+      opened_slot.push_back(run_slot);
+      opened_cycle.push_back(first_beat);
+      newest_valid = 1'b1;
+      newest_slot  = run_slot;
+    end else if (run_slot == newest_slot) begin
+      foreach (occasions[i]) if (occasions[i].abs_slot == run_slot) occasion = occasions[i];
+    end
+    if (occasion != null) foreach (run_vectors[v]) occasion.add(run_subband, run_vectors[v], keep_samples);
+    run_vectors.delete();
+  endfunction
+
+  function int words();
+    return (n_build * (n_build + 1) + 31) / 32;
+  endfunction
+
+  // Occasions the store gave up after their first drain beat
+  function bit abandoned_slot(int abs_slot);
+    return given_up.exists(abs_slot);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,8 @@ package cm_sound_pkg;
   localparam int unsigned SOUND_ALARM_LAG = 8;  // alarm source to the counter at the control unit
   localparam int unsigned SOUND_TAKE_SLACK = 24;  // first drain beat of the chain model to the bank take
 
+  typedef logic [CPX_W-1:0] cm_antenna_t[64];
+
   `include "cm_sound_occasion.sv"
   `include "cm_sound_set.sv"
   `include "cm_sound_model.sv"

@@ -43,6 +43,8 @@ package cm_sound_test_pkg;
     bit realigned;
     bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
     bit check_delivery;  // every planned sounding vector must reach the MAC array
+    int planned[int];  // sounding vectors planned, per absolute slot
+    cm_ul_error_e inject[int];  // errors of the next sounding symbol, by vector index
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
     int checks;
     int reports_watched;  // report headers already compared as they were written
@@ -54,6 +56,7 @@ package cm_sound_test_pkg;
                  virtual cm_axi_wr_if axi_if, int n_ant_build, longint unsigned seed);
       super.new(sys, ul, beam, apb_if, axi_if, n_ant_build, seed);
       sound = new(n_ant_build, model.timing);
+      model.sounding_sink = sound;
       users = n_ant_build / 4;
       // array gain lifts the weakest user about 10 log10(N) dB over the noise
       // eigenvalues, so this leaves a gap of a few dB at eigenvalue L
@@ -150,7 +153,11 @@ package cm_sound_test_pkg;
     // SOUNDING STIMULUS
     // -------------------------------------------------------------------------
     // One sounding symbol at the contract rate, with the bursts of the plain
-    // symbols. Every vector also goes into the model's occasion.
+    // symbols. The model's occasion gets the vectors that the ingress model
+    // passes to the MAC array. The errors in `inject` are applied to their
+    // vectors and then cleared. An overrate runs from its vector for
+    // settings.overrate_vectors vectors, and a short symbol ends before its
+    // vector.
     function void plan_sound_symbol(int abs_slot, int symbol);
       int n_sc = SUBCARRIERS_PER_PRB * settings.n_prb;
       int slot = slot_in_frame(abs_slot);
@@ -159,16 +166,27 @@ package cm_sound_test_pkg;
       longint unsigned previous = start - 1;
       int credit = 0;
       int skew_low;
+      int overrate_left = 0;
       if (epoch.symbol_table[slot][symbol] != SYM_UL_SOUND)
         fail($sformatf("slot %0d symbol %0d is not a sounding symbol in its epoch", abs_slot, symbol));
       foreach (run_index[s]) run_index[s] = 0;
       cov_symbol = SYM_UL_SOUND;
       cg_symbol.sample();
+      foreach (inject[i]) begin
+        cov_error = inject[i];
+        cg_error.sample();
+      end
       for (int i = 0; i < n_sc; i++) begin
         cm_ul_vector vector = new();
         longint unsigned when = start + 4 * i;
         int subband = model.subband_of(i, int'(epoch.cfg.n_subband));
-        if (settings.bursts) begin
+        cm_ul_error_e error = inject.exists(i) ? inject[i] : UL_ERR_NONE;
+        if (error == UL_ERR_SHORT_SYMBOL) break;
+        if (error == UL_ERR_OVERRATE) overrate_left = settings.overrate_vectors;
+        if (overrate_left > 0) begin
+          when = previous + 1;
+          overrate_left--;
+        end else if (settings.bursts) begin
           if (credit == 0 && rng.chance(2)) credit = 4 * MODEL_BURST;
           if (credit > 0) begin
             longint unsigned early = start + 4 * i - longint'(credit);
@@ -192,9 +210,27 @@ package cm_sound_test_pkg;
           vector.port_tag[p] = vector.tag;
           vector.skew[p] = (p == 0) ? 0 : skew_low + rng.range(0, settings.skew_max);
         end
+        if (error != UL_ERR_NONE) inject_error(vector, error);
         ul_driver.add_vector(vector);
-        sound.sounding_vector(abs_slot, epoch.cfg, subband, vector.antenna, when);
+        if (planned.exists(abs_slot)) planned[abs_slot]++;
+        else planned[abs_slot] = 1;
       end
+      inject.delete();
+    endfunction
+
+    // The corruptions of the uplink error tests, on one vector
+    function void inject_error(cm_ul_vector vector, cm_ul_error_e error);
+      int last_port = ul_driver.n_port_used - 1;
+      vector.error = error;
+      case (error)
+        UL_ERR_TAG_MISMATCH: vector.port_tag[last_port].subband ^= 2'd1;
+        UL_ERR_SUBCARRIER: foreach (vector.port_tag[p]) vector.port_tag[p].subcarrier = vector.tag.subcarrier + 1'b1;
+        UL_ERR_SUBBAND: foreach (vector.port_tag[p]) vector.port_tag[p].subband = vector.tag.subband + 2'd1;
+        UL_ERR_SYMBOL: foreach (vector.port_tag[p]) vector.port_tag[p].symbol = vector.tag.symbol ^ 4'h1;
+        UL_ERR_SLOT: foreach (vector.port_tag[p]) vector.port_tag[p].slot = vector.tag.slot ^ 5'h1;
+        UL_ERR_MISSING_BEAT: vector.port_skip[last_port] = 1'b1;
+        default: ;
+      endcase
     endfunction
 
     function void plan_data(int abs_slot, int symbol);
@@ -226,23 +262,22 @@ package cm_sound_test_pkg;
       wait_until(close + 16);
       if (generation != my_generation) return;
       occasion = sound.take_occasion(abs_slot);
+      if (occasion == null && sound.abandoned_slot(abs_slot)) begin
+        $display("model: the occasion of slot %0d was abandoned by a soft reset", abs_slot);
+        return;
+      end
       if (occasion == null) begin
         fail($sformatf("the model has no occasion in slot %0d", abs_slot));
         return;
       end
-      // the bank is taken at the first drain beat, which the chain model places
-      if (model.first_drain.exists(abs_slot)) begin
-        occasion.take_early = model.first_drain[abs_slot] - SOUND_TAKE_SLACK;
-        occasion.take_late  = model.first_drain[abs_slot] + SOUND_TAKE_SLACK;
-      end
       if (check_delivery) begin
-        int delivered = model.sounding_of.exists(abs_slot) ? model.sounding_of[abs_slot] : 0;
+        int wanted = planned.exists(abs_slot) ? planned[abs_slot] : 0;
         checks++;
-        if (delivered != occasion.vectors.sum())
+        if (wanted != occasion.vectors.sum())
           fail($sformatf(
-               "stimulus: %0d of the %0d sounding vectors planned in slot %0d reached the MAC array in the ingress model",
-               delivered,
+               "stimulus: %0d of the %0d sounding vectors planned in slot %0d reached the covariance store in the model",
                occasion.vectors.sum(),
+               wanted,
                abs_slot
                ));
       end
@@ -288,13 +323,29 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // RESETS
     // -------------------------------------------------------------------------
-    // Soft reset with its access phase in the next cycles, then wait for the bit to clear
-    task soft_reset();
+    // Soft reset with its access phase in the next cycles, or in cycle `at`,
+    // then wait for the bit to clear. The ingress model loses what is in
+    // flight and follows the port again once tready has fallen.
+    task soft_reset(longint unsigned at = 0);
       logic [31:0] value;
-      write_reg(REG_CTRL, 32'h3);
+      logic error;
+      int guard = 0;
+      if (at == 0) write_reg(REG_CTRL, 32'h3);
+      else begin
+        apb.write_at(at, REG_CTRL, 32'h3, error);
+        if (error || apb.last_access != at)
+          fail($sformatf("soft reset access in cycle %0d, error %b, wanted cycle %0d", apb.last_access, error, at));
+      end
       soft_reset_access = apb.last_access;
       generation++;
-      sound.soft_reset(sys.cycle);
+      ul_monitor.enabled = 1'b0;
+      model.reset();
+      cut(soft_reset_access, soft_reset_access + 2);
+      sound.soft_reset(soft_reset_access + 1);
+      while (ul_driver.vif.tready[0] !== 1'b0 && guard++ < 100) @(posedge sys.clk);
+      if (guard >= 100) fail("tready did not fall in soft reset");
+      model.reset();
+      ul_monitor.enabled = 1'b1;
       do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET]);
       $display("soft reset done at cycle %0d", sys.cycle);
     endtask
@@ -701,6 +752,7 @@ package cm_sound_test_pkg;
         "sound_report_stall": report_stall();
         "sound_random": random_slots();
         "sound_soak": soak();
+        "sound_ingress_errors": ingress_errors();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -1174,6 +1226,101 @@ package cm_sound_test_pkg;
       if (env.axi.stall_cycles == 0) env.fail("no report was offered during the stall");
       env.check_sound_counters();
     endtask
+
+    // -------------------------------------------------------------------------
+    // INGRESS ERRORS IN SOUNDING SYMBOLS
+    // -------------------------------------------------------------------------
+    // Occasion 0 loses vectors to a wrong subcarrier, subband, symbol and slot,
+    // and the wrong subband also moves one vector into the next subband.
+    // Occasion 1 loses vectors to a missing beat and an overrate in symbol 3,
+    // and symbol 4 ends short, so its last run stays open until the data of
+    // symbol 13. A soft reset after the first drain of occasion 3 abandons it,
+    // and the store drops the rest of its slot. A soft reset inside the first
+    // run of occasion 4 loses that run, and the vectors after it open the
+    // occasion. With k = 1 every AVG carries into the next job, and the data
+    // symbols around each go-live slot check the weights on the air.
+    task ingress_errors();
+      int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
+      int run = n_sc / 4;  // vectors of one subband
+      int cut_late = 2 * run + run / 12;
+      int cut_early = run / 2;
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.settings.overrate_vectors = run;
+      env.sounding_at(0, 3);
+      env.sounding_at(1, 3);
+      env.sounding_at(1, 4);
+      env.sounding_at(3, 6);
+      env.sounding_at(4, 6);
+      env.new_channel();
+      start_traffic();
+
+      // stimulus in time order
+      env.inject[env.rng.range(4, run - 8)] = UL_ERR_SUBCARRIER;
+      env.inject[env.rng.range(run + 4, 2 * run - 8)] = UL_ERR_SUBBAND;
+      env.inject[env.rng.range(2 * run + 4, 3 * run - 8)] = UL_ERR_SYMBOL;
+      env.inject[env.rng.range(3 * run + 4, n_sc - 8)] = UL_ERR_SLOT;
+      foreach (env.inject[i]) $display("ingress_errors: slot 0 symbol 3 vector %0d %s", i, env.inject[i].name());
+      env.plan_sound_symbol(0, 3);
+      env.new_channel();
+      env.inject[env.rng.range(4, run - 8)] = UL_ERR_MISSING_BEAT;
+      env.inject[env.rng.range(run + 4, 2 * run - 8)] = UL_ERR_OVERRATE;
+      foreach (env.inject[i]) $display("ingress_errors: slot 1 symbol 3 vector %0d %s", i, env.inject[i].name());
+      env.plan_sound_symbol(1, 3);
+      env.inject[env.rng.range(2 * run + 4, n_sc - 8)] = UL_ERR_SHORT_SYMBOL;
+      foreach (env.inject[i]) $display("ingress_errors: slot 1 symbol 4 vector %0d %s", i, env.inject[i].name());
+      env.plan_sound_symbol(1, 4);
+      data_around(2);
+      data_around(3);
+      env.new_channel();
+      env.plan_sound_symbol(3, 6);
+      env.new_channel();
+      env.plan_sound_symbol(4, 6);
+      data_around(6);
+      env.start_activation(0);
+      env.start_activation(1);
+
+      // soft resets inside the sounding symbols of slots 3 and 4
+      env.soft_reset(env.model.timing.symbol_start(3, 6) + env.settings.lead + 4 * cut_late + 2);
+      $display("ingress_errors: soft reset at vector %0d of slot 3 symbol 6", cut_late);
+      env.start_activation(3);
+      env.soft_reset(env.model.timing.symbol_start(4, 6) + env.settings.lead + 4 * cut_early + 2);
+      $display("ingress_errors: soft reset at vector %0d of slot 4 symbol 6", cut_early);
+      env.start_activation(4);
+      wait_done(7);
+
+      expect_live(0, 2);
+      expect_live(1, 3);
+      expect_live(4, 6);
+      expect_loss(0);
+      expect_loss(1);
+      expect_loss(4);
+      env.checks++;
+      if (set_of(3) != null || !env.sound.abandoned_slot(3))
+        env.fail("the model does not abandon the occasion of slot 3 at the soft reset");
+      env.checks++;
+      if (env.model.events[EVENT_TAG] == 0 || env.model.events[EVENT_UNDERRUN] == 0 ||
+          env.model.events[EVENT_OVERRUN] == 0)
+        env.fail($sformatf(
+                 "the ingress model predicts tag %0d underrun %0d overrun %0d, the stimulus must give each",
+                 env.model.events[EVENT_TAG],
+                 env.model.events[EVENT_UNDERRUN],
+                 env.model.events[EVENT_OVERRUN]
+                 ));
+      env.check_counters();
+      env.checks += env.counters_checked;
+    endtask
+
+    // The occasion must have lost some of its planned vectors and kept some
+    function void expect_loss(int abs_slot);
+      cm_sound_set set = set_of(abs_slot);
+      int kept = (set == null) ? 0 : set.source.vectors.sum();
+      int wanted = env.planned.exists(abs_slot) ? env.planned[abs_slot] : 0;
+      $display("ingress_errors: occasion %0d accumulates %0d of %0d planned vectors", abs_slot, kept, wanted);
+      env.checks++;
+      if (kept == 0 || kept >= wanted)
+        env.fail($sformatf("occasion %0d accumulates %0d of %0d planned vectors", abs_slot, kept, wanted));
+    endfunction
 
     // -------------------------------------------------------------------------
     // RANDOM SLOTS
