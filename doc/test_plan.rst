@@ -229,12 +229,32 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
+* ``sound_ingress_errors`` (seed sloe, UL16) puts every ingress error inside sounding symbols, with ``k = 1`` so
+  that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
+  symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
+  an overrate of one subband's length and a subband that the last port alone corrupts in one symbol, and a short
+  symbol after it, whose last run stays open until the data of symbol 13. On the one port of UL16 the missing beat
+  costs its successor with ``tag_error`` and the corrupted port is a plain subband error. The deskew outcomes
+  (``underrun`` for the missing beat, ``tag_error`` for ports that disagree) need four ports, which the
+  ``sound_ingress_errors_ul64`` target runs outside ``make test`` because it takes about a quarter of an hour. A soft reset after the first drain of occasion 3 abandons it, and the store drops
+  the rest of that slot, so it has no report and no set. A soft reset inside the first run of occasion 4 loses
+  that run, and the vectors after it open the occasion. Every report, every beam on the three sets and the alarm
+  counters are compared with the model. The test also fails when the model predicts no tag error, underrun or
+  overrun, or when an occasion keeps all or none of its planned vectors.
+
+The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
+passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
+occasion when the run's drain reaches the covariance store. It applies the store's rules for the newest slot, the
+close guard and the soft reset, which abandons every occasion but keeps the newest slot. A tag error, an underrun,
+an overrun or a soft reset inside a sounding symbol therefore changes the model's covariance as it changes the
+design's. The model fails the run when a drain straddles the close of its occasion, when the first drain of a slot
+comes after that close, or when the first drain beat of an occasion lies within 24 cycles of a soft reset, because
+the specification does not settle those cases to the cycle.
 
 The sounding model knows the job timing only to a window, because the specification leaves the hand-offs between
-jobs open. It places the bank take of each occasion at the first drain beat, which the chain model derives from
-the run-end rule of the MAC section and its own scheduler timing, within 24 cycles either way. When a bank
-release falls inside that window, the model cannot tell whether the occasion is skipped, and the run fails with
-a model error.
+jobs open. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
+the MAC section and the chain model's scheduler timing, within 24 cycles either way. When a bank release falls
+inside that window, the model cannot tell whether the occasion is skipped, and the run fails with a model error.
 
 It observes the design at its ports and registers, with one exception. The reset tests must land inside an
 averaging pass, which lasts ``W + 12`` cycles (21 at 16 antennas) and whose start no port shows, so the
@@ -257,9 +277,8 @@ mismatch. The eight seeds of ``make soak`` give 2,000 slots, 1,400 at 30 kHz and
 The symbols of a slot are planned in time order, because the UL driver plays each port in planning order and a
 symbol planned late would be pushed out of its window. The soak also checks at the ports and registers:
 
-* every planned sounding vector reaches the MAC array in the ingress model, so that a stimulus that breaks the
-  upstream contract fails as such, before the sounding model (which accumulates at planning time) runs an occasion
-  that the design never saw,
+* every planned sounding vector reaches the covariance store in the model, so that a stimulus that breaks the
+  upstream contract fails as such and not only through the alarm counters,
 * each report when its header is written: occasion, subband, sweeps, shift and flags against the model's next
   report, and its address phase against the model's window for that job, and a report still missing once its
   window has passed,

@@ -1230,15 +1230,15 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // INGRESS ERRORS IN SOUNDING SYMBOLS
     // -------------------------------------------------------------------------
-    // Occasion 0 loses vectors to a wrong subcarrier, subband, symbol and slot,
-    // and the wrong subband also moves one vector into the next subband.
-    // Occasion 1 loses vectors to a missing beat and an overrate in symbol 3,
-    // and symbol 4 ends short, so its last run stays open until the data of
-    // symbol 13. A soft reset after the first drain of occasion 3 abandons it,
-    // and the store drops the rest of its slot. A soft reset inside the first
-    // run of occasion 4 loses that run, and the vectors after it open the
-    // occasion. With k = 1 every AVG carries into the next job, and the data
-    // symbols around each go-live slot check the weights on the air.
+    // Occasion 0 loses vectors to a wrong subcarrier, subband, symbol and
+    // slot, and the wrong subband moves one vector into the next subband.
+    // Occasion 1 loses vectors to a missing beat, an overrate and a subband
+    // corrupted on the last port, and its symbol 4 ends short, so that run
+    // stays open until the data of symbol 13. A soft reset after the first
+    // drain of occasion 3 abandons it, and the store drops the rest of the
+    // slot. A soft reset inside the first run of occasion 4 loses that run,
+    // and the vectors after it open the occasion. With k = 1 every AVG
+    // carries into the next job.
     task ingress_errors();
       int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
       int run = n_sc / 4;  // vectors of one subband
@@ -1265,6 +1265,7 @@ package cm_sound_test_pkg;
       env.new_channel();
       env.inject[env.rng.range(4, run - 8)] = UL_ERR_MISSING_BEAT;
       env.inject[env.rng.range(run + 4, 2 * run - 8)] = UL_ERR_OVERRATE;
+      env.inject[env.rng.range(3 * run + 4, n_sc - 8)] = UL_ERR_TAG_MISMATCH;
       foreach (env.inject[i]) $display("ingress_errors: slot 1 symbol 3 vector %0d %s", i, env.inject[i].name());
       env.plan_sound_symbol(1, 3);
       env.inject[env.rng.range(2 * run + 4, n_sc - 8)] = UL_ERR_SHORT_SYMBOL;
