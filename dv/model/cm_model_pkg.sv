@@ -314,6 +314,7 @@ package cm_model_pkg;
     // elastic buffer and scheduler
     longint unsigned taken_cycles[$];  // MAC take cycle of every buffered vector
     longint unsigned mac_free;
+    longint unsigned drain_free;  // drain registers free from this cycle, one beat a cycle
     bit run_open;
     cm_tag_t run_tag;
     int run_abs_slot;
@@ -349,6 +350,7 @@ package cm_model_pkg;
       symbol_open = 1'b0;
       taken_cycles.delete();
       mac_free = 0;
+      drain_free = 0;
       run_open = 1'b0;
       sounding_of.delete();
       first_drain.delete();
@@ -358,6 +360,7 @@ package cm_model_pkg;
     // The accumulators of a run move to the drain registers in the copy cycle,
     // and the first beat is offered in the cycle after
     function void run_end(int abs_slot, longint unsigned copy);
+      drain_free = copy + (n_ant_build * (n_ant_build + 1) + 31) / 32 + 1;
       if (!first_drain.exists(abs_slot)) first_drain[abs_slot] = copy + 1;
       if (sounding_sink != null) sounding_sink.run_end(abs_slot, copy);
     endfunction
@@ -637,23 +640,21 @@ package cm_model_pkg;
         return;
       end
 
-      // A vector that does not continue the open sounding run copies it 3
-      // cycles after its take. When it also carries the last flag, the
-      // scheduler first spends a cycle closing the run alone.
+      // A vector that ends a run, the open one or its own by the last flag, is
+      // taken once the drain registers are free. One that ends the open run
+      // and carries the last flag follows a cycle that closes the run alone.
       take  = write + 1;
-      ended = 1'b0;
-      if (run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
-                       abs_slot != run_abs_slot)) begin
-        if (beats[0].last) begin
-          if (mac_free < take) mac_free = take;
-          mac_free++;
-        end
-        run_open = 1'b0;
-        ended = 1'b1;
-      end
       if (take < mac_free) take = mac_free;
+      ended = run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
+                           abs_slot != run_abs_slot);
+      if (ended) begin
+        if (take < drain_free) take = drain_free;
+        run_end(run_abs_slot, take + 3);
+        if (beats[0].last) take++;
+        run_open = 1'b0;
+      end
+      if (kind == SYM_UL_SOUND && beats[0].last && take < drain_free) take = drain_free;
       taken_cycles.push_back(take);
-      if (ended) run_end(run_abs_slot, beats[0].last ? take + 2 : take + 3);
       for (int a = 0; a < 64; a++) antenna[a] = (a < n_ant()) ? beats[a/PORT_ANT].data[CPX_W*(a%PORT_ANT)+:CPX_W] : '0;
 
       case (kind)
