@@ -229,14 +229,15 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
-* ``sound_ingress_errors`` (seed sloe, UL16) puts every ingress error inside sounding symbols, with ``k = 1`` so
+* ``sound_ingress_errors`` (seed sloe, UL16 and UL64) puts every ingress error inside sounding symbols, with ``k = 1`` so
   that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
   symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
   an overrate of one subband's length and a subband that the last port alone corrupts in one symbol, and a short
   symbol after it, whose last run stays open until the data of symbol 13. On the one port of UL16 the missing beat
   costs its successor with ``tag_error`` and the corrupted port is a plain subband error. The deskew outcomes
-  (``underrun`` for the missing beat, ``tag_error`` for ports that disagree) need four ports, which the
-  ``sound_ingress_errors_ul64`` target runs outside ``make test`` because it takes about a quarter of an hour. A soft reset after the first drain of occasion 3 abandons it, and the store drops
+  (``underrun`` for the missing beat, ``tag_error`` for ports that disagree) need four ports. So does a long
+  stall, because the one-vector run of the wrong subband holds the array for a 130-beat drain at 64 antennas and
+  the elastic buffer overruns behind it, so the test also runs on UL64. A soft reset after the first drain of occasion 3 abandons it, and the store drops
   the rest of that slot, so it has no report and no set. A soft reset inside the first run of occasion 4 loses
   that run, and the vectors after it open the occasion. Every report, every beam on the three sets and the alarm
   counters are compared with the model. The test also fails when the model predicts no tag error, underrun or
@@ -403,6 +404,15 @@ sounding model, every UL16 sounding test of ``make test``, ``sound_no_bank_ul16`
 ``sound_every_slot_ul64``, ``top_full_load_ul16``, ``trx_r5_single_ue`` and ``trx_r3_d4_alternate`` were run again
 and pass. The other UL64 sounding tests, uplink tests and TRX64 tests, which also use the sounding model, were not
 run again.
+
+With the sounding model fed by the ingress model, the elastic buffer rule taken from the ingress section and the
+drain-register wait of the MAC section, these runs pass: every UL16 sounding test of ``make test`` and
+``sound_soak_ul16_short``, ``sound_accuracy_ul64``, ``sound_ant_change_ul64``, ``sound_ingress_errors_ul16`` and
+``sound_ingress_errors_ul64``, ``sound_accuracy_trx64``, ``top_full_load``, ``top_full_load_ul16``,
+``top_err_overrun``, ``top_err_missing_beat``, ``top_err_short_symbol``, ``top_err_tag_mismatch``,
+``top_reset_soft_traffic``, ``top_full_load_trx64``, ``top_err_tag_mismatch_trx64``, ``top_err_overrun_trx64`` and
+``top_reset_hw_traffic_trx64``. The two ingress error runs took 17 and about 125 to 170 s of CPU time. The other
+UL64 sounding tests were not run again.
 
 TRX64 downlink
 --------------

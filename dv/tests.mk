@@ -425,7 +425,8 @@ TESTS += sound_accuracy_ul16 \
   sound_sweeps10_ul64 \
   sound_prb24_full_ul64 \
   sound_every_slot_ul64 \
-  sound_ant_change_ul64
+  sound_ant_change_ul64 \
+  sound_ingress_errors_ul64
 sound_accuracy_ul16_FILES := dv/top_sound/tb_sound.f
 sound_accuracy_ul16_TOP := tb_sound
 sound_accuracy_ul16_SEED := 1
@@ -528,11 +529,12 @@ sound_random_ul16_fig_FILES := dv/top_sound/tb_sound.f
 sound_random_ul16_fig_TOP := tb_sound
 sound_random_ul16_fig_SEED := 1
 sound_random_ul16_fig_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_random +SEED=fig
-# The four-port deskew outcomes of the ingress error test, outside the regression for its length
 sound_ingress_errors_ul64_FILES := dv/top_sound/tb_sound.f
 sound_ingress_errors_ul64_TOP := tb_sound
 sound_ingress_errors_ul64_SEED := 1
-sound_ingress_errors_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_ingress_errors +SEED=sloe
+sound_ingress_errors_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_ingress_errors +SEED=sloe \
+  +DUMP=$(BUILD)/test/sound_ingress_errors_ul64.dump
+sound_ingress_errors_ul64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_ingress_errors_ul64.dump
 sound_accuracy_ul64_FILES := dv/top_sound/tb_sound.f
 sound_accuracy_ul64_TOP := tb_sound
 sound_accuracy_ul64_SEED := 1
