@@ -42,7 +42,7 @@ package cm_sound_test_pkg;
     bit data_slot[int];  // slots with a planned data symbol 0
     bit realigned;
     bit reports_visible = 1'b1;  // every report of the model reaches the AXI4 port
-    bit check_delivery;  // every planned sounding vector must reach the MAC array
+    bit check_delivery;  // every planned sounding vector must reach the covariance store
     int planned[int];  // sounding vectors planned, per absolute slot
     cm_ul_error_e inject[int];  // errors of the next sounding symbol, by vector index
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
@@ -153,11 +153,8 @@ package cm_sound_test_pkg;
     // SOUNDING STIMULUS
     // -------------------------------------------------------------------------
     // One sounding symbol at the contract rate, with the bursts of the plain
-    // symbols. The model's occasion gets the vectors that the ingress model
-    // passes to the MAC array. The errors in `inject` are applied to their
-    // vectors and then cleared. An overrate runs from its vector for
-    // settings.overrate_vectors vectors, and a short symbol ends before its
-    // vector.
+    // symbols and the errors of `inject`, which is then cleared. The model's
+    // occasion takes its vectors from the ingress model, not from here.
     function void plan_sound_symbol(int abs_slot, int symbol);
       int n_sc = SUBCARRIERS_PER_PRB * settings.n_prb;
       int slot = slot_in_frame(abs_slot);
