@@ -273,6 +273,15 @@ package cm_model_pkg;
     EVENT_KINDS
   } cm_model_event_e;
 
+  // Receives every sounding vector that reaches the MAC array and every run
+  // end, in the order of the MAC array
+  virtual class cm_sounding_sink;
+    pure virtual function void sounding_vector(int abs_slot, cm_epoch_cfg_t cfg, int subband,
+                                               logic [CPX_W-1:0] antenna[64], longint unsigned take);
+    pure virtual function void run_end(int abs_slot, longint unsigned copy);
+    pure virtual function void run_lost();
+  endclass
+
   class cm_model_chain;
     int n_ant_build;
     bit ant64;
@@ -291,6 +300,7 @@ package cm_model_pkg;
     int sounding;
     int sounding_of[int];  // sounding vectors that reached the MAC array, per absolute slot
     longint unsigned first_drain[int];  // first drain beat of each slot's sounding, per absolute slot
+    cm_sounding_sink sounding_sink;  // the sounding model, in testbenches that have one
     int late;  // beats predicted after their due cycle
     int nonzero;  // beats with a beam other than zero
     bit debug;
@@ -313,6 +323,7 @@ package cm_model_pkg;
     longint unsigned mac_free;
     bit keep_ops;  // record every UL operation for the DL arbitration of the TRX model
     cm_model_op_t ops[$];
+    longint unsigned drain_free;  // drain registers free from this cycle, one beat a cycle
     bit run_open;
     cm_tag_t run_tag;
     int run_abs_slot;
@@ -349,15 +360,19 @@ package cm_model_pkg;
       taken_cycles.delete();
       ops.delete();
       mac_free = 0;
+      drain_free = 0;
       run_open = 1'b0;
       sounding_of.delete();
       first_drain.delete();
+      if (sounding_sink != null) sounding_sink.run_lost();
     endfunction
 
     // The accumulators of a run move to the drain registers in the copy cycle,
     // and the first beat is offered in the cycle after
     function void run_end(int abs_slot, longint unsigned copy);
+      drain_free = copy + (n_ant_build * (n_ant_build + 1) + 31) / 32 + 1;
       if (!first_drain.exists(abs_slot)) first_drain[abs_slot] = copy + 1;
+      if (sounding_sink != null) sounding_sink.run_end(abs_slot, copy);
     endfunction
 
     function int n_ant();
@@ -625,27 +640,36 @@ package cm_model_pkg;
       cm_tag_t tag = beats[0].tag;
       cm_beam_beat out;
 
-      while (taken_cycles.size() > 0 && taken_cycles[0] < write) void'(taken_cycles.pop_front());
-      if (taken_cycles.size() >= MODEL_ELASTIC_DEPTH) begin
+      // Full when the vectors not taken by the end of the forming cycle, the
+      // offered one aside, fill the buffer. The vector formed a cycle earlier
+      // is already counted.
+      while (taken_cycles.size() > 0 && taken_cycles[0] <= formed_cycle) void'(taken_cycles.pop_front());
+      if (taken_cycles.size() >= MODEL_ELASTIC_DEPTH + 1) begin
         events[EVENT_OVERRUN]++;
         if (debug) $display("model %0d: elastic buffer full, subcarrier %0d dropped", formed_cycle, tag.subcarrier);
         return;
       end
 
-      // a sounding run that the next vector does not continue costs a cycle
+      // A vector that ends a run, the open one or its own by the last flag, is
+      // taken once the drain registers are free. One that ends the open run
+      // and carries the last flag follows a cycle that closes the run alone.
       take  = write + 1;
-      ended = 1'b0;
-      if (run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
-                       abs_slot != run_abs_slot)) begin
-        if (mac_free < take) mac_free = take;
-        mac_free++;
-        run_open = 1'b0;
-        ended = 1'b1;
-      end
       if (take < mac_free) take = mac_free;
+      ended = run_open && (kind != SYM_UL_SOUND || tag.subband != run_tag.subband || tag.symbol != run_tag.symbol ||
+                           abs_slot != run_abs_slot);
+      if (ended) begin
+        if (take < drain_free) take = drain_free;
+        run_end(run_abs_slot, take + 3);
+        if (beats[0].last) take++;
+        run_open = 1'b0;
+      end
+      if (kind == SYM_UL_SOUND && beats[0].last && take < drain_free) take = drain_free;
       taken_cycles.push_back(take);
-      if (ended) run_end(run_abs_slot, take + 3);
-      if (keep_ops) ops.push_back('{take, (kind == SYM_UL_DATA) ? 4'd2 : (kind == SYM_UL_SOUND) ? 4'd4 : 4'd1, ended});
+      if (keep_ops) begin
+        ops.push_back('{take, (kind == SYM_UL_DATA) ? 4'd2 : (kind == SYM_UL_SOUND) ? 4'd4 : 4'd1,
+                        ended && beats[0].last});
+      end
+      for (int a = 0; a < 64; a++) antenna[a] = (a < n_ant()) ? beats[a/PORT_ANT].data[CPX_W*(a%PORT_ANT)+:CPX_W] : '0;
 
       case (kind)
         SYM_UL_DATA: mac_free = take + 2;
@@ -654,6 +678,8 @@ package cm_model_pkg;
           run_open = !beats[0].last;
           run_tag = tag;
           run_abs_slot = abs_slot;
+          if (sounding_sink != null)
+            sounding_sink.sounding_vector(abs_slot, epoch.cfg, int'(tag.subband), antenna, take);
           if (beats[0].last) run_end(abs_slot, take + 7);
           sounding++;
           if (sounding_of.exists(abs_slot)) sounding_of[abs_slot]++;
@@ -667,7 +693,6 @@ package cm_model_pkg;
         end
       endcase
 
-      for (int a = 0; a < 64; a++) antenna[a] = (a < n_ant()) ? beats[a/PORT_ANT].data[CPX_W*(a%PORT_ANT)+:CPX_W] : '0;
       out = new();
       out.tag = tag;
       out.last = beats[0].last;
