@@ -159,6 +159,7 @@ module tb_dl_egress;
   longint deep_stall_end;
   longint deep_ready_end;
   bit late_before_soft_reset = 1'b0;  // a late vector arrives in the cycle before a soft reset
+  int unsigned late_discarded = 0;
 
   task automatic fail(string what);
     errors++;
@@ -244,14 +245,22 @@ module tb_dl_egress;
   endtask
 
   // The buffer decides in the cycle after a vector arrives, so the last port
-  // take of a vector in the arrival cycle makes room and one in the next does not
+  // take of a vector in the arrival cycle makes room and one in the next does
+  // not. A soft reset in that cycle discards the vector without a pulse.
   dl_vector arriving;
 
   task automatic decide_arrival();
     if (arriving == null) return;
+    if (ctl_all_soft_reset && arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC) late_discarded++;
     if (rst_n && !ctl_all_soft_reset) begin
       if (arriving.deliver + EARLIEST == arriving.t0 + L_DL_SPEC) last_in_time++;
-      if (held.size() >= HOLD_MAX) begin
+      if (arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC) begin
+        late_dropped++;
+        drops_model++;
+        drop_pulses.push_back(cycle + 1);
+        if (in_deep_stall(cycle + 1)) deep_drops_model++;
+        if (cycle < PHASE_OVERFLOW) fail("vector dropped inside an absorbed stall");
+      end else if (held.size() >= HOLD_MAX) begin
         drops_model++;
         drop_pulses.push_back(cycle + 1);
         if (in_deep_stall(cycle + 1)) deep_drops_model++;
@@ -282,15 +291,6 @@ module tb_dl_egress;
       mac_egr_dl_desc.sym_type = SYM_DL;
       mac_egr_dl_data          = vector.data;
       if (!rst_n || ctl_all_soft_reset || !vector.arrival_known) return;
-      // A late vector is dropped with a pulse 2 cycles after it arrives
-      if (vector.deliver + EARLIEST > vector.t0 + L_DL_SPEC) begin
-        late_dropped++;
-        drops_model++;
-        drop_pulses.push_back(cycle + 2);
-        if (in_deep_stall(cycle + 2)) deep_drops_model++;
-        if (cycle + 1 < PHASE_OVERFLOW) fail("vector dropped inside an absorbed stall");
-        return;
-      end
       arriving = vector;
     end
   endtask
@@ -532,6 +532,8 @@ module tb_dl_egress;
       fail($sformatf("%0d dl_egress_drop pulses missing", drop_pulses.size()));
     if (late_dropped == 0 || last_in_time == 0)
       fail("late rule not exercised on both sides of its limit");
+    if (late_before_soft_reset && late_discarded != 1)
+      fail($sformatf("%0d late vectors judged in a soft reset cycle, 1 planned", late_discarded));
     if (long_stall) begin
       if (deep_head_age + 64 < deep_stall_cycles)
         fail("the deep stall held no vector for its whole length");

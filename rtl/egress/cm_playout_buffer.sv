@@ -67,7 +67,11 @@ module cm_playout_buffer
   // ---------------------------------------------------------------------------
   logic                 entry_valid_s1;
   entry_t               entry_s1;
-  logic   [STAMP_W-1:0] age_s1;  // arrival cycle minus stamp, modulo 2^16
+  logic   [STAMP_W-1:0] age;  // arrival cycle minus stamp, modulo 2^16
+  logic                 on_time_s1;
+  logic   [  POS_W-1:0] position_s1;
+
+  assign age = cycle_now - in_arrival;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,7 +86,8 @@ module cm_playout_buffer
       entry_s1.data <= in_data;
       entry_s1.tag  <= in_tag;
       entry_s1.last <= in_last;
-      age_s1        <= cycle_now - in_arrival;
+      on_time_s1    <= age <= STAMP_W'(AGE_MAX);
+      position_s1   <= POS_W'(AGE_MAX) - age[POS_W-1:0];
     end
   end
 
@@ -92,36 +97,53 @@ module cm_playout_buffer
   // Due-ness is judged once, on arrival. Bit k of the due line is the pass of
   // the due pointer k cycles from now, one cycle ahead of the load for the due
   // cycle. A passed vector stays due, so no cycle numbers are compared later.
-  logic              on_time_s1;
-  logic [ POS_W-1:0] position_s1;
+  // A vector never passes before the one written ahead of it: its bit goes no
+  // lower than one above the last bit in the line. A late vector goes there
+  // too, and a stale one whose age wrapped into the on-time range cannot make
+  // the vectors ahead of it due early.
+  logic [ POS_W-1:0] tail;  // highest bit of the due line
+  logic              tail_valid;  // due line not empty
+  logic [ POS_W-1:0] floor_position;
+  logic [ POS_W-1:0] natural_position;
+  logic [ POS_W-1:0] insert_position;
   logic [LINE_W-1:0] line_insert;
   logic [LINE_W-1:0] due_line;
   logic [ DUE_W-1:0] due_count;  // passed and not yet loaded
   logic              line_pass;
-  logic              late_pass;
   logic              write;
   logic              drop;
   logic              full;
   logic              keep;
   logic              load;
 
-  assign on_time_s1  = age_s1 <= STAMP_W'(AGE_MAX);
-  assign position_s1 = POS_W'(AGE_MAX) - age_s1[POS_W-1:0];
-  assign line_insert = (write && on_time_s1) ? LINE_W'(1) << position_s1 : '0;
-  assign line_pass   = due_line[0];
-  assign late_pass   = write && !on_time_s1;
+  assign floor_position   = tail_valid ? tail : '0;
+  assign natural_position = on_time_s1 ? position_s1 : '0;
+  assign insert_position  = (natural_position > floor_position) ? natural_position : floor_position;
+  assign line_insert      = write ? LINE_W'(1) << insert_position : '0;
+  assign line_pass        = due_line[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      due_line  <= '0;
-      due_count <= '0;
+      due_line   <= '0;
+      due_count  <= '0;
+      tail       <= '0;
+      tail_valid <= 1'b0;
     end else if (ctl_all_soft_reset) begin
-      due_line  <= '0;
-      due_count <= '0;
+      due_line   <= '0;
+      due_count  <= '0;
+      tail       <= '0;
+      tail_valid <= 1'b0;
     end else begin
       due_line <= (due_line >> 1) | line_insert;
-      if (line_pass || late_pass || load) begin
-        due_count <= due_count + DUE_W'(line_pass) + DUE_W'(late_pass) - DUE_W'(load);
+      if (line_pass || load) begin
+        due_count <= due_count + DUE_W'(line_pass) - DUE_W'(load);
+      end
+      if (write) begin
+        tail       <= insert_position;
+        tail_valid <= 1'b1;
+      end else if (tail_valid) begin
+        tail       <= tail - 1'b1;
+        tail_valid <= tail != '0;
       end
     end
   end

@@ -28,7 +28,9 @@ module cm_playout_buffer_chk
     input logic [ LINE_W-1:0] due_line,
     input logic [  DUE_W-1:0] due_count,
     input logic               line_pass,
-    input logic               late_pass
+    input logic [  POS_W-1:0] tail,
+    input logic               tail_valid,
+    input logic [  POS_W-1:0] insert_position
 );
 
   localparam int unsigned HOLD = DEPTH + 1;  // RAM and fetched head
@@ -46,7 +48,8 @@ module cm_playout_buffer_chk
   // DUE CYCLE MODEL
   // ---------------------------------------------------------------------------
   // Own cycle count, unwrapped, and the due cycle of every held vector from
-  // the specification's age rule, so that no wrapped comparison is involved
+  // the specification's age rule, so that no wrapped comparison is involved.
+  // A vector is not due before the cycle after the one written ahead of it.
   longint now;
   logic [STAMP_W-1:0] stamp;
   longint arriving_due;
@@ -57,6 +60,8 @@ module cm_playout_buffer_chk
   int unsigned ring_read;
   int unsigned ring_count;
   int unsigned ring_due;  // held vectors whose due cycle is at most the next cycle
+  longint last_due;  // of the last vector written
+  longint write_due;
   longint head_due;
   bit head_on_time;
   logic busy_s1;  // output held or loaded in the previous cycle
@@ -70,22 +75,27 @@ module cm_playout_buffer_chk
       ring_write <= 0;
       ring_read <= 0;
       ring_count <= 0;
+      last_due <= 0;
       busy_s1 <= 1'b0;
     end else begin
       now   <= now + 1;
       stamp <= stamp + 1'b1;
       if (in_valid) begin
         arriving_on_time <= (STAMP_W'(stamp - in_arrival) <= STAMP_W'(LATENCY - 4));
-        arriving_due <= now + longint'(LATENCY) - longint'(STAMP_W'(stamp - in_arrival));
+        if (STAMP_W'(stamp - in_arrival) <= STAMP_W'(LATENCY - 4))
+          arriving_due <= now + longint'(LATENCY) - longint'(STAMP_W'(stamp - in_arrival));
+        else arriving_due <= now + 4;
       end
       busy_s1 <= !out_free || load;
       if (ctl_all_soft_reset) begin
         ring_write <= 0;
         ring_read  <= 0;
         ring_count <= 0;
+        last_due   <= 0;
       end else begin
         if (write) begin
-          due_ring[ring_write] <= arriving_due;
+          due_ring[ring_write] <= write_due;
+          last_due <= write_due;
           on_time_ring[ring_write] <= arriving_on_time;
           ring_write <= (ring_write + 1) % HOLD;
         end
@@ -97,6 +107,7 @@ module cm_playout_buffer_chk
 
   // Due cycles rise along the ring, so the due vectors are a leading run
   always_comb begin
+    write_due = (arriving_due > last_due) ? arriving_due : last_due + 1;
     ring_due = 0;
     for (int unsigned index = 0; index < ring_count; index++) begin
       if (due_ring[(ring_read+index)%HOLD] > now + 1) break;
@@ -151,16 +162,20 @@ module cm_playout_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset)
     32'(due_count) <= 32'(count) + 32'(head_fetched));
 
-  // Upstream order: due cycles rise with arrival, so at most one pass a cycle
-  a_one_pass_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset) !(line_pass && late_pass));
+  a_tail_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid == (due_line != '0));
+
+  a_tail_is_highest :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid |-> (due_line >> tail) == LINE_W'(1));
 
   a_passes_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset)
-    write && on_time_s1 |-> (due_line >> (32'(position_s1) + 1)) == '0);
+    write |-> (due_line >> (32'(insert_position) + 1)) == '0);
 
-  a_late_after_every_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset) late_pass |-> due_line == '0);
+  // Under the contract no vector waits for the pass of the one ahead of it
+  a_on_time_at_own_position :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset)
+    write && on_time_s1 && write_due == arriving_due |-> insert_position == position_s1);
 
   // PRESENTATION
   a_never_early :
