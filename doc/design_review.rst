@@ -17,6 +17,8 @@ stalled while two jobs finish, the report hand-off against the ``D`` = 2 deadlin
 commit, or the release of an old bank against the next job's first write. A hardware reset of one domain alone
 cannot happen, because the block has one clock and one reset.
 
+A review of the egress due pointer ran two failing cases as unit tests before the fix. They are S12 and S13.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -161,7 +163,8 @@ cannot happen, because the block has one clock and one reset.
        whole) and the hold assertions of the timing checker. ``dl_egress_*`` (vectors that arrive from 4 cycles
        before to 1 cycle after their due cycle, each drop pulse checked in its cycle) and the playout buffer
        checker, which asserts that every late vector is dropped and that an on-time vector leaves late only behind
-       a held port.
+       a held port. At the top level ``trx_realign_early_dl`` and ``trx_realign_late_dl`` realign with DL traffic
+       against the TRX model's late DL drop.
    * - S7
      - TRX64 at 30 kHz, 273 PRBs, ``DL_ADVANCE`` 2, UL sounding in symbol 13 of slot m (cycles S to E) and a DL
        slot m+1. The DL boundary into m+1 falls at the start of UL symbol 12, so DL symbol 0 (long) runs from
@@ -212,6 +215,37 @@ cannot happen, because the block has one clock and one reset.
        stall under contract traffic on the beam port and on one DL port: the 130 held vectors leave one a cycle
        from the first ready cycle, and the drops and their pulses match the model cycle by cycle). The playout
        buffer checker compares the due pointer with a model of unwrapped due cycles in every test that binds it.
+       ``egress_stall_32768``, ``egress_stall_65536``, ``dl_egress_stall_32768`` and ``dl_egress_stall_65536``
+       hold the head for 2^15 and 2^16 cycles. At the top level ``top_egress_long_stall_ul16`` and
+       ``trx_dl_long_stall`` stall the beam port and a DL port for 40,000 cycles under contract traffic.
+   * - S12
+     - A UL beat whose port 0 beat is 65,537 cycles old reaches egress with an age of 1, so it is on time and due
+       111 cycles later. The next beat is 65,535 cycles old by the same rule, so it is late. The pass of the late
+       beat raised the count of due beats at once, and the head, not yet passed, was presented 106 cycles before
+       its due cycle. The specification said that no path in front of egress is that slow, but clearing
+       ``CTRL.ENABLE`` for 2^16 cycles or more without a soft reset leaves up to 33 UL and 8 DL vectors in front
+       of egress, and they leave with wrapped ages. In DL such a vector with a wrapped age up to 124 is presented
+       instead of dropped.
+     - medium
+     - The due pointer never passes a vector before the cycle after it passed the vector written ahead of it. A
+       late vector and a stale one judged on time both wait behind the last pass in the line, so nothing is
+       presented before its due cycle and the order is kept in every case. This takes a 7-bit tail register and a
+       comparator, and it changes nothing under the contracts. Stale vectors cannot be recognized from a 16-bit
+       stamp, so the egress section (Due pointer) requires a soft reset before the block is enabled again after
+       a disable of 2^16 cycles or more, and says what happens without it.
+     - ``egress_stale`` (the two beats above, each presented in the cycle the stall rule gives), and the playout
+       buffer checker, which models each due cycle as the later of the vector's own and the cycle after that of
+       the vector written ahead of it, and asserts that no vector is loaded before it.
+   * - S13
+     - A late DL vector that arrives in cycle S - 1, S the first cycle of a soft reset, gave no
+       ``dl_egress_drop`` pulse, while the late rule gave one in S + 1. The buffer judges the vector in S and the
+       soft reset discards it. An overflow drop in S - 1 behaved the same way, and the specification did not say
+       what happens to a vector that arrives in the cycle before a soft reset.
+     - low
+     - The soft reset discards such a vector without an alarm, late or not, as it discards everything held. The
+       egress section (Soft reset and DL soft reset) says so, and the design already did it.
+     - ``dl_egress_late_soft_reset`` (a late vector in S - 1, with no pulse expected and every other pulse checked
+       in its cycle).
    * - S10
      - TRX64, ``DL_ADVANCE`` 2, a complete set due at slot g, and a soft reset whose first cycle carries the DL
        boundary pulse of g. The weights section says that a soft reset abandons a set not yet live in any

@@ -99,14 +99,22 @@ that arrives from the MAC array in cycle ``e`` (``mac_egr_beam_valid`` high) wit
 
 * With ``g <= L_UL - 4`` the beat is on time. It is due in cycle ``e + L_UL - g``, at least 4 cycles after it
   arrived.
-* With ``g >= L_UL - 3`` the beat is late and due at once. It is presented as early as the buffer allows, 4 cycles
-  after it arrived at the earliest, and the fixed latency is lost for it. Only a broken contract makes a beat late.
+* With ``g >= L_UL - 3`` the beat is late and due in cycle ``e + 4``, the earliest cycle in which the buffer can
+  present it. The fixed latency is lost for it. Only a broken contract makes a beat late.
 
-A due pointer in the playout buffer passes each on-time beat in time for its presentation in its due cycle, and a
-late beat when it is written. A beat behind the pointer stays due however long it is held, so no stall can make
-a held beat look not yet due. Since at most one beat arrives a cycle and the due cycles rise in arrival order, the pointer
-passes at most one beat a cycle. Egress sees only the 16-bit stamp, so a beat that reaches it ``2^16`` or more
-cycles after its port 0 beat is judged by its age modulo ``2^16``. No path in front of egress is that slow.
+A due pointer in the playout buffer passes each beat in time for its presentation in its due cycle. A beat behind
+the pointer stays due however long it is held, so no stall can make a held beat look not yet due. The pointer
+passes the beats in arrival order, at most one a cycle, and never passes a beat before the cycle after it passed
+the beat written ahead of it. Under the contracts the due cycles rise in arrival order, so this never holds back a
+beat.
+
+Egress sees only the 16-bit stamp, so a beat that reaches it ``2^16`` or more cycles after its port 0 beat is
+judged by its age modulo ``2^16``. Only a disable makes a path that slow. While ``CTRL.ENABLE`` is clear the MAC
+scheduler takes nothing, so up to 33 UL vectors wait in the ingress elastic buffer and 8 DL vectors in the DL
+ingress, and they reach egress when the block is enabled again. Software must therefore soft reset the block
+before it sets ``CTRL.ENABLE`` again after a disable of ``2^16`` cycles or more. Without the soft reset a stale
+vector is presented as on time or late by its wrapped age and the vectors behind it wait for it, in DL without an
+alarm, but no vector is presented before its due cycle and the order is kept.
 
 Stall rule
 ~~~~~~~~~~
@@ -124,13 +132,11 @@ Playout buffer
 The buffer holds 128 beats in a one-read one-write RAM. The next beat is fetched from it ahead of its due cycle
 and the presented beat sits in the output register, so egress holds 130 beats in all.
 
-A beat that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped, with one
-``egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the beats already held
-keep their place. A beat taken on the port in cycle ``e`` makes room in time and a beat taken in cycle ``e + 1``
-does not. At most ``L_UL - 2`` held beats are not yet due, so with the RAM full the fetched head is due and a beat
-is presented. The RAM is therefore full exactly when 130 beats are held. A beat that arrives in cycle ``e`` is
-dropped when 130 earlier beats, none of them dropped, are still held at the end of cycle ``e``, that is, after the
-take of that cycle.
+A beat that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``, unless 130 earlier beats,
+none of them dropped, are still held at the end of cycle ``e`` (after the take of that cycle). It is then dropped,
+with one ``egress_drop`` pulse in cycle ``e + 2``, and the beats already held keep their place. At most
+``L_UL - 2`` held beats are not yet due, so with the RAM full the fetched head is due and presented, and 130 held
+beats are exactly a full RAM.
 
 During a stall longer than the buffer absorbs the port holds one beat, the buffer fills, and from then on every
 arriving beat is dropped until the port takes again. Each dropped beat gives one ``egress_drop`` pulse and one
@@ -146,6 +152,8 @@ Soft reset
 ~~~~~~~~~~
 
 While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving beats are discarded without alarms. A beat
+that arrived in the cycle before the first soft reset cycle is judged in that cycle, so it is discarded in the same
+way, with no drop pulse even when it is late or finds the buffer full. A beat
 already presented stays on the port until it is taken. ``egr_ctl_quiet`` rises in the cycle after that and
 stays high until the soft reset ends. ``ctl_all_enable`` does not stop the playout.
 
@@ -221,7 +229,8 @@ therefore delays only the hand-off, and later vectors keep their due cycles. As 
 of any length, and the backlog leaves one vector a cycle from the first cycle in which every active port that
 holds a beat takes it.
 
-Due-ness is judged on arrival with the due pointer of the UL egress, with ``L_DL`` in place of ``L_UL``. A DL vector
+Due-ness is judged on arrival with the due pointer of the UL egress, with ``L_DL`` in place of ``L_UL``, and the
+rule for stale vectors after a disable applies as stated there. A DL vector
 that arrives from the array in cycle ``e`` with arrival stamp ``t`` (its take on ``s_dl``) is on time when
 ``(e - t) mod 2^16 <= L_DL - 4 = 124``, so that it can be presented in its due cycle. Otherwise it is late and is
 dropped, with one ``dl_egress_drop`` pulse in cycle ``e + 2``, and the vectors already held keep their place. The
@@ -289,13 +298,10 @@ one-write RAM behind the RAM wrapper, which maps it to 33 register-file macros o
 fetched ahead of its due cycle and the presented vector sits in the four port registers, so egress holds 130
 vectors in all.
 
-An on-time vector that arrives from the MAC array in cycle ``e`` is written in cycle ``e + 1``. It is dropped,
-with one ``dl_egress_drop`` pulse in cycle ``e + 2``, when the RAM is full in cycle ``e + 1``, and the vectors
-already held keep their place. The last port take of the presented vector in cycle ``e`` makes room in time, and
-one in cycle ``e + 1`` does not. As in UL, the RAM is full exactly when 130 vectors are held, so an on-time vector
-that arrives in cycle ``e`` is dropped when 130 earlier vectors, none of them dropped, are still held at the end of
-cycle ``e``. A vector that is both late and finds the buffer full gives one pulse. Every ``dl_egress_drop`` pulse
-adds one to ``ALARM_COUNT[15]``.
+An on-time vector is written or dropped by the overflow rule of the UL playout buffer, with the last port take of
+the presented vector in place of the take and a ``dl_egress_drop`` pulse in place of ``egress_drop``. A vector
+that is both late and finds the buffer full gives one pulse. Every ``dl_egress_drop`` pulse adds one to
+``ALARM_COUNT[15]``.
 
 The vectors held during a stall that starts in cycle ``s`` are those taken on ``s_dl`` from cycle ``s - L_DL`` on.
 Under the DL contract a stall of ``T`` cycles therefore leaves at most ``(T + L_DL) / 4 + 17`` vectors held, and a
@@ -305,8 +311,9 @@ stall egress holds at most ``L_DL / 4 + 17 = 49`` vectors.
 DL soft reset
 ~~~~~~~~~~~~~
 
-While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving vectors are discarded without alarms. A
-beat already presented stays on its port until that port takes it, and nothing else is presented.
+While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving vectors are discarded without alarms. As
+in UL, this includes a vector that arrived in the cycle before the first soft reset cycle, late or not. A beat
+already presented stays on its port until that port takes it, and nothing else is presented.
 ``egr_ctl_dl_quiet`` rises in the second cycle of the soft reset or in the cycle after the last such beat is taken,
 whichever is later, and stays high until the soft reset ends. The enable bit does not stop the playout.
 
