@@ -251,7 +251,8 @@ module tb_dl_egress;
 
   task automatic decide_arrival();
     if (arriving == null) return;
-    if (ctl_all_soft_reset && arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC) late_discarded++;
+    if (ctl_all_soft_reset && arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC)
+      late_discarded++;
     if (rst_n && !ctl_all_soft_reset) begin
       if (arriving.deliver + EARLIEST == arriving.t0 + L_DL_SPEC) last_in_time++;
       if (arriving.deliver + EARLIEST > arriving.t0 + L_DL_SPEC) begin
@@ -475,7 +476,8 @@ module tb_dl_egress;
     plan_traffic(HARD_RESET_END + 2, SOFT_RESET2_START - 250, 1'b0, 0, SOFT_RESET2_START - 70);
     add_vector(SOFT_RESET2_START - L_DL_SPEC, SOFT_RESET2_START - 60);
     add_vector(SOFT_RESET2_START - L_DL_SPEC + 1, SOFT_RESET2_START - 59);
-    if (late_before_soft_reset) add_vector(SOFT_RESET2_START - L_DL_SPEC + 2, SOFT_RESET2_START - 1);
+    if (late_before_soft_reset)
+      add_vector(SOFT_RESET2_START - L_DL_SPEC + 2, SOFT_RESET2_START - 1);
     plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
 
     while (cycle < test_end) begin

@@ -108,7 +108,7 @@ module cm_playout_buffer_chk
   // Due cycles rise along the ring, so the due vectors are a leading run
   always_comb begin
     write_due = (arriving_due > last_due) ? arriving_due : last_due + 1;
-    ring_due = 0;
+    ring_due  = 0;
     for (int unsigned index = 0; index < ring_count; index++) begin
       if (due_ring[(ring_read+index)%HOLD] > now + 1) break;
       ring_due = index + 1;
@@ -166,7 +166,8 @@ module cm_playout_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n) tail_valid == (due_line != '0));
 
   a_tail_is_highest :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_valid |-> (due_line >> tail) == LINE_W'(1));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_valid |-> (due_line >> tail) == LINE_W'(1));
 
   a_passes_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_all_soft_reset)
