@@ -233,7 +233,8 @@ A review of the egress due pointer ran two failing cases as unit tests before th
        comparator, and it changes nothing under the contracts. Stale vectors cannot be recognized from a 16-bit
        stamp, so the egress section (Due pointer) requires a soft reset before the block is enabled again after
        a disable of 2^16 cycles or more, and says what happens without it.
-     - ``egress_stale`` (the two beats above, each presented in the cycle the stall rule gives), and the playout
+     - ``egress_stale`` (the two beats above and a fresh on-time beat behind them that is due 9 cycles before the
+       stale one, each presented in the cycle the stall rule gives), and the playout
        buffer checker, which models each due cycle as the later of the vector's own and the cycle after that of
        the vector written ahead of it, and asserts that no vector is loaded before it.
    * - S13

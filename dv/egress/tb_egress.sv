@@ -410,10 +410,12 @@ module tb_egress;
     add_beat(SOFT_RESET2_START - L_UL + 1, SOFT_RESET2_START - 59);
     plan_traffic(SOFT_RESET2_END + 2, traffic_end, 1'b0, 0, traffic_end);
     // The first is on time by its age modulo 2^16 and the second, 4 cycles younger at the port
-    // 0 and 2 cycles behind at egress, is late
+    // 0 and 2 cycles behind at egress, is late. The third is fresh and on time, with a due cycle
+    // 9 cycles ahead of the first one's.
     if (stale) begin
       add_beat(STALE_T0, STALE_T0 + STALE_AGE);
       add_beat(STALE_T0 + 4, STALE_T0 + STALE_AGE + 2);
+      add_beat(STALE_T0 + STALE_AGE - 10, STALE_T0 + STALE_AGE + 3);
     end
 
     while (cycle < test_end) begin
