@@ -205,7 +205,8 @@ Normal operation
 * A DL vector taken in cycle ``t`` is presented on every active ``m_dl`` port in cycle ``t + L_DL`` (modulo 2^16)
   when no port stalls. A vector that reaches DL egress too late for that cycle is dropped with ``dl_egress_drop``,
   so no DL vector leaves late unless a port stalled. ``L_DL``, the stall rule, the late rule and the stall that the
-  output buffer absorbs are given in the egress section (DL output).
+  output buffer absorbs are given in the egress section (DL output), and the soft reset that software owes after a
+  disable of 2^16 cycles or more in the egress section (Due pointer).
 * A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing. A beat already
   presented when ``ANT64`` changes is held until it is taken, and the egress section (DL output) gives the cycle
   from which the new setting applies.

@@ -133,7 +133,7 @@ Register map
      - ``ENABLE``
      - RW
      - 0
-     - block enabled
+     - block enabled (the egress section, Due pointer, gives the soft reset needed after a long disable)
    * - [1]
      - ``SOFT_RESET``
      - W1S
