@@ -97,10 +97,10 @@ module cm_playout_buffer
   // Due-ness is judged once, on arrival. Bit k of the due line is the pass of
   // the due pointer k cycles from now, one cycle ahead of the load for the due
   // cycle. A passed vector stays due, so no cycle numbers are compared later.
-  // A vector never passes before the one written ahead of it: its bit goes no
-  // lower than one above the last bit in the line. A late vector goes there
-  // too, and a stale one whose age wrapped into the on-time range cannot make
-  // the vectors ahead of it due early.
+  // Each bit goes at least one above the last bit in the line, so a vector
+  // never passes before the one written ahead of it. A late vector goes there
+  // too, and a stale vector whose age wrapped into the on-time range cannot
+  // make the vectors ahead of it due early.
   logic [ POS_W-1:0] tail;  // highest bit of the due line
   logic              tail_valid;  // due line not empty
   logic [ POS_W-1:0] floor_position;
