@@ -4,7 +4,7 @@ progress
 
 [options]
 mode prove
-timeout 300
+timeout 900
 depth 12
 
 [engines]

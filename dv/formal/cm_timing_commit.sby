@@ -6,12 +6,13 @@ trx_full   trx full
 
 [options]
 mode prove
-timeout 300
+timeout 600
 cut: depth 7
 full: depth 10
 
 [engines]
-smtbmc yices
+# Bitwuzla closes the cut tasks in a quarter of the CPU time that yices or boolector takes
+smtbmc bitwuzla
 
 [script]
 ul_cut: read_slang -G TRX_EN=0 --blackboxed-module cm_timing_line --top cm_timing_commit_formal cm_pkg.sv cm_timing_line.sv cm_timing.sv cm_timing_commit_formal.sv

@@ -13,7 +13,8 @@ timeout 1500
 [engines]
 ul: abc pdr
 trx: abc pdr
-trx_bounds: smtbmc yices
+# Bitwuzla reaches depth 24 in about a fifth of the CPU time that yices takes
+trx_bounds: smtbmc bitwuzla
 
 [script]
 ul: read_slang --top cm_weight_store_formal -G TRX_EN=0 cm_pkg.sv cm_weight_store.sv cm_weight_store_formal.sv

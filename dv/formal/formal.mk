@@ -36,7 +36,8 @@ $(FORMAL_DIR)/%.rc:
 
 # Every proof is a prove-mode task, and a pass is unbounded, but for the bounded check of the weight-store
 # lifetimes in TRX, which pdr did not finish. The line names the method, and for k-induction or a bounded
-# check its depth. Each .sby has its own time-out.
+# check its depth. Each .sby has its own time-out of at least twenty times the CPU time of its slowest task,
+# so that a two-core machine under a full make ci stays clear of it. A task that reaches it fails.
 formal-report:
 	@failed=0; \
 	for result in $(FORMAL_RESULTS); do \
