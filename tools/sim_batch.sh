@@ -12,8 +12,8 @@ top=$6
 shift 6
 
 rm -rf "$out"
-poppy batch --plain -j 1 --threads "${SIM_THREADS:-1}" --build-threads "${SIM_BUILD_THREADS:-1}" \
-  --timeout "$timeout" --lanes "$lanes" --out "$out" -f "$files" --top "$top" > "$out.log" 2>&1
+poppy batch --plain -j 1 ${SIM_OPTIONS:---threads 1 --repeat} --timeout "$timeout" --lanes "$lanes" --out "$out" \
+  -f "$files" --top "$top" > "$out.log" 2>&1
 
 # ROWS
 # records.txt has one line a row: "ROW V EXIT status=N", or "ROW V NONE timeout" for a row that ran
