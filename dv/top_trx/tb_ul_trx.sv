@@ -30,8 +30,13 @@ module tb_ul_trx;
     test.env.trx_build = 1'b1;
 
     // The reset falls before the first clock edge, so that the asynchronous
-    // reset acts on the random start state at once
-    #(CLK_HALF_NS * 0.5ns);
+    // reset acts on the random start state at once. The synchronizer is
+    // started released, because an internal reset that starts low has no edge
+    // and would leave the random state in place up to the first clock edge.
+    force dut.u_reset_sync.stage = 2'b11;
+    #(CLK_HALF_NS * 0.25ns);
+    release dut.u_reset_sync.stage;
+    #(CLK_HALF_NS * 0.25ns);
     sys.rst_n = 1'b0;
     test.run();
     $finish;
