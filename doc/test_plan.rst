@@ -519,8 +519,8 @@ The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_tr
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
 entry and every ``dv/top_sound`` scenario has a ``_trx64`` entry in ``make test-trx-full``. ``make test`` runs
 ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic`` and ``sound_accuracy`` on TRX64, because a
-TRX64 run of the simulator takes two to three times as long as a UL64 run and the full set would take about three
-CPU hours.
+TRX64 run of the simulator takes two to three times as long as a UL64 run and the full set takes about two
+CPU hours (Uplink tests on TRX64, below).
 
 Cover points
 ~~~~~~~~~~~~
@@ -597,15 +597,105 @@ compared every DL vector that the model predicts, with its cycle, and every beam
      - 1 ``dl_tag_error``
 
 Every compared DL vector was non-zero except the 288 that ``trx_reset_hw`` sends after the hardware reset, when the
-weights are zero again. On TRX64 ``sound_accuracy`` (with its ``numpy.linalg.eigh`` check) and eleven uplink tests
-pass: ``top_full_load``, ``top_err_tag_mismatch``, ``top_reset_hw_traffic``, ``top_reset_soft_traffic``,
-``top_commit_before``, ``top_commit_late``, ``top_apb_rules``, ``top_egress_stall``, ``top_err_overrun``,
-``top_report_axi_error`` and ``top_ant32``. The other 39 entries of ``make test-trx-full`` have not been run to the
-end. Three runs ended at the 900-second limit of the regression while the
+weights are zero again. Three runs ended at the 900-second limit of the regression while the
 machine was short of memory, and the simulator reported an internal fault and restarted at a lower optimization
 level in two of them. ``trx_cal_commit`` passed in 120 seconds when run again. ``trx_reset_soft``,
 ``trx_r7_soft_reset_split`` and ``trx_reset_hw`` were rerun with ``TEST_TIMEOUT=1800`` and took 56, 368 and 98
 seconds.
+
+Uplink tests on TRX64
+~~~~~~~~~~~~~~~~~~~~~
+
+We ran all 51 entries of ``make test-trx-full`` on live weights, on the RTL of commit 7c5001e with the testbench fix
+of commit db671c8 described below. The uplink entries were run again after that fix, and the table gives those runs.
+Every uplink entry but one had passed before the fix as well. Each entry was run by the rule that
+``make test-trx-full`` runs for it, ``make BUILD=build/trx-full build/trx-full/test/NAME.rc``, with
+``TEST_TIMEOUT=3600``, the simulator on one thread and at most three runs at a time. The egress units change after
+this run (a long-stall fix), so these results hold for the egress of that commit. CPU time is the user and system
+time of the run. The machine was shared, with a load average of 13 to 53 on its eight cores, so the wall time is
+only a guide. ``sound_d_lowered_trx64`` was stopped for 130 s of its wall time while two reruns below ran.
+
+==================================== ====== ====== ======
+Entry                                Result  CPU s Wall s
+==================================== ====== ====== ======
+``top_full_load_trx64``              pass    104     80
+``top_full_load_random_ready_trx64`` pass     56     51
+``top_full_load_stalls_trx64``       pass     55     48
+``top_ant32_trx64``                  pass    104    102
+``top_prb24_trx64``                  pass     39     58
+``top_scs15_trx64``                  pass     92     96
+``top_full_scale_trx64``             pass    119     90
+``top_random_config_trx64``          pass     88     63
+``top_commit_before_trx64``          pass     94     95
+``top_commit_late_trx64``            pass    106     68
+``top_apb_rules_trx64``              pass    116     67
+``top_err_subcarrier_trx64``         pass    112     65
+``top_err_subband_trx64``            pass     97     58
+``top_err_symbol_trx64``             pass    109     76
+``top_err_slot_trx64``               pass     59     42
+``top_err_missing_beat_trx64``       pass     98     46
+``top_err_short_symbol_trx64``       pass     82     65
+``top_err_overrun_trx64``            pass     94     60
+``top_err_tag_mismatch_trx64``       pass    136     85
+``top_pulse_late_trx64``             pass    208    145
+``top_pulse_early_trx64``            pass    124     68
+``top_reset_soft_idle_trx64``        pass     52     40
+``top_reset_soft_traffic_trx64``     pass     88     41
+``top_reset_hw_idle_trx64``          pass    119     57
+``top_reset_hw_traffic_trx64``       pass     50     24
+``top_egress_stall_trx64``           pass    153     52
+``top_report_axi_error_trx64``       pass    132     54
+``top_report_ring_full_trx64``       pass     55     44
+``top_full_load_random_state_trx64`` pass     69     75
+``sound_accuracy_trx64``             pass    151    300
+``sound_symbol13_trx64``             pass    107    326
+``sound_sweeps10_trx64``             pass    146    417
+``sound_d4_alternate_trx64``         pass    304    531
+``sound_d_lowered_trx64``            pass    210    497
+``sound_every_slot_trx64``           pass    105    309
+``sound_prb24_full_trx64``           pass    113    204
+``sound_no_energy_trx64``            pass    190    369
+``sound_keep_all_trx64``             pass    184    307
+``sound_repeated_trx64``             pass    135    167
+``sound_full_scale_trx64``           pass     51    110
+``sound_reset_hw_avg_trx64``         pass    102    116
+``sound_reset_hw_jacobi_trx64``      pass    112    113
+``sound_reset_soft_avg_trx64``       pass     72    139
+``sound_reset_soft_jacobi_trx64``    pass    197    133
+``sound_pulse_late_trx64``           pass    196    184
+``sound_pulse_early_trx64``          pass    203    151
+``sound_pulse_missing_trx64``        pass    167    148
+``sound_random_amber_trx64``         pass    505    517
+``sound_random_damson_trx64``        pass    498    630
+``sound_random_fig_trx64``           pass    370    549
+``sound_ant_change_trx64``           pass    136     85
+==================================== ====== ====== ======
+
+Every entry passes, and together they took 7,063 CPU seconds (about two hours). Every uplink entry compared every
+beam beat with the model without a mismatch (1,152 to 13,104 beats an entry). Every beat built from live weights was
+non-zero, and only the beats after the hardware reset of ``top_reset_hw_idle_trx64`` and
+``top_reset_hw_traffic_trx64`` came from the zero weights that the reset leaves. Every sounding entry made the same
+checks as on UL64.
+
+``top_full_load_random_state_trx64`` failed on its first run with the random start of seed 7. At the first clock
+edge, with ``rst_n`` already low, the RAM check ``a_address_range`` of ``u_cov_store.g_kind[2].g_half[1].u_ram`` saw
+an enabled access to address 318 of a 260-word RAM. The random start had left both flops of the reset synchronizer
+at zero, so the internal reset was low from time zero and had no falling edge. Every flop behind it kept its random
+state until the first clock edge cleared it, and the RAM enables and addresses of the covariance store were taken
+from that state. In silicon the reset acts on its level, and the rule of the interface specification (Clock and
+reset) that the assertion of ``rst_n`` takes effect at once holds, so the fault is the testbench's. ``tb_ul_trx``
+now starts the synchronizer released, so that the fall of ``rst_n`` before the first edge reaches every flop at
+once. The entry then passed (the table gives that run), and so did its UL64 twin ``top_full_load_random_state``
+(55 s and 60 CPU seconds). The UL64 testbench starts the same way and passes on its seed only because the random
+addresses happen to fall inside the RAMs. It is shared with the gate-level and Verilator builds, where the
+synchronizer's flops cannot be forced by name, so it is left as it is.
+
+``top_prb24_trx64`` had earlier run past a 2,400-second limit without a result. Here it passed twice, in 33 s and
+58 s. Run alone with a monitor of the cycle count and of the beats at the ports, it advanced steadily through the
+bring-up, the sounding occasion, the weights and the traffic, and ended a little after cycle 560,000. A run with the
+simulator's default thread count, held to two cores, passed in 59 s. We found no hang in the design or the testbench
+and could not reproduce the time-out. The earlier run used the default thread count on a machine short of memory,
+where the simulator restarted other runs at a lower optimization level (above), but its cause is not established.
 
 Limits
 ~~~~~~
