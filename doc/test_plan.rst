@@ -687,8 +687,8 @@ reset) that the assertion of ``rst_n`` takes effect at once holds, so the fault 
 now starts the synchronizer released, so that the fall of ``rst_n`` before the first edge reaches every flop at
 once. The entry then passed (the table gives that run), and so did its UL64 twin ``top_full_load_random_state``
 (55 s and 60 CPU seconds). The UL64 testbench starts the same way and passes on its seed only because the random
-addresses happen to fall inside the RAMs. It is shared with the gate-level and Verilator builds, where the
-synchronizer's flops cannot be forced by name, so it is left as it is.
+addresses happen to fall inside the RAMs. It is also compiled against the gate-level netlist and in
+Verilator, where a force of the synchronizer's flops by name is not known to work, so it is left as it is.
 
 ``top_prb24_trx64`` had earlier run past a 2,400-second limit without a result. Here it passed twice, in 33 s and
 58 s. Run alone with a monitor of the cycle count and of the beats at the ports, it advanced steadily through the
