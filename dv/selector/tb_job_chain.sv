@@ -184,6 +184,8 @@ module tb_job_chain;
   int     jobs_checked;
   int     start_cycle   [N_SUB];
   int     set_slot;
+  logic   [SUBBAND_MAX-1:0] set_mask = 4'b1111;  // set record of the occasion
+  logic   [SUBBAND_MAX-1:0] set_keep = 4'b1000;
   int     sets_seen;
   int     expected_jobs;
 
@@ -301,6 +303,15 @@ module tb_job_chain;
     if (trace != 0 && !bank_wait) $display("job cycles %0d", last_write - start_cycle[subband]);
     jobs_checked++;
     @(negedge clk);
+  endtask
+
+  // The set record of an occasion follows its last report within a few cycles
+  task automatic wait_sets(int count);
+    repeat (50) @(negedge clk);
+    if (sets_seen != count) begin
+      $error("%0d sets seen, expected %0d", sets_seen, count);
+      errors++;
+    end
   endtask
 
   task automatic send_run(int unsigned slot, int unsigned subband);
@@ -424,10 +435,29 @@ module tb_job_chain;
     set_slot = 14;
     occasion(14);
     for (int s = 0; s < N_SUB; s++) check_job(s, 1'b0, 14, 1'b0);
-    expected_jobs = 2 * N_SUB + 1;
 
-    repeat (5) @(negedge clk);
-    if (jobs_checked != expected_jobs || sets_seen != 2) begin
+    // Subband counts outside 1 to N_SUB are held to that range
+    wait_sets(2);
+    set_slot = 16;
+    tim_all_ul_epoch_next.cfg.n_subband = 3'd7;
+    occasion(16);
+    for (int s = 0; s < N_SUB; s++) check_job(s, 1'b0, 16, 1'b0);
+
+    wait_sets(3);
+    set_slot = 18;
+    set_mask = 4'b0001;
+    set_keep = 4'b0000;
+    tim_all_ul_epoch_next.cfg.n_subband = 3'd0;
+    occasion(18);
+    check_job(0, 1'b0, 18, 1'b0);
+    repeat (2 * JOB_CYCLES) @(negedge clk);
+    if (sel_ctl_rpt_valid || u_seq.state != u_seq.SEQ_IDLE) begin
+      $error("a job ran past subband 0 with a subband count of 0");
+      errors++;
+    end
+    expected_jobs = 3 * N_SUB + 2;
+
+    if (jobs_checked != expected_jobs || sets_seen != 4) begin
       $error("%0d jobs checked and %0d sets seen", jobs_checked, sets_seen);
       errors++;
     end
@@ -443,7 +473,7 @@ module tb_job_chain;
   always @(posedge clk) begin
     if (seq_ws_set_valid) begin
       sets_seen <= sets_seen + 1;
-      if (seq_ws_set_mask != 4'b1111 || seq_ws_set_keep != 4'b1000 || seq_ws_set_abs_slot != 16'(set_slot) ||
+      if (seq_ws_set_mask != set_mask || seq_ws_set_keep != set_keep || seq_ws_set_abs_slot != 16'(set_slot) ||
           seq_ws_set_d_delay != 3'd2) begin
         $error("set record mask %b keep %b slot %0d", seq_ws_set_mask, seq_ws_set_keep, seq_ws_set_abs_slot);
         errors++;
