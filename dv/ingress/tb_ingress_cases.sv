@@ -227,6 +227,15 @@ module tb_ingress_cases;
       if (index >= 2) item.want_out.push_back(index);
     end
     cases.push_back(item);
+
+    // Port 0 runs a burst alone while port 1 holds one beat far ahead. Each
+    // port 0 head goes stale and leaves alone (underrun). The port 1 head is
+    // ahead of every one of them, so it waits at the age limit until the burst
+    // is over and then leaves alone as well (underrun).
+    item = new_case("lone_port_ahead", 0, 25);
+    add_beat(item, 10, 1, 100);
+    for (int unsigned index = 0; index < 24; index++) add_beat(item, 10 + index, 0, index);
+    cases.push_back(item);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -330,6 +339,69 @@ module tb_ingress_cases;
   endtask
 
   // ---------------------------------------------------------------------------
+  // ALARM STRETCHER UNDER A FLOOD
+  // ---------------------------------------------------------------------------
+  // A stretcher as in the 64-antenna build, where up to 127 events of one kind
+  // can wait for their pulse and any excess is not counted.
+  localparam int unsigned FLOOD_EVENT_W = 4;
+  localparam int unsigned FLOOD_WAIT_MAX = 127;
+
+  logic [FLOOD_EVENT_W-1:0] flood_events = '0;
+  logic                     flood_pulse;
+
+  cm_ingress_alarm #(
+      .EVENT_W(FLOOD_EVENT_W)
+  ) u_flood_alarm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .soft_reset(1'b0),
+      .events    (flood_events),
+      .pulse     (flood_pulse)
+  );
+
+  // Five events a cycle for 60 cycles overflow the wait, and every pulse
+  // must follow the previous one on the next cycle until the wait is empty.
+  task automatic flood_case();
+    int unsigned waiting;
+    int unsigned want_pulses;
+    int unsigned lost;
+    int unsigned seen_pulses;
+    bit          pulse_expected;  // registered at the edge after the events
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    waiting = 0;
+    want_pulses = 0;
+    lost = 0;
+    seen_pulses = 0;
+    pulse_expected = 1'b0;
+    for (int step = 0; step < 60 + FLOOD_WAIT_MAX + 10; step++) begin
+      flood_events = (step < 60) ? FLOOD_EVENT_W'(5) : '0;
+      waiting += flood_events;
+      if (waiting > FLOOD_WAIT_MAX + 1) begin
+        lost += waiting - (FLOOD_WAIT_MAX + 1);
+        waiting = FLOOD_WAIT_MAX + 1;
+      end
+      pulse_expected = waiting != 0;
+      if (waiting != 0) begin
+        waiting--;
+        want_pulses++;
+      end
+      @(negedge clk);
+      if (flood_pulse !== pulse_expected) fail($sformatf("flood: pulse %b in step %0d, expected %b", flood_pulse,
+                                                         step, pulse_expected));
+      seen_pulses += flood_pulse;
+    end
+    flood_events = '0;
+    if (lost == 0) fail("flood: no event was lost, so the wait never filled");
+    if (seen_pulses != want_pulses || waiting != 0)
+      fail($sformatf("flood: %0d pulses, expected %0d", seen_pulses, want_pulses));
+    checks += 1;
+    $display("case flood: %0d pulses, %0d events lost", seen_pulses, lost);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -361,6 +433,7 @@ module tb_ingress_cases;
 
     build_cases();
     foreach (cases[index]) run_case(cases[index]);
+    flood_case();
 
     if (errors == 0) begin
       $display("TEST PASSED tb_ingress_cases checks=%0d", checks);
