@@ -28,6 +28,7 @@ module tb_mac;
   typedef struct {
     cm_vec_desc_t                 desc;
     logic [N_BEAM-1:0][CPX_W-1:0] beams;
+    int unsigned                  clipped[2];  // beam parts clipped high and low
   } beam_exp_t;
 
   typedef struct {
@@ -39,6 +40,8 @@ module tb_mac;
   typedef struct {
     cm_vec_desc_t desc;
     vec_data_t    antennas;
+    int unsigned  sum_clipped[2];
+    int unsigned  cal_clipped[2];
   } dl_exp_t;
 
   typedef struct {
@@ -236,6 +239,9 @@ module tb_mac;
   int unsigned        dl_checked;
   int unsigned        dl_sum_saturated;
   int unsigned        dl_cal_saturated;
+  int unsigned        beam_clipped      [2];  // results clipped high and low
+  int unsigned        dl_sum_clipped    [2];
+  int unsigned        dl_cal_clipped    [2];
   int unsigned        dl_masked_layers;
   int unsigned        contended;
   int unsigned        last_pulse_slot;
@@ -273,6 +279,11 @@ module tb_mac;
     return '0;
   endfunction
 
+  function automatic void count_clip(ref int unsigned count[2], input longint value);
+    if (value > 32767) count[0]++;
+    if (value < -32768) count[1]++;
+  endfunction
+
   function automatic logic [15:0] round_saturate(longint value, int unsigned shift);
     longint rounded;
     rounded = (value + (64'sd1 <<< (shift - 1))) >>> shift;
@@ -293,6 +304,7 @@ module tb_mac;
     longint        y_im;
     cfg = (item.desc.abs_slot >= NEXT_FIRST_SLOT) ? cfg_next : cfg_cur;
     expected.desc = item.desc;
+    expected.clipped = '{0, 0};
     for (int beam = 0; beam < N_BEAM; beam++) begin
       acc_re = 0;
       acc_im = 0;
@@ -307,6 +319,8 @@ module tb_mac;
         acc_im += w_re * y_im - w_im * y_re;
       end
       if (beam < int'(cfg.n_beam)) begin
+        count_clip(expected.clipped, (acc_re + (64'sd1 <<< (11 + cfg.out_shift))) >>> (12 + cfg.out_shift));
+        count_clip(expected.clipped, (acc_im + (64'sd1 <<< (11 + cfg.out_shift))) >>> (12 + cfg.out_shift));
         expected.beams[beam] = {
           round_saturate(acc_im, 12 + cfg.out_shift), round_saturate(acc_re, 12 + cfg.out_shift)
         };
@@ -388,6 +402,8 @@ module tb_mac;
     cfg = (item.desc.abs_slot >= NEXT_FIRST_SLOT) ? cfg_next : cfg_cur;
     shift = 12 + cfg.dl_shift;
     expected.desc = item.desc;
+    expected.sum_clipped = '{0, 0};
+    expected.cal_clipped = '{0, 0};
     if (cfg.n_beam < N_BEAM) dl_masked_layers++;
     for (int antenna = 0; antenna < N_ANT; antenna++) begin
       longint acc_re;
@@ -426,6 +442,8 @@ module tb_mac;
       p_re = (acc_re + (64'sd1 <<< (shift - 1))) >>> shift;
       p_im = (acc_im + (64'sd1 <<< (shift - 1))) >>> shift;
       if (p_re != clamp16(p_re) || p_im != clamp16(p_im)) dl_sum_saturated++;
+      count_clip(expected.sum_clipped, p_re);
+      count_clip(expected.sum_clipped, p_im);
       p_re = clamp16(p_re);
       p_im = clamp16(p_im);
       cal  = cal_of(item.desc.tag.subband, item.desc.abs_slot, antenna);
@@ -434,6 +452,8 @@ module tb_mac;
       x_re = (p_re * c_re - p_im * c_im + 8192) >>> 14;
       x_im = (p_re * c_im + p_im * c_re + 8192) >>> 14;
       if (x_re != clamp16(x_re) || x_im != clamp16(x_im)) dl_cal_saturated++;
+      count_clip(expected.cal_clipped, x_re);
+      count_clip(expected.cal_clipped, x_im);
       expected.antennas[antenna] = {16'(clamp16(x_im)), 16'(clamp16(x_re))};
     end
     dl_queue.push_back(expected);
@@ -726,6 +746,7 @@ module tb_mac;
           end
         end
         beams_checked++;
+        for (int side = 0; side < 2; side++) beam_clipped[side] += expected.clipped[side];
       end
     end
   end
@@ -769,6 +790,10 @@ module tb_mac;
           end
         end
         dl_checked++;
+        for (int side = 0; side < 2; side++) begin
+          dl_sum_clipped[side] += expected.sum_clipped[side];
+          dl_cal_clipped[side] += expected.cal_clipped[side];
+        end
         if (capture_dl) captured.push_back(mac_egr_dl_data);
       end
     end
@@ -1066,6 +1091,9 @@ module tb_mac;
     dl_checked = 0;
     dl_sum_saturated = 0;
     dl_cal_saturated = 0;
+    beam_clipped = '{0, 0};
+    dl_sum_clipped = '{0, 0};
+    dl_cal_clipped = '{0, 0};
     dl_masked_layers = 0;
     contended = 0;
     last_pulse_slot = 0;
@@ -1264,11 +1292,24 @@ module tb_mac;
           contended);
       errors++;
     end
+    // Each saturation arm of the beam rows and the DL columns must have been checked against the model
+    if (beam_clipped[0] == 0 || beam_clipped[1] == 0) begin
+      $error("beams clipped %0d times high and %0d times low, both must occur", beam_clipped[0], beam_clipped[1]);
+      errors++;
+    end
+    if (TRX_EN && (dl_sum_clipped[0] == 0 || dl_sum_clipped[1] == 0 || dl_cal_clipped[0] == 0 ||
+        dl_cal_clipped[1] == 0)) begin
+      $error("DL sums clipped %0d high and %0d low, calibrated antennas %0d high and %0d low, all must occur",
+             dl_sum_clipped[0], dl_sum_clipped[1], dl_cal_clipped[0], dl_cal_clipped[1]);
+      errors++;
+    end
     if (!TRX_EN && (dl_checked != 0 || dl_drops_seen != 0)) begin
       $error("DL activity in a UL build");
       errors++;
     end
     $display("cycles run: %0d", cycle);
+    $display("clipped high and low: beams %0d %0d, DL sums %0d %0d, calibrated DL %0d %0d", beam_clipped[0],
+             beam_clipped[1], dl_sum_clipped[0], dl_sum_clipped[1], dl_cal_clipped[0], dl_cal_clipped[1]);
     $display("compared %0d beam beats, %0d covariance runs (%0d beats), %0d drops; %0d errors",
              beams_checked, runs_checked, beats_checked, drops_seen, errors);
     $display(
