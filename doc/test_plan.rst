@@ -212,6 +212,12 @@ The cover points are covergroups of the environment, collected in Verilator, whi
    * - ``cg_reset``
      - hardware and soft reset, each idle and in mid-traffic
 
+``make coverage`` hits these bins with one UL16 top-level run for each error kind, for each commit phase
+(``commit_before``, ``commit_late``, ``commit_live_near``, ``commit_gap``) and for each ``full_load`` pattern of
+``tready``, with ``reset_hw_idle`` and ``reset_soft_idle``. The TRX16 runs ``trx_reset_hw`` and
+``trx_reset_soft`` give the two resets in mid-traffic. A new bin needs a run of the CI set
+(``COV_RUNS`` in ``dv/coverage/coverage.mk``) that hits it.
+
 Sounding tests
 --------------
 
@@ -376,8 +382,9 @@ Every test of the table above passes in the simulator (``make test``, one test a
 sounding tests and ``sound_accuracy_ul64`` with the floor and the report timing. Under Verilator, the UL16 builds
 of ``commit_live_near``, ``commit_gap``, ``commit_before``, ``err_short_symbol`` and ``zero_weights`` pass and hit
 the ``near``, ``far``, ``last_taken``, ``idle``, ``ul_sound`` and ``short_symbol`` bins. Under Verilator the 32
-UL16 top-level and seven UL16 sounding runs of ``make coverage`` passed, and with the TRX16 and unit runs they hit
-every bin of the seven covergroups. The soak seeds were run one at a time with the rules of
+UL16 top-level and seven UL16 sounding runs of the full coverage set passed in its last recorded run, and with the
+TRX16 and unit runs they hit every bin of the seven covergroups. The 26 runs of ``make coverage`` hit every bin as
+well. The soak seeds were run one at a time with the rules of
 ``make test`` and ``make soak``, at most two together on a shared machine, with the results given under Soak. Every
 beam beat of a passing run matched the model bit for bit. After the soak's stimulus fix and the changes to the
 sounding model, every UL16 sounding test of ``make test``, ``sound_no_bank_ul16``, ``sound_accuracy_ul64``,
@@ -530,9 +537,9 @@ hits the DL bin (and the idle bin through ``trx_dl_errors``). ``cg_dl_error`` ha
 error kind, and ``cg_dl_ready`` a bin for each DL port pattern, sampled for every active port at the end of each
 test. They are collected in Verilator like the others.
 
-``make coverage`` runs the twelve tests of the table on a 16-antenna TRX build (one DL port, four layers), built
-with ``+define+CM_N_ANT=16``, because the 64-antenna build is too large to compile in Verilator within the target.
-At that size the stall tests stall the one port there is.
+``make coverage-full`` runs the twelve tests of the table on a 16-antenna TRX build (one DL port, four layers),
+built with ``+define+CM_N_ANT=16``, because the 64-antenna build is too large to compile in Verilator within the
+target, and ``make coverage`` runs six of them. At that size the stall tests stall the one port there is.
 
 Results
 ~~~~~~~
