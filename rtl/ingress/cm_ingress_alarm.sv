@@ -12,9 +12,9 @@ module cm_ingress_alarm #(
   localparam int unsigned PENDING_W = EVENT_W + 3;
 
   logic [PENDING_W-1:0] pending;
-  logic [PENDING_W-1:0] total;
+  logic [  PENDING_W:0] total;  // one bit wider, so a full wait plus events never reads as zero
 
-  assign total = pending + PENDING_W'(events);
+  assign total = (PENDING_W + 1)'(pending) + (PENDING_W + 1)'(events);
 
   // Saturates rather than wraps under a flood of events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -26,7 +26,7 @@ module cm_ingress_alarm #(
       pulse   <= 1'b0;
     end else begin
       pulse <= total != '0;
-      if (total != '0) pending <= (total < pending) ? '1 : total - 1'b1;
+      if (total != '0) pending <= total[PENDING_W] ? '1 : total[PENDING_W-1:0] - 1'b1;
     end
   end
 
