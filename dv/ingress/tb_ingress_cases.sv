@@ -359,9 +359,11 @@ module tb_ingress_cases;
       .pulse     (flood_pulse)
   );
 
-  // Five events a cycle for 60 cycles overflow the wait, and every pulse
-  // must follow the previous one on the next cycle until the wait is empty.
-  task automatic flood_case();
+  // A flood that overflows the wait, after which every pulse must follow the
+  // previous one on the next cycle until the wait is empty. Five events a
+  // cycle overflow it at once, two a cycle climb through every count of the
+  // wait and land exactly on its limit.
+  task automatic flood_case(int unsigned rate, int unsigned cycles);
     int unsigned waiting;
     int unsigned want_pulses;
     int unsigned lost;
@@ -376,8 +378,8 @@ module tb_ingress_cases;
     lost = 0;
     seen_pulses = 0;
     pulse_expected = 1'b0;
-    for (int step = 0; step < 60 + FLOOD_WAIT_MAX + 10; step++) begin
-      flood_events = (step < 60) ? FLOOD_EVENT_W'(5) : '0;
+    for (int step = 0; step < cycles + FLOOD_WAIT_MAX + 10; step++) begin
+      flood_events = (step < cycles) ? FLOOD_EVENT_W'(rate) : '0;
       waiting += flood_events;
       if (waiting > FLOOD_WAIT_MAX + 1) begin
         lost += waiting - (FLOOD_WAIT_MAX + 1);
@@ -389,16 +391,16 @@ module tb_ingress_cases;
         want_pulses++;
       end
       @(negedge clk);
-      if (flood_pulse !== pulse_expected) fail($sformatf("flood: pulse %b in step %0d, expected %b", flood_pulse,
-                                                         step, pulse_expected));
+      if (flood_pulse !== pulse_expected)
+        fail($sformatf("flood of %0d: pulse %b in step %0d, expected %b", rate, flood_pulse, step, pulse_expected));
       seen_pulses += flood_pulse;
     end
     flood_events = '0;
-    if (lost == 0) fail("flood: no event was lost, so the wait never filled");
+    if (lost == 0) fail($sformatf("flood of %0d: no event was lost, so the wait never filled", rate));
     if (seen_pulses != want_pulses || waiting != 0)
-      fail($sformatf("flood: %0d pulses, expected %0d", seen_pulses, want_pulses));
+      fail($sformatf("flood of %0d: %0d pulses, expected %0d", rate, seen_pulses, want_pulses));
     checks += 1;
-    $display("case flood: %0d pulses, %0d events lost", seen_pulses, lost);
+    $display("case flood of %0d a cycle: %0d pulses, %0d events lost", rate, seen_pulses, lost);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -433,7 +435,8 @@ module tb_ingress_cases;
 
     build_cases();
     foreach (cases[index]) run_case(cases[index]);
-    flood_case();
+    flood_case(5, 60);
+    flood_case(2, 200);
 
     if (errors == 0) begin
       $display("TEST PASSED tb_ingress_cases checks=%0d", checks);
