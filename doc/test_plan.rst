@@ -694,8 +694,11 @@ seconds.
 Uplink tests on TRX64
 ~~~~~~~~~~~~~~~~~~~~~
 
-We ran all 51 entries of ``make test-trx-full`` on live weights, on the RTL of commit 7c5001e with the testbench fix
-of commit db671c8 described below. The uplink entries were run again after that fix, and the table gives those runs.
+``make regress`` ran every entry again on commit d273bcc, whose RTL has the egress due pointer, the late DL drop
+and the alarm stretcher fix, and every entry passed. That run passed all 248 tests of the regression, 0 failed, in
+2,032 s of wall time and 12,118 CPU seconds on eight cores, beside a coverage run for its first 22 minutes. The
+table below is of the earlier run. We ran all 51 entries of ``make test-trx-full`` on live weights, on the RTL of
+commit 7c5001e with the testbench fix of commit db671c8 described below. The uplink entries were run again after that fix, and the table gives those runs.
 Every uplink entry but one had passed before the fix as well. Each entry was run by the rule that
 ``make test-trx-full`` runs for it, ``make BUILD=build/trx-full build/trx-full/test/NAME.rc``, with
 ``TEST_TIMEOUT=3600``, the simulator on one thread and at most three runs at a time. The egress units change after
