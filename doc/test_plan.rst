@@ -817,8 +817,8 @@ UL16 build, or to the 16-antenna TRX build with its one DL port, through ``+defi
 about a tenth of the CPU time of its UL64 or TRX64 entry. It is named after its entry with ``_ul16`` or ``_trx16``
 appended, and it belongs to the regression as well.
 
-The clean-clone ``make ci`` of the README (``.ci/run``) passed all 152 tests of the CI list, the ``test`` jobs
-ending 421 s after the start on eight cores. Before the long-stall, realignment and sounding-error tests joined
+The clean-clone ``make ci`` of the README (``.ci/run``) on commit 96d9a0f passed all 152 tests of the CI list,
+the ``test`` jobs ending 380 s after the start on eight cores. Before the long-stall, realignment and sounding-error tests joined
 it, one run of ``make test`` with three jobs on a shared machine passed its 136 tests in 1,832 CPU seconds (1,624
 user and 208 system). Every twin also passed once on its own. Alone, the five UL64 ``dv/top`` tests we timed took
 85 to 124 CPU seconds, the UL16 twins 5 to 23, the TRX16 twins 8 to 14 and the UL64 sounding tests 93 to 197.
