@@ -270,6 +270,21 @@ class cm_trx_env extends cm_sound_env;
     return data;
   endfunction
 
+  // One DL vector of a symbol, correctly tagged
+  function cm_dl_beat dl_beat(int slot, int symbol, int subcarrier, int n_sc, cm_model_epoch epoch,
+                              longint unsigned cycle);
+    cm_dl_beat beat = new();
+    beat.cycle = cycle;
+    beat.data = random_layers();
+    beat.tag = '0;
+    beat.tag.slot = SLOT_W'(slot);
+    beat.tag.symbol = SYMBOL_W'(symbol);
+    beat.tag.subcarrier = SUBCARRIER_W'(subcarrier);
+    beat.tag.subband = SUBBAND_W'(model.subband_of(subcarrier, int'(epoch.cfg.n_subband)));
+    beat.last = (subcarrier == n_sc - 1);
+    return beat;
+  endfunction
+
   // Every vector of one DL symbol, one every dl_spacing cycles, with one
   // error on request at vector error_at
   function void plan_dl_symbol(int abs_slot, int symbol, cm_dl_error_e error = DL_ERR_NONE, int error_at = -1,
@@ -288,15 +303,7 @@ class cm_trx_env extends cm_sound_env;
 
     for (int i = first; i < n_sc; i++) begin
       if (error == DL_ERR_SHORT_SYMBOL && i >= error_at) break;
-      beat = new();
-      beat.cycle = start + dl_spacing * (i - first);
-      beat.data = random_layers();
-      beat.tag = '0;
-      beat.tag.slot = SLOT_W'(slot);
-      beat.tag.symbol = SYMBOL_W'(symbol);
-      beat.tag.subcarrier = SUBCARRIER_W'(i);
-      beat.tag.subband = SUBBAND_W'(model.subband_of(i, int'(epoch.cfg.n_subband)));
-      beat.last = (i == n_sc - 1);
+      beat = dl_beat(slot, symbol, i, n_sc, epoch, start + dl_spacing * (i - first));
       if (i == error_at) begin
         case (error)
           DL_ERR_SLOT: beat.tag.slot = SLOT_W'((slot + 1) % model.timing.slots_per_frame());
@@ -339,20 +346,12 @@ class cm_trx_env extends cm_sound_env;
     cov_symbol = epoch.symbol_table[slot][symbol];
     cg_symbol.sample();
     for (int i = 0; i < n_sc && burst < DL_CUT_BURST; i++) begin
-      cm_dl_beat beat = new();
-      beat.cycle = start + dl_spacing * i;
-      if (beat.cycle >= burst_from) begin
-        beat.cycle = burst_from + burst;
+      longint unsigned cycle = start + dl_spacing * i;
+      if (cycle >= burst_from) begin
+        cycle = burst_from + burst;
         burst++;
       end
-      beat.data = random_layers();
-      beat.tag = '0;
-      beat.tag.slot = SLOT_W'(slot);
-      beat.tag.symbol = SYMBOL_W'(symbol);
-      beat.tag.subcarrier = SUBCARRIER_W'(i);
-      beat.tag.subband = SUBBAND_W'(model.subband_of(i, int'(epoch.cfg.n_subband)));
-      beat.last = (i == n_sc - 1);
-      dl_driver.add(beat);
+      dl_driver.add(dl_beat(slot, symbol, i, n_sc, epoch, cycle));
     end
   endfunction
 
