@@ -50,8 +50,9 @@ Occasions
 ~~~~~~~~~
 
 An occasion is identified by the absolute slot of its drain beats. The store keeps the slot of the newest occasion
-it has seen. It forgets that slot while the block is disabled, because the absolute slot number restarts from 0 at
-the next enable and a remembered slot would make every occasion up to it look old.
+it has seen, and it keeps it through a soft reset. It forgets that slot while the block is disabled, because the
+absolute slot number restarts from 0 at the next enable and a remembered slot would make every occasion up to it
+look old.
 
 * A beat of a newer slot closes the open occasion, if any, and opens a new one. The occasion takes a free bank
   (A before B) and captures the settings of its slot's epoch (``cm_epoch_cfg_t``), using the next epoch when
@@ -61,9 +62,22 @@ the next enable and a remembered slot would make every occasion up to it look ol
 * A beat of an older slot is dropped.
 * At each UL slot start the store notes the new slot. The open occasion closes ``CLOSE_GUARD`` cycles later
   (2,048) if it is older than that slot. This covers the vectors of the last sounding symbol that are still in
-  the elastic buffer or the MAC array at the boundary. Every drain beat of a slot must reach the store within
-  ``CLOSE_GUARD`` cycles of the next slot start, and a later beat is dropped.
+  the elastic buffer or the MAC array at the boundary.
+* From that close on, every slot older than the new one is closed. A drain beat of a closed slot is dropped,
+  whether or not its slot ever had an occasion, so a late beat never opens an occasion, joins a closed one or
+  changes the newest slot. Nothing is counted and no alarm is raised for it. Under the ingress contract every
+  beat arrives in time, because a run ends at the last vector of its symbol. A late beat comes only from a run
+  that stayed open because the vector with the last flag of its symbol was lost, which ingress has already
+  counted, and that was ended by the next UL vector more than ``CLOSE_GUARD`` cycles after the next slot start.
+  A drain that straddles the close adds its beats before the close and loses the rest.
 * A frame realignment abandons the open occasion and frees its bank.
+
+In cycles, with the UL slot start pulse of slot ``n + 1`` in cycle ``S``, the open occasion of slot ``n`` or older
+still accumulates a beat taken in cycle ``S + CLOSE_GUARD`` and is closed from the next cycle. A beat of slot
+``n`` or older taken in cycle ``S + CLOSE_GUARD + 1`` or later is dropped. A beat of an older slot that had no
+occasion and is taken in cycle ``S + CLOSE_GUARD`` opens one, which closes in the next cycle. The guard counts
+through a soft reset and stops only while the block is disabled, when the closed slots are forgotten with the
+newest slot.
 
 Only vectors that pass the ingress checks and reach the MAC array in a sounding symbol are accumulated, so a
 dropped vector adds nothing to its occasion. A slot whose sounding vectors are all dropped (for example, vectors
@@ -107,8 +121,13 @@ Soft reset
 ~~~~~~~~~~
 
 On soft reset the store keeps ``cov_mac_drain_ready`` high and discards every beat it takes, so that the MAC array
-can complete a beat it has already offered. It drops queued and in-flight drain beats, abandons the open occasion and every closed or running occasion (both banks become free), and stops an averaging pass at once.
-AVG keeps its contents and valid flags except as stated above. While ``ctl_all_enable`` is low the store
+can complete a beat it has already offered. It drops queued and in-flight drain beats, abandons the open occasion
+and every closed or running occasion (both banks become free), and stops an averaging pass at once.
+AVG keeps its contents and valid flags except as stated above. The store keeps the newest slot and the closed
+slots. A beat of the slot whose occasion the soft reset abandoned, or of an older slot, is therefore dropped
+after the soft reset ends, and that slot gives no job. The first beat of a newer slot opens an occasion as
+usual, so the rest of an interrupted sounding slot never forms an occasion of its own from part of its
+symbols. While ``ctl_all_enable`` is low the store
 takes drain beats and discards them in the same way. ``cov_ctl_quiet`` is asserted from the cycle after
 the soft reset is seen until it ends.
 

@@ -206,7 +206,12 @@ A DL operation neither opens nor closes a covariance run, and it never touches t
 waits at most for the rest of one precode (1 cycle) because of DL, which the ``L_UL`` budget of the egress
 section covers. A DL vector waits at most for the rest of the operation in progress (3 cycles after a covariance
 update) when no UL vector is offered, and it can wait as long as UL vectors keep coming. The DL input hold of the
-timing section keeps DL away from the UL sounding symbols, which use the whole array.
+timing section keeps DL away from the UL sounding symbols, which use the whole array. A UL vector that waits for the
+drain registers (Covariance below) counts as offered, so no DL vector is taken during that wait, and the array
+idles until the drain registers are free. DL keeps its order and loses nothing in the array. The wait lasts at
+most the rest of one drain and occurs only after a sounding run shortened by dropped vectors, which is outside
+the UL contract, so the DL throughput under the contracts is unchanged. A DL vector held by such a wait can
+reach DL egress after its due cycle and is then dropped there with ``dl_egress_drop`` (egress section).
 
 The scheduler never drops, repeats or reorders a vector that it has taken, in either direction. Every combined
 vector and every precoded vector leaves with its descriptor unchanged, in the order taken within its direction.

@@ -145,6 +145,8 @@ module cm_cov_store
   logic                           guard_active;
   logic          [   GUARD_W-1:0] guard_count;
   logic          [ABS_SLOT_W-1:0] guard_slot;
+  logic                           shut_valid;  // every slot before shut_slot is closed
+  logic          [ABS_SLOT_W-1:0] shut_slot;
 
   logic                           beat_take;
   logic                           beat_newer;
@@ -154,6 +156,8 @@ module cm_cov_store
   logic                           take_bank;
   logic                           take_free;
   logic                           guard_close;
+  logic                           beat_late;
+  logic                           shut_close;
   logic                           close_open;
   cm_epoch_cfg_t                  beat_cfg;
   logic          [     BANKS-1:0] bank_pending;
@@ -166,13 +170,20 @@ module cm_cov_store
   assign beat_take = mac_cov_drain_valid && cov_mac_drain_ready;
   assign beat_newer = !newest_valid || ($signed(mac_cov_drain_abs_slot - newest_slot) > $signed(ABS_SLOT_W'(0)));
   assign beat_same = newest_valid && (mac_cov_drain_abs_slot == newest_slot);
-  assign beat_open_new = beat_take && active && beat_newer;
+  assign beat_late = shut_valid && ($signed(mac_cov_drain_abs_slot - shut_slot) < $signed(ABS_SLOT_W'(0)));
+  assign beat_open_new = beat_take && active && beat_newer && !beat_late;
   assign guard_close = guard_active && (guard_count == '0) && open_valid && ($signed(
       bank_slot[open_bank] - guard_slot
   ) < $signed(
       ABS_SLOT_W'(0)
   ));
-  assign close_open = open_valid && (beat_open_new || guard_close) && active;
+  // An occasion opened by a beat in the last cycle of its guard closes in the next cycle
+  assign shut_close = shut_valid && open_valid && ($signed(
+      bank_slot[open_bank] - shut_slot
+  ) < $signed(
+      ABS_SLOT_W'(0)
+  ));
+  assign close_open = open_valid && (beat_open_new || guard_close || shut_close) && active;
 
   // A bank that closes in this cycle still reads as open, so it is never retaken at once
   assign take_free = (bank_state[0] == BANK_FREE) || (bank_state[1] == BANK_FREE);
@@ -184,7 +195,7 @@ module cm_cov_store
       ABS_SLOT_W'(0)
   )) ? tim_all_ul_epoch_next.cfg : tim_all_ul_epoch_cur.cfg;
 
-  assign beat_push = beat_take && active &&
+  assign beat_push = beat_take && active && !beat_late &&
       ((beat_newer && take_free) || (beat_same && open_valid && !tim_all_realign));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,28 +213,39 @@ module cm_cov_store
       guard_active  <= 1'b0;
       guard_count   <= '0;
       guard_slot    <= '0;
+      shut_valid    <= 1'b0;
+      shut_slot     <= '0;
       cov_ctl_alarm <= '0;
     end else begin
       cov_ctl_alarm <= '0;
 
-      // Absolute slots restart from 0 at the next enable, so the newest occasion is forgotten while disabled
-      if (!ctl_all_enable) newest_valid <= 1'b0;
+      // guard after a slot start
+      // It runs through a soft reset, so that a late beat after the reset still finds its slot closed.
+      if (tim_ws_ul_slot_start) begin
+        guard_active <= 1'b1;
+        guard_count  <= GUARD_W'(CLOSE_GUARD - 1);
+        guard_slot   <= tim_ws_ul_abs_slot;
+      end else if (guard_active) begin
+        if (guard_count == '0) begin
+          guard_active <= 1'b0;
+          shut_valid   <= 1'b1;
+          shut_slot    <= guard_slot;
+        end else begin
+          guard_count <= guard_count - 1'b1;
+        end
+      end
+
+      // Absolute slots restart from 0 at the next enable, so the newest and closed slots are forgotten while
+      // disabled
+      if (!ctl_all_enable) begin
+        newest_valid <= 1'b0;
+        shut_valid   <= 1'b0;
+      end
 
       if (ctl_all_soft_reset) begin
         for (int unsigned b = 0; b < BANKS; b++) bank_state[b] <= BANK_FREE;
-        open_valid   <= 1'b0;
-        guard_active <= 1'b0;
+        open_valid <= 1'b0;
       end else begin
-        // guard after a slot start
-        if (tim_ws_ul_slot_start) begin
-          guard_active <= 1'b1;
-          guard_count  <= GUARD_W'(CLOSE_GUARD - 1);
-          guard_slot   <= tim_ws_ul_abs_slot;
-        end else if (guard_active) begin
-          if (guard_count == '0) guard_active <= 1'b0;
-          else guard_count <= guard_count - 1'b1;
-        end
-
         // close, realign, open
         if (tim_all_realign && open_valid) begin
           bank_state[open_bank] <= BANK_FREE;
