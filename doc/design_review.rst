@@ -19,6 +19,13 @@ cannot happen, because the block has one clock and one reset.
 
 A review of the egress due pointer ran two failing cases as unit tests before the fix. They are S12 and S13.
 
+A later review took the rules that the specification gained for three open cases: the newest slot of the
+covariance store across a soft reset, a drain beat that arrives after the close guard of its occasion, and a DL
+vector offered while a UL vector waits for the drain registers. They are S14 to S16. The review worked cases through
+the specification and the RTL, and found the faults S17 to S20. S17 to S19 were shown on a scratch testbench of
+the covariance store that is not part of the project, and S20 from the specification and the scheduler RTL. None of
+the tests named for S14 to S20 has run yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -282,3 +289,119 @@ A review of the egress due pointer ran two failing cases as unit tests before th
        cycle, a record in the cycle after a new ring, ``RING_RD_PTR`` moved on the decision cycle and one cycle
        before it), ``control_*`` (refusal while busy against the model), ``dl_egress_*`` (``ANT64`` changed while
        one port holds a beat). No test clears ``CTRL.ENABLE`` during a job at the top level.
+   * - S14
+     - UL16, sounding in symbols 12 and 13 of slot n. A soft reset lands in symbol 13 after the first drain beat
+       of slot n has opened its occasion, abandons the occasion and frees its bank. The runs of slot n that drain
+       after the soft reset ends could either be dropped or open a second occasion of slot n from part of its
+       symbols, and the specification did not say which.
+     - low
+     - The store keeps its newest slot through a soft reset. The later beats of slot n are therefore beats of the
+       newest slot with no occasion and are dropped, and slot n gives no job. The first beat of a newer slot opens
+       an occasion as usual. The covariance section (Occasions and Soft reset) says so, and the design already did
+       it. S17 covers a soft reset that comes before the first beat of the slot.
+     - ``sound_soft_reset_newest_ul16``, ``sound_soft_reset_newest_ul64`` and directed cases in ``tb_cov_store``
+       (``covariance_ul16``, ``covariance_ul64``). Not yet run.
+   * - S15
+     - Sounding in symbol 13 of slot n on one subband, whose vector with the last flag is lost, so its run stays
+       open. Slot n + 1 has no sounding. The next UL vector comes more than ``CLOSE_GUARD`` cycles after the start
+       of slot n + 1, ends the run, and its drain beats reach the store after the guard. Slot n never had an
+       occasion, so the first late beat opened one, made slot n the newest slot and gave a job from a stale run.
+     - low
+     - From the expiry of the guard of slot n + 1 every older slot is closed. A drain beat of a closed slot is
+       dropped, whether or not the slot had an occasion, without a count or an alarm, and it never opens an
+       occasion or changes the newest slot. The covariance section (Occasions) gives the rule cycle by cycle. The
+       store holds the closed boundary beside its newest slot, and the guard counts through a soft reset.
+     - ``sound_late_drain_ul16``, ``sound_late_drain_ul64`` and directed cases in ``tb_cov_store``
+       (``covariance_ul16``, ``covariance_ul64``), a beat in the last cycle of the guard and in the cycle after
+       it. Not yet run.
+   * - S16
+     - TRX64. A sounding run shortened by dropped vectors leaves the drain registers busy, so the UL vector that
+       ends the next run is offered but not taken for up to the rest of one 130-beat drain. A DL vector is offered
+       meanwhile. The MAC section said that DL is taken only when no UL vector is offered, but not whether a UL
+       vector that waits counts as offered.
+     - low
+     - The waiting UL vector counts as offered, so no DL vector is taken and the array idles until the drain
+       registers are free. DL keeps its order and loses nothing in the array. A DL vector held so long that the
+       array takes it 115 cycles or more after its take on ``s_dl`` reaches egress late and is dropped with
+       ``dl_egress_drop``. The MAC section (Scheduler) says so, and the design already did it. S20 shows that the
+       wait is not confined to traffic outside the contract.
+     - ``trx_dl_drain_wait`` on TRX64 in the regression and its TRX16 twin in CI. Not yet run.
+   * - S17
+     - UL16, sounding in symbol 13 of slot n only. A soft reset lands early in symbol 13, before the first run of
+       slot n has drained, so the newest slot is still n - 1 or older. After the soft reset the rest of subband 0
+       and subbands 1 to 3 drain with slot n, which is newer, so they open an occasion and slot n gives a job from
+       part of its symbol. The soft reset paragraph of the covariance section says that the rest of an interrupted
+       slot never forms an occasion, while its Occasions rules give the one seen. On the scratch testbench a beat
+       of slot 1 after a soft reset inside slot 1, with slot 0 the newest, opened an occasion.
+     - low
+     - The sentence is limited in the specification (covariance section, Soft reset). A slot none of whose beats
+       had reached the store before the soft reset opens an occasion from the runs that drain after it, and the
+       runs that the soft reset abandoned are missing from it, as dropped vectors would be. Taking the slot of the
+       last UL slot start as the newest slot was not chosen, because it would also drop a sounding symbol that
+       starts wholly after a soft reset early in the slot.
+     - Directed case ``soft_reset_before_guard`` in ``tb_cov_store`` (``covariance_ul16``, ``covariance_ul64``).
+       No top-level test places the soft reset before the first beat.
+   * - S18
+     - UL64, sounding in symbol 13, absolute slot 1,000. ``CTRL.ENABLE`` is cleared in symbol 13 and set again
+       1,000 cycles later without a soft reset, which the specification allows below 2^16 cycles. The store keeps
+       its open occasion of slot 1,000 across the disable and forgets only its newest slot. The MAC array keeps
+       its open run, and the elastic buffer keeps up to 33 sounding vectors of slot 1,000. After the enable that run
+       drains with slot 1,000, while the absolute slot restarts from 0. On the scratch testbench the stale beat
+       closed the old occasion, which was offered to the sequencer with partial data, opened a new occasion of
+       slot 1,000 and made it the newest slot. Every sounding beat of slots 0 to 999 is then older and is dropped
+       without an alarm, for half a second at 30 kHz and for up to 2^15 slots with a larger slot number. The sets
+       from the stale occasions go live at slot 1,000 + ``D`` of the new count.
+     - high
+     - Not fixed in the design. The register section (``CTRL``) now requires a soft reset before the enable
+       that follows a disable which caught UL sounding or DL vectors in flight, and states what happens without
+       it: occasions of the new count can be dropped for up to 2^15 slots and an open occasion can be decomposed
+       with part of its vectors, with no hang and no torn weight set. Making a disable act as a soft reset for
+       the covariance work of the MAC array, the elastic buffer and the store is the better fix and is left open
+       (README, Known issues).
+     - Not covered by a test.
+   * - S19
+     - In the design as first changed for S15 the guard kept counting while the block was disabled, although the
+       covariance section says it stops. A slot start with absolute slot 37 in cycle S, a disable from S + 100 to
+       S + 110, and the first frame pulse after the enable later than S + 2,048. The stale guard expires after the
+       enable and closes every slot before 37, so the beats of slot 0 of the new count that arrive before its own
+       guard expires are dropped and slot 0 gives no occasion, or one from its later runs only. The scratch
+       testbench showed slot 0 dropped.
+     - medium
+     - The store clears its running guards while disabled, as the covariance section states, so nothing of the
+       old count survives the enable.
+     - Directed case ``disable_in_guard`` in ``tb_cov_store`` (``covariance_ul16``, ``covariance_ul64``), which
+       failed on the first change.
+   * - S20
+     - UL64, 97 PRBs on four subbands of 32, 32, 32 and 1 PRBs in a sounding symbol, which passes every ingress
+       check and keeps the upstream contract. Subband 2 ends when the first vector of subband 3 is taken, and its
+       drain holds the drain registers for about 134 cycles. Subband 3 has 12 vectors, so its last vector waits
+       about 90 cycles for them. The next data vectors wait behind it, beyond the 76 cycles of the ``L_UL``
+       budget, so beam beats miss their due cycle under the contract, and a burst of the next symbol can overrun
+       the elastic buffer. In TRX64 the UL backlog is still draining when DL input resumes 128 cycles after the
+       symbol, and DL vectors can be dropped as late under both contracts. The MAC section rests the no-stall
+       claim, the ``L_DL`` budget and S16 on a smallest run of 72 vectors, but no section limits the size of a
+       subband. Only the model and the top-level tests split the PRBs evenly with at least 6 PRBs a subband.
+     - medium
+     - The upstream contract of the ingress section requires at least 6 PRBs (72 vectors) in every subband of a
+       sounding symbol, the split that the model and the tests already use, and the MAC section cites that rule.
+       A smaller subband is outside the contract, where S16 applies.
+     - Every top-level sounding test keeps the rule. No test runs a subband below 6 PRBs.
+   * - S21
+     - In the design as first changed for S15, two cases left a slot open that the covariance section closes. A
+       slot start in the last cycle of the previous guard took the guard register before the expiry could close
+       the older slots. An early frame pulse that starts a slot inside the guard of the previous one restarted the
+       guard, so the slots before the previous one closed ``CLOSE_GUARD`` cycles late. In both, a late beat of a
+       slot with no occasion opened one and gave a job.
+     - medium
+     - Two guards run side by side, one per slot start, and an expiring guard always moves the closed slots,
+       also in a cycle with a slot start.
+     - Directed cases ``start_at_guard_end`` and ``start_inside_guard`` in ``tb_cov_store`` (``covariance_ul16``,
+       ``covariance_ul64``), which failed on the first change.
+   * - S22
+     - The newest slot moved only with a drain beat. After more than 2^15 slots without sounding (about 16 s at
+       30 kHz) every new slot compared as older than the remembered one, so every occasion was dropped for up to
+       another 16 s.
+     - medium
+     - The store forgets its newest slot once that slot is closed. The closed slots keep its late beats out.
+     - ``a_newest_dropped_closed`` and ``a_newest_forward`` in the covariance store's checker, in every test
+       that binds it. No directed case runs a gap of 2^15 slots.

@@ -52,7 +52,8 @@ Occasions
 An occasion is identified by the absolute slot of its drain beats. The store keeps the slot of the newest occasion
 it has seen, and it keeps it through a soft reset. It forgets that slot while the block is disabled, because the
 absolute slot number restarts from 0 at the next enable and a remembered slot would make every occasion up to it
-look old.
+look old. It also forgets it when the slot is closed (below), so that a slot left from more than 2^15 slots ago
+never makes a new slot look old. The closed slots then keep every beat of that slot or older out.
 
 * A beat of a newer slot closes the open occasion, if any, and opens a new one. The occasion takes a free bank
   (A before B) and captures the settings of its slot's epoch (``cm_epoch_cfg_t``), using the next epoch when
@@ -75,9 +76,10 @@ look old.
 In cycles, with the UL slot start pulse of slot ``n + 1`` in cycle ``S``, the open occasion of slot ``n`` or older
 still accumulates a beat taken in cycle ``S + CLOSE_GUARD`` and is closed from the next cycle. A beat of slot
 ``n`` or older taken in cycle ``S + CLOSE_GUARD + 1`` or later is dropped. A beat of an older slot that had no
-occasion and is taken in cycle ``S + CLOSE_GUARD`` opens one, which closes in the next cycle. The guard counts
-through a soft reset and stops only while the block is disabled, when the closed slots are forgotten with the
-newest slot.
+occasion and is taken in cycle ``S + CLOSE_GUARD`` opens one, which closes in the next cycle. Every slot start has
+a guard of its own, so a forced boundary inside the guard of the slot before it (an early frame pulse) delays
+neither close. The guards count through a soft reset. While the block is disabled they stop, and the closed
+slots are forgotten with the newest slot.
 
 Only vectors that pass the ingress checks and reach the MAC array in a sounding symbol are accumulated, so a
 dropped vector adds nothing to its occasion. A slot whose sounding vectors are all dropped (for example, vectors
@@ -126,8 +128,9 @@ and every closed or running occasion (both banks become free), and stops an aver
 AVG keeps its contents and valid flags except as stated above. The store keeps the newest slot and the closed
 slots. A beat of the slot whose occasion the soft reset abandoned, or of an older slot, is therefore dropped
 after the soft reset ends, and that slot gives no job. The first beat of a newer slot opens an occasion as
-usual, so the rest of an interrupted sounding slot never forms an occasion of its own from part of its
-symbols. While ``ctl_all_enable`` is low the store
+usual. A slot none of whose beats had reached the store before the soft reset is such a newer slot, so its runs
+that drain after the soft reset open an occasion. The runs that the soft reset abandoned in the elastic buffer and
+the MAC array are missing from that occasion, as dropped vectors would be. While ``ctl_all_enable`` is low the store
 takes drain beats and discards them in the same way. ``cov_ctl_quiet`` is asserted from the cycle after
 the soft reset is seen until it ends.
 

@@ -118,6 +118,8 @@ due cycle.
   PRBs a symbol of 3,276 vectors at one vector every 4 cycles uses 13,104 cycles.
 * Skew: every beat of a vector is taken within ``W = 4`` cycles of that vector's port 0 beat, before or after it.
 * Order: on every port the beats follow subcarrier order, and all ports carry the same sequence of tags.
+* Subband size: in a UL sounding symbol every subband that carries vectors carries at least 6 PRBs (72 vectors),
+  so that each covariance run outlasts the drain of the run before it (MAC array section, Covariance).
 
 Deskew and vector assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -321,7 +321,7 @@ are zero. ``mac_cov_drain_last`` marks the final beat. Subband and slot are thos
 
 A run needs the drain registers to be free. A vector that would end a run (by its last flag, or by closing the
 previous run) is therefore not taken while an earlier run is still draining or waiting for its copy. The shortest
-run of the specification's smallest allocation (72 vectors, 288 cycles) outlasts a drain (130 beats), so the stall
+run that the subband size rule of the ingress upstream contract allows (72 vectors, 288 cycles) outlasts a drain (130 beats), so the stall
 only happens for a run shortened by dropped vectors or a held ``cov_mac_drain_ready``. It delays vectors and never
 loses one.
 

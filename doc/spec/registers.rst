@@ -140,6 +140,15 @@ Register map
      - 0
      - writing 1 starts a soft reset, reads 1 until it has completed, writing 0 has no effect
 
+While ``ENABLE`` is clear the datapath keeps the vectors and the covariance run that it holds, and the absolute
+slot number restarts from 0 at the next enable. Software must therefore soft reset the block before it sets
+``ENABLE`` again after a disable that caught UL sounding vectors or DL vectors in flight, and after every
+disable of ``2^16`` cycles or more (egress section, Due pointer). Without the soft reset a covariance run that
+the disable caught drains after the enable with a slot number of the old count. The covariance store can then
+open an occasion for that number and drop the sounding of every slot of the new count up to it, at most 2^15
+slots (covariance section, Occasions), and an occasion that was open at the disable can be closed and decomposed
+with only the vectors it holds. Nothing hangs, and every weight set that goes live comes from one occasion.
+
 ``STATIC0`` and ``STATIC1`` hold ``cm_static_cfg_t`` and the tolerance window. ``dl_advance`` is stored in every
 build and used only by TRX64. ``ant64`` is ignored by UL16.
 

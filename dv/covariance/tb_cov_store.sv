@@ -11,6 +11,7 @@ module tb_cov_store;
   localparam int unsigned ENTRIES = N_ANT * (N_ANT + 1) / 2;
   localparam int unsigned WORDS = (ENTRIES + LANES - 1) / LANES;
   localparam int unsigned RING = 8;  // model slots, indexed by absolute slot modulo RING
+  localparam int ANY = -1;  // beat intent left to the rule model
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -124,10 +125,259 @@ module tb_cov_store;
   end
 
   // ---------------------------------------------------------------------------
+  // OCCASION RULES
+  // ---------------------------------------------------------------------------
+  typedef enum {
+    MODEL_FREE,
+    MODEL_OPEN,
+    MODEL_CLOSED,
+    MODEL_BUSY
+  } model_bank_e;
+
+  localparam int unsigned OFFER_LATENCY = 8;  // cycles for the last beats of a closed bank to be written
+
+  model_bank_e model_bank          [2];
+  int unsigned model_bank_slot     [2];
+  int          model_closed_order  [$];
+  longint      model_closed_at;
+  bit          model_open_valid;
+  bit          model_open_bank;
+  bit          model_newest_valid;
+  int unsigned model_newest;
+  bit          model_shut_valid;
+  int unsigned model_shut;
+  longint      model_guard_end     [$];
+  int unsigned model_guard_slot    [$];
+  bit          model_release_pending;
+  longint      model_release_at;
+  bit          model_release_bank;
+  int          model_no_bank;
+  int          model_late_drops;
+  bit          model_last_accept;
+  longint      model_last_take_cycle;
+  longint      model_cycle;
+  longint      last_start_cycle;
+  bit          offer_reported;
+
+  // Slots compare modulo 2^16
+  function automatic bit slot_before(int unsigned a, int unsigned b);
+    return $signed(16'(a - b)) < 0;
+  endfunction
+
+  function automatic void model_reset();
+    for (int b = 0; b < 2; b++) model_bank[b] = MODEL_FREE;
+    model_closed_order.delete();
+    model_open_valid = 1'b0;
+    model_newest_valid = 1'b0;
+    model_shut_valid = 1'b0;
+    model_guard_end.delete();
+    model_guard_slot.delete();
+    model_release_pending = 1'b0;
+    model_no_bank = 0;
+    model_late_drops = 0;
+    model_last_accept = 1'b0;
+    model_last_take_cycle = -1;
+    model_cycle = 0;
+  endfunction
+
+  function automatic void model_close(int bank);
+    model_bank[bank] = MODEL_CLOSED;
+    if (model_closed_order.size() == 0) model_closed_at = model_cycle;
+    model_closed_order.push_back(bank);
+  endfunction
+
+  function automatic void model_accumulate(int unsigned slot);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned e;
+      longint re;
+      longint im;
+      e  = 32'(mac_cov_drain_entry_base) + lane;
+      re = longint'($signed(mac_cov_drain_entry[lane][MAC_ACC_W-1:0]));
+      im = longint'($signed(mac_cov_drain_entry[lane][LANE_W-1:MAC_ACC_W]));
+      if (e < ENTRIES) begin
+        acc_model[slot%RING][mac_cov_drain_subband][e][0] += re;
+        if (!diagonal[e]) acc_model[slot%RING][mac_cov_drain_subband][e][1] += im;
+      end
+    end
+  endfunction
+
+  // Ports against the rules, then the rules for this cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit          active;
+      bit          take;
+      bit          close_now;
+      bit          open_new;
+      bit          free_now;
+      int          free_bank;
+      int unsigned slot;
+      model_cycle++;
+
+      // offers, each wrong offer reported once
+      if (cov_seq_occ_valid) begin
+        if (offer_reported) begin
+        end else if (model_closed_order.size() == 0) begin
+          offer_reported = 1'b1;
+          $error("cycle %0d: occasion of slot %0d offered, no occasion closed", model_cycle, cov_seq_occ_abs_slot);
+          errors++;
+        end else if (cov_seq_occ_bank != model_closed_order[0][0] ||
+                     cov_seq_occ_abs_slot != ABS_SLOT_W'(model_bank_slot[model_closed_order[0]])) begin
+          offer_reported = 1'b1;
+          $error("cycle %0d: offered bank %0d slot %0d, expected bank %0d slot %0d", model_cycle, cov_seq_occ_bank,
+                 cov_seq_occ_abs_slot, model_closed_order[0], model_bank_slot[model_closed_order[0]]);
+          errors++;
+        end
+      end else if (model_closed_order.size() != 0 && !ctl_all_soft_reset &&
+                   model_cycle > model_closed_at + OFFER_LATENCY) begin
+        $error("cycle %0d: slot %0d closed in cycle %0d and not offered", model_cycle,
+               model_bank_slot[model_closed_order[0]], model_closed_at);
+        errors++;
+        model_closed_at = model_cycle;
+      end
+
+      if (!cov_seq_occ_valid || seq_cov_occ_take) offer_reported = 1'b0;
+
+      active = ctl_all_enable && !ctl_all_soft_reset;
+      take   = mac_cov_drain_valid && cov_mac_drain_ready;
+      slot   = 32'(mac_cov_drain_abs_slot);
+      if (take) begin
+        model_last_take_cycle = model_cycle;
+        model_last_accept     = 1'b0;
+      end
+
+      // A bank that closes or is abandoned in this cycle is not free until the next
+      free_now  = (model_bank[0] == MODEL_FREE) || (model_bank[1] == MODEL_FREE);
+      free_bank = (model_bank[0] == MODEL_FREE) ? 0 : 1;
+
+      if (ctl_all_soft_reset) begin
+        for (int b = 0; b < 2; b++) model_bank[b] = MODEL_FREE;
+        model_closed_order.delete();
+        model_open_valid      = 1'b0;
+        model_release_pending = 1'b0;
+      end else begin
+        // sequencer
+        if (seq_cov_occ_take && model_closed_order.size() != 0) begin
+          model_bank[model_closed_order[0]] = MODEL_BUSY;
+          void'(model_closed_order.pop_front());
+          if (model_closed_order.size() != 0) model_closed_at = model_cycle;
+        end
+        if (seq_cov_avg_start && seq_cov_avg_release) begin
+          model_release_pending = 1'b1;
+          model_release_at      = model_cycle + WORDS;
+          model_release_bank    = seq_cov_avg_bank;
+        end else if (model_release_pending && model_cycle == model_release_at) begin
+          model_bank[model_release_bank] = MODEL_FREE;
+          model_release_pending = 1'b0;
+        end
+
+        // closes by the guard, the closed slots and the realignment
+        close_now = 1'b0;
+        open_new  = 1'b0;
+        if (ctl_all_enable && model_open_valid) begin
+          for (int g = 0; g < model_guard_end.size(); g++) begin
+            if (model_guard_end[g] == model_cycle &&
+                slot_before(model_bank_slot[model_open_bank], model_guard_slot[g])) begin
+              close_now = 1'b1;
+            end
+          end
+          if (model_shut_valid && slot_before(model_bank_slot[model_open_bank], model_shut)) close_now = 1'b1;
+        end
+
+        // the beat
+        if (take && active) begin
+          if (model_shut_valid && slot_before(slot, model_shut)) begin
+            model_late_drops++;
+          end else if (!model_newest_valid || slot_before(model_newest, slot)) begin
+            if (model_open_valid) close_now = 1'b1;
+            model_newest_valid = 1'b1;
+            model_newest = slot;
+            if (free_now) begin
+              model_last_accept = 1'b1;
+              open_new = 1'b1;
+              clear_slot(slot);
+              model_accumulate(slot);
+            end else begin
+              model_no_bank++;
+            end
+          end else if (slot == model_newest && model_open_valid && !tim_all_realign) begin
+            model_last_accept = 1'b1;
+            model_accumulate(slot);
+          end
+        end
+
+        if (model_open_valid && tim_all_realign) begin
+          model_bank[model_open_bank] = MODEL_FREE;
+          model_open_valid = 1'b0;
+        end else if (model_open_valid && close_now) begin
+          model_close(model_open_bank);
+          model_open_valid = 1'b0;
+        end
+        if (open_new) begin
+          model_bank[free_bank] = MODEL_OPEN;
+          model_bank_slot[free_bank] = slot;
+          model_open_valid = 1'b1;
+          model_open_bank = free_bank;
+        end
+      end
+
+      // guards and closed slots
+      for (int g = model_guard_end.size() - 1; g >= 0; g--) begin
+        if (model_guard_end[g] == model_cycle) begin
+          model_shut_valid = 1'b1;
+          model_shut = model_guard_slot[g];
+          model_guard_end.delete(g);
+          model_guard_slot.delete(g);
+        end
+      end
+      if (tim_ws_ul_slot_start) begin
+        model_guard_end.push_back(model_cycle + GUARD);
+        model_guard_slot.push_back(32'(tim_ws_ul_abs_slot));
+      end
+      if (!ctl_all_enable) begin
+        model_newest_valid = 1'b0;
+        model_shut_valid = 1'b0;
+        model_guard_end.delete();
+        model_guard_slot.delete();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DRAIN DRIVER (inputs change on the falling edge)
   // ---------------------------------------------------------------------------
+  task automatic drive_beat(int unsigned slot, int unsigned subband, int unsigned word);
+    mac_cov_drain_valid      = 1'b1;
+    mac_cov_drain_subband    = SUBBAND_W'(subband);
+    mac_cov_drain_abs_slot   = ABS_SLOT_W'(slot);
+    mac_cov_drain_entry_base = 12'(word * LANES);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned e;
+      longint re;
+      longint im;
+      e  = word * LANES + lane;
+      re = 0;
+      im = 0;
+      if (e < ENTRIES) begin
+        re = random_value(diagonal[e]);
+        im = random_value(1'b0);  // also on the diagonal, where the store must drop it
+      end
+      mac_cov_drain_entry[lane] = {im[MAC_ACC_W-1:0], re[MAC_ACC_W-1:0]};
+    end
+  endtask
+
+  // The case states whether it expects the beat taken, and the rule model must agree
+  task automatic check_intent(int expect_taken, int unsigned slot);
+    if (expect_taken != ANY && int'(model_last_accept) != expect_taken) begin
+      $error("slot %0d beat in cycle %0d: model %0s it, case expects it %0s", slot, model_last_take_cycle,
+             model_last_accept ? "accepts" : "drops", expect_taken ? "accepted" : "dropped");
+      errors++;
+    end
+  endtask
+
   // Scrambled order sends the even words first, so beats of one parity meet back to back
-  task automatic send_run(int unsigned slot, int unsigned subband, bit expect_taken, bit gaps, bit scrambled = 1'b0);
+  task automatic send_run(int unsigned slot, int unsigned subband, int expect_taken, bit gaps, bit scrambled = 1'b0);
     for (int unsigned index = 0; index < WORDS; index++) begin
       bit taken;
       int unsigned word;
@@ -136,41 +386,76 @@ module tb_cov_store;
       if (gaps && ($urandom % 5 == 0)) begin
         repeat (1 + $urandom % 2) @(negedge clk);
       end
-      mac_cov_drain_valid      = 1'b1;
-      mac_cov_drain_subband    = SUBBAND_W'(subband);
-      mac_cov_drain_abs_slot   = ABS_SLOT_W'(slot);
-      mac_cov_drain_entry_base = 12'(word * LANES);
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        int unsigned e;
-        longint re;
-        longint im;
-        e  = word * LANES + lane;
-        re = 0;
-        im = 0;
-        if (e < ENTRIES) begin
-          re = random_value(diagonal[e]);
-          im = random_value(1'b0);  // also on the diagonal, where the store must drop it
-        end
-        mac_cov_drain_entry[lane] = {im[MAC_ACC_W-1:0], re[MAC_ACC_W-1:0]};
-        if (e < ENTRIES && expect_taken) begin
-          acc_model[slot%RING][subband][e][0] += re;
-          if (!diagonal[e]) acc_model[slot%RING][subband][e][1] += im;
-        end
-      end
+      drive_beat(slot, subband, word);
       taken = 1'b0;
       while (!taken) begin
         taken = cov_mac_drain_ready;
         @(negedge clk);
       end
       mac_cov_drain_valid = 1'b0;
+      check_intent(expect_taken, slot);
     end
   endtask
 
-  task automatic slot_start(int unsigned slot);
+  // One beat taken exactly in the given model cycle
+  task automatic send_beat_at(longint when, int unsigned slot, int unsigned subband, int unsigned word,
+                              bit expect_taken);
+    if (model_cycle >= when) begin
+      $error("beat for cycle %0d requested in cycle %0d", when, model_cycle);
+      errors++;
+      return;
+    end
+    while (model_cycle < when - 1) @(negedge clk);
+    drive_beat(slot, subband, word);
+    @(negedge clk);
+    mac_cov_drain_valid = 1'b0;
+    if (model_last_take_cycle != when) begin
+      $error("beat of slot %0d not taken in cycle %0d", slot, when);
+      errors++;
+    end
+    check_intent(expect_taken, slot);
+  endtask
+
+  task automatic slot_start(int unsigned slot, bit realign = 1'b0);
     tim_ws_ul_slot_start = 1'b1;
     tim_ws_ul_abs_slot   = ABS_SLOT_W'(slot);
+    tim_all_realign      = realign;
     @(negedge clk);
     tim_ws_ul_slot_start = 1'b0;
+    tim_all_realign      = 1'b0;
+    last_start_cycle     = model_cycle;
+  endtask
+
+  task automatic soft_reset_for(int unsigned cycles);
+    ctl_all_soft_reset = 1'b1;
+    repeat (cycles) @(negedge clk);
+    ctl_all_soft_reset = 1'b0;
+  endtask
+
+  task automatic wait_cycle(longint when);
+    while (model_cycle < when - 1) @(negedge clk);
+  endtask
+
+  // The drain queue empties first, so the beat is taken in the cycle of the pulse
+  task automatic beat_with_realign(int unsigned slot, int unsigned subband, int unsigned word, int expect_taken);
+    repeat (4) @(negedge clk);
+    tim_all_realign = 1'b1;
+    drive_beat(slot, subband, word);
+    @(negedge clk);
+    tim_all_realign     = 1'b0;
+    mac_cov_drain_valid = 1'b0;
+    if (model_last_take_cycle != model_cycle) begin
+      $error("beat of slot %0d not taken with the realignment", slot);
+      errors++;
+    end
+    check_intent(expect_taken, slot);
+  endtask
+
+  task automatic check_no_bank(int expected);
+    if (no_bank_alarms != expected || model_no_bank != expected) begin
+      $error("no_bank alarms %0d, model %0d, expected %0d", no_bank_alarms, model_no_bank, expected);
+      errors++;
+    end
   endtask
 
   task automatic wait_guard();
@@ -313,7 +598,7 @@ module tb_cov_store;
     end
   endtask
 
-  task automatic sounding(int unsigned slot, int unsigned symbols, int unsigned subbands, bit expect_taken);
+  task automatic sounding(int unsigned slot, int unsigned symbols, int unsigned subbands, int expect_taken);
     for (int unsigned symbol = 0; symbol < symbols; symbol++) begin
       for (int unsigned s = 0; s < subbands; s++) send_run(slot, s, expect_taken, 1'b1);
     end
@@ -462,7 +747,7 @@ module tb_cov_store;
     $display("case realign");
     clear_slot(110);
     clear_slot(111);
-    sounding(110, 1, 1, 1'b0);
+    sounding(110, 1, 1, 1'b1);
     tim_all_realign = 1'b1;
     @(negedge clk);
     tim_all_realign = 1'b0;
@@ -500,7 +785,7 @@ module tb_cov_store;
     clear_slot(118);
     clear_slot(119);
     fork
-      sounding(118, 2, 2, 1'b0);
+      sounding(118, 2, 2, ANY);
       begin
         repeat (WORDS + 3) @(negedge clk);
         ctl_all_soft_reset = 1'b1;
@@ -513,7 +798,142 @@ module tb_cov_store;
     wait_guard_checked();
     run_jobs(119, 3, 2);
 
+    // A beat in the last cycle of the guard joins the closed occasion, later beats of its slot are dropped
+    $display("case late_beat_closed");
+    slot_start(121);
+    sounding(121, 1, 2, 1'b1);
+    slot_start(122);
+    send_beat_at(last_start_cycle + GUARD, 121, 0, 1, 1'b1);
+    send_beat_at(last_start_cycle + GUARD + 1, 121, 0, 2, 1'b0);
+    send_run(121, 1, 1'b0, 1'b0);
+    run_jobs(121, 3, 2);
+
+    // Late beats of a slot that never had an occasion, with both banks closed, open nothing and raise nothing
+    $display("case late_beat_no_occasion");
+    slot_start(123);
+    sounding(123, 1, 2, 1'b1);
+    slot_start(124);
+    sounding(124, 1, 2, 1'b1);
+    slot_start(125);
+    wait_guard();
+    slot_start(126);
+    wait_cycle(last_start_cycle + GUARD + 1);
+    send_run(125, 0, 1'b0, 1'b0);
+    send_run(124, 1, 1'b0, 1'b0);
+    check_no_bank(1);
+    run_jobs(123, 3, 2);
+    run_jobs(124, 3, 2);
+
+    // A beat of an older slot in the last cycle of the guard opens an occasion that closes in the next cycle
+    $display("case opened_in_last_cycle");
+    slot_start(127);
+    send_beat_at(last_start_cycle + GUARD, 126, 0, 0, 1'b1);
+    send_beat_at(last_start_cycle + GUARD + 1, 126, 0, 1, 1'b0);
+    run_jobs(126, 3, 2);
+
+    // The soft reset keeps the newest slot, so the rest of the interrupted slot is dropped before and after the guard
+    $display("case soft_reset_before_guard");
+    sounding(127, 1, 1, 1'b1);
+    soft_reset_for(3);
+    send_run(127, 1, 1'b0, 1'b0);
+    slot_start(128);
+    send_beat_at(last_start_cycle + GUARD + 1, 127, 0, 3, 1'b0);
+    repeat (OFFER_LATENCY + 2) @(negedge clk);
+
+    // The guard counts through a soft reset, then a newer slot opens as usual
+    $display("case soft_reset_in_guard");
+    slot_start(129);
+    wait_cycle(last_start_cycle + 5);
+    soft_reset_for(4);
+    send_beat_at(last_start_cycle + GUARD + 1, 128, 0, 0, 1'b0);
+    sounding(129, 1, 2, 1'b1);
+    slot_start(130);
+    wait_guard_checked();
+    run_jobs(129, 3, 2);
+
+    // A disable inside the guard forgets it with the closed slots, and slot numbers restart from 0
+    $display("case disable_in_guard");
+    sounding(130, 1, 2, 1'b1);
+    slot_start(131);
+    wait_guard_checked();
+    run_jobs(130, 3, 2);
+    slot_start(132);
+    wait_cycle(last_start_cycle + 5);
+    ctl_all_enable = 1'b0;
+    repeat (4) @(negedge clk);
+    ctl_all_enable = 1'b1;
+    wait_cycle(last_start_cycle + GUARD + 4);
+    slot_start(0);
+    send_run(0, 0, 1'b1, 1'b0);
+    wait_cycle(last_start_cycle + GUARD + 2);
+    send_run(0, 1, 1'b1, 1'b0);
+    slot_start(1);
+    wait_guard_checked();
+    run_jobs(0, 2, 4);
+    sounding(1, 1, 1, 1'b1);
+    slot_start(2);
+    send_beat_at(last_start_cycle + GUARD + 1, 1, 0, 5, 1'b0);
+    wait_guard();
+    run_jobs(1, 2, 4);
+
+    // A slot start in the cycle where the previous guard ends still closes the slots before it
+    $display("case start_at_guard_end");
+    slot_start(3);
+    wait_cycle(last_start_cycle + GUARD);
+    slot_start(4);
+    send_beat_at(last_start_cycle + 1, 2, 0, 0, 1'b0);
+    send_beat_at(last_start_cycle + 2, 3, 0, 0, 1'b1);
+    wait_guard();
+    run_jobs(3, 2, 4);
+
+    // An early frame pulse starts a slot inside the guard, and both guards close on time
+    $display("case start_inside_guard");
+    slot_start(5);
+    wait_guard();
+    slot_start(6);
+    wait_cycle(last_start_cycle + 10);
+    slot_start(7, 1'b1);
+    send_beat_at(last_start_cycle - 10 + GUARD + 1, 5, 0, 0, 1'b0);
+    send_beat_at(last_start_cycle - 10 + GUARD + 2, 6, 0, 0, 1'b1);
+    send_beat_at(last_start_cycle + GUARD + 1, 6, 0, 1, 1'b0);
+    wait_guard();
+    run_jobs(6, 2, 4);
+
+    // Beats in the cycle of a realignment: the abandoned slot drops, a newer slot opens in the other bank
+    $display("case beat_with_realign");
+    sounding(7, 1, 1, 1'b1);
+    beat_with_realign(7, 1, 0, 1'b0);
+    sounding(8, 1, 1, 1'b1);
+    beat_with_realign(9, 1, WORDS - 1, 1'b1);
+    sounding(9, 1, 2, 1'b1);
+    send_run(8, 0, 1'b0, 1'b0);
+    slot_start(10);
+    wait_guard_checked();
+    run_jobs(9, 2, 4);
+
+    // The closed slots compare modulo 2^16 across the wrap of the absolute slot
+    $display("case slot_wrap");
+    ctl_all_enable = 1'b0;
+    repeat (2) @(negedge clk);
+    ctl_all_enable = 1'b1;
+    @(negedge clk);
+    slot_start(16'hffff);
+    sounding(16'hffff, 1, 2, 1'b1);
+    slot_start(0);
+    send_beat_at(last_start_cycle + GUARD, 16'hffff, 1, 3, 1'b1);
+    send_beat_at(last_start_cycle + GUARD + 1, 16'hffff, 1, 4, 1'b0);
+    sounding(0, 1, 1, 1'b1);
+    run_jobs(16'hffff, 2, 4);
+    slot_start(1);
+    wait_guard_checked();
+    run_jobs(0, 2, 4);
+    if (model_late_drops == 0) begin
+      $error("no late beat was dropped");
+      errors++;
+    end
+
     repeat (10) @(negedge clk);
+    check_no_bank(1);
     if (no_bank_alarms != 1) begin
       $error("no_bank alarms %0d at the end, expected 1", no_bank_alarms);
       errors++;

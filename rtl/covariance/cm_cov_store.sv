@@ -67,6 +67,7 @@ module cm_cov_store
   localparam int unsigned WORD_IDX_W = 8;
   localparam int unsigned GUARD_W = $clog2(CLOSE_GUARD + 1);
   localparam int unsigned BANKS = 2;
+  localparam int unsigned GUARDS = 2;
   localparam int unsigned KIND_AVG = 2;
 
   // One bit per entry, set on the diagonal
@@ -142,9 +143,12 @@ module cm_cov_store
   logic                           newest_valid;
   logic          [ABS_SLOT_W-1:0] newest_slot;
   logic                           closed_first;
-  logic                           guard_active;
-  logic          [   GUARD_W-1:0] guard_count;
-  logic          [ABS_SLOT_W-1:0] guard_slot;
+  logic          [    GUARDS-1:0] guard_active;
+  logic          [   GUARD_W-1:0] guard_count       [GUARDS];
+  logic          [ABS_SLOT_W-1:0] guard_slot        [GUARDS];
+  logic          [    GUARDS-1:0] guard_expire;
+  logic          [    GUARDS-1:0] guard_older;
+  logic                           guard_pick;  // entry taken by the next slot start
   logic                           shut_valid;  // every slot before shut_slot is closed
   logic          [ABS_SLOT_W-1:0] shut_slot;
 
@@ -172,11 +176,16 @@ module cm_cov_store
   assign beat_same = newest_valid && (mac_cov_drain_abs_slot == newest_slot);
   assign beat_late = shut_valid && ($signed(mac_cov_drain_abs_slot - shut_slot) < $signed(ABS_SLOT_W'(0)));
   assign beat_open_new = beat_take && active && beat_newer && !beat_late;
-  assign guard_close = guard_active && (guard_count == '0) && open_valid && ($signed(
-      bank_slot[open_bank] - guard_slot
-  ) < $signed(
-      ABS_SLOT_W'(0)
-  ));
+  // An early frame pulse can start a slot inside the guard of the previous one, so two guards run side by side
+  always_comb begin
+    for (int unsigned g = 0; g < GUARDS; g++) begin
+      guard_expire[g] = guard_active[g] && (guard_count[g] == '0);
+      guard_older[g]  = $signed(bank_slot[open_bank] - guard_slot[g]) < $signed(ABS_SLOT_W'(0));
+    end
+    guard_pick = guard_active[0] && !guard_expire[0];
+  end
+
+  assign guard_close = open_valid && |(guard_expire & guard_older);
   // An occasion opened by a beat in the last cycle of its guard closes in the next cycle
   assign shut_close = shut_valid && open_valid && ($signed(
       bank_slot[open_bank] - shut_slot
@@ -210,36 +219,42 @@ module cm_cov_store
       newest_valid  <= 1'b0;
       newest_slot   <= '0;
       closed_first  <= 1'b0;
-      guard_active  <= 1'b0;
-      guard_count   <= '0;
-      guard_slot    <= '0;
+      guard_active  <= '0;
+      for (int unsigned g = 0; g < GUARDS; g++) begin
+        guard_count[g] <= '0;
+        guard_slot[g]  <= '0;
+      end
       shut_valid    <= 1'b0;
       shut_slot     <= '0;
       cov_ctl_alarm <= '0;
     end else begin
       cov_ctl_alarm <= '0;
 
-      // guard after a slot start
-      // It runs through a soft reset, so that a late beat after the reset still finds its slot closed.
-      if (tim_ws_ul_slot_start) begin
-        guard_active <= 1'b1;
-        guard_count  <= GUARD_W'(CLOSE_GUARD - 1);
-        guard_slot   <= tim_ws_ul_abs_slot;
-      end else if (guard_active) begin
-        if (guard_count == '0) begin
-          guard_active <= 1'b0;
-          shut_valid   <= 1'b1;
-          shut_slot    <= guard_slot;
-        end else begin
-          guard_count <= guard_count - 1'b1;
+      // guards after slot starts
+      // They run through a soft reset, so that a late beat after the reset still finds its slot closed.
+      for (int unsigned g = 0; g < GUARDS; g++) begin
+        if (guard_expire[g]) begin
+          guard_active[g] <= 1'b0;
+          shut_valid      <= 1'b1;
+          shut_slot       <= guard_slot[g];
+          // A closed newest slot is forgotten, so that one from 2^15 slots ago never makes new slots look old
+          if ($signed(newest_slot - guard_slot[g]) < $signed(ABS_SLOT_W'(0))) newest_valid <= 1'b0;
+        end else if (guard_active[g]) begin
+          guard_count[g] <= guard_count[g] - 1'b1;
         end
       end
+      if (tim_ws_ul_slot_start) begin
+        guard_active[guard_pick] <= 1'b1;
+        guard_count[guard_pick]  <= GUARD_W'(CLOSE_GUARD - 1);
+        guard_slot[guard_pick]   <= tim_ws_ul_abs_slot;
+      end
 
-      // Absolute slots restart from 0 at the next enable, so the newest and closed slots are forgotten while
-      // disabled
+      // Absolute slots restart from 0 at the next enable, so the newest and closed slots and the running guards
+      // are forgotten while disabled
       if (!ctl_all_enable) begin
         newest_valid <= 1'b0;
         shut_valid   <= 1'b0;
+        guard_active <= '0;
       end
 
       if (ctl_all_soft_reset) begin

@@ -2,7 +2,8 @@
 module cm_cov_store_chk
   import cm_pkg::*;
 #(
-    parameter int unsigned WORDS = 130
+    parameter int unsigned WORDS       = 130,
+    parameter int unsigned CLOSE_GUARD = 2048
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -26,8 +27,61 @@ module cm_cov_store_chk
     input logic        cov_seq_avg_done,
     input logic [ 1:0] bank_busy,               // taken by the sequencer
     input logic [ 1:0] bank_accumulating,       // open, or closed and not yet taken
-    input logic        no_bank_alarm
+    input logic        no_bank_alarm,
+
+    // occasions and closed slots
+    input logic                  ctl_all_enable,
+    input logic                  active,
+    input logic                  tim_ws_ul_slot_start,
+    input logic [ABS_SLOT_W-1:0] tim_ws_ul_abs_slot,
+    input logic [ABS_SLOT_W-1:0] mac_cov_drain_abs_slot,
+    input logic                  beat_take,
+    input logic                  beat_push,
+    input logic                  beat_late,
+    input logic                  newest_valid,
+    input logic [ABS_SLOT_W-1:0] newest_slot,
+    input logic                  open_valid,
+    input logic [ABS_SLOT_W-1:0] open_slot
 );
+
+  localparam int unsigned WATCH_W = $clog2(CLOSE_GUARD + 2);
+
+  function automatic logic slot_before(logic [ABS_SLOT_W-1:0] a, logic [ABS_SLOT_W-1:0] b);
+    return $signed(a - b) < $signed(ABS_SLOT_W'(0));
+  endfunction
+
+  // Own count of the guard after the latest slot start, restarted by the next one
+  logic                  watch_active;
+  logic [   WATCH_W-1:0] watch_count;
+  logic [ABS_SLOT_W-1:0] watch_slot;
+  logic                  closed_valid;
+  logic [ABS_SLOT_W-1:0] closed_slot;  // every slot before it is closed
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_active <= 1'b0;
+      watch_count  <= '0;
+      watch_slot   <= '0;
+      closed_valid <= 1'b0;
+      closed_slot  <= '0;
+    end else if (!ctl_all_enable) begin
+      watch_active <= 1'b0;
+      closed_valid <= 1'b0;
+    end else begin
+      if (watch_active && watch_count == WATCH_W'(2)) begin
+        closed_valid <= 1'b1;
+        closed_slot  <= watch_slot;
+      end
+      if (tim_ws_ul_slot_start) begin
+        watch_active <= 1'b1;
+        watch_count  <= WATCH_W'(CLOSE_GUARD + 1);
+        watch_slot   <= tim_ws_ul_abs_slot;
+      end else if (watch_active) begin
+        if (watch_count == '0) watch_active <= 1'b0;
+        else watch_count <= watch_count - 1'b1;
+      end
+    end
+  end
 
   // Parity of the drain words at issue and write-back, taken from the tags
   logic [7:0] drain_issue_word;
@@ -115,15 +169,43 @@ module cm_cov_store_chk
   a_done_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) cov_seq_avg_done |-> !pass_issue);
 
+  // CLOSED SLOTS
+  a_closed_slot_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_take && closed_valid && slot_before(mac_cov_drain_abs_slot, closed_slot) |-> !beat_push);
+
+  a_late_beat_no_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_late |=> !no_bank_alarm);
+
+  a_open_closed_after_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watch_active && watch_count == '0 |-> !(open_valid && slot_before(open_slot, watch_slot)));
+
+  a_newest_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_all_enable && $past(ctl_all_enable) && $past(newest_valid) && newest_valid
+      |-> !slot_before(newest_slot, $past(newest_slot)));
+
+  // The newest slot is forgotten while enabled only once it is closed
+  a_newest_dropped_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_all_enable && $past(ctl_all_enable) && $past(newest_valid) && !newest_valid
+      |-> closed_valid && slot_before($past(newest_slot), closed_slot));
+
+  c_late_beat_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take && active && beat_late);
+
   c_drain_stall :
   cover property (@(posedge clk) disable iff (!rst_n) mac_cov_drain_valid && !cov_mac_drain_ready);
 
 endmodule
 
 bind cm_cov_store cm_cov_store_chk #(
-    .WORDS(WORDS)
+    .WORDS      (WORDS),
+    .CLOSE_GUARD(CLOSE_GUARD)
 ) u_cm_cov_store_chk (
     .*,
+    .open_slot(bank_slot[open_bank]),
     .bank_busy({bank_state[1] == BANK_BUSY, bank_state[0] == BANK_BUSY}),
     .bank_accumulating({
       bank_state[1] == BANK_OPEN || bank_state[1] == BANK_CLOSED,
