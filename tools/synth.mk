@@ -1,6 +1,6 @@
 SYN_DIR := $(BUILD)/synth
 PNR_DIR := $(abspath $(SYN_DIR)/pnr)
-EQ_DIR := $(abspath $(SYN_DIR)/eqcheck)
+EQ_DIR := $(abspath $(SYN_DIR)/equivalence)
 GATE_DIR := $(SYN_DIR)/gate
 SYN_THREADS ?= 2
 PNR_CORES ?= 3
@@ -43,7 +43,7 @@ UNIT_TAKES_cm_subspace_sel := N_ANT N_BEAM
 UNIT_TAKES_cm_weight_store := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_dl_ingress := N_BEAM
 UNIT_TAKES_cm_dl_egress := N_ANT
-UNIT_TAKES_cm_mac_array := N_ANT N_BEAM
+UNIT_TAKES_cm_mac_array := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_jacobi_array := N_ANT
 UNIT_TAKES_cm_eigvec_array := N_ANT
 UNIT_TAKES_cm_mac_cell := N_ANT
@@ -69,13 +69,15 @@ UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
 # $(1) unit, $(2) build
 UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =, ,$(param))),$(UNIT_TAKES_$(1))),$(param))) \
   $(call UNIT_FIXED_$(1),$(2))
-# Black boxes apply to the UL64 runs only; the UL16 units for layout are synthesized whole.
+# Black boxes apply to the UL64 runs only; the UL16 and TRX16 units for layout are synthesized whole.
 UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(if $(filter ul64,$(2)),$(UNIT_BOXES_$(1)))
 
-.PHONY: synth synth-report synth-ul16 synth-ul64 synth-trx64 synth-ul16-units pnr pnr-report eqcheck gate-reset gate-test
+.PHONY: synth synth-report synth-ul16 synth-ul64 synth-trx64 synth-ul16-units synth-trx16-units pnr pnr-report \
+  equivalence gate-reset gate-test
 
 RTL_SOURCES = $(shell cat $(RTL_F))
-.PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/trx64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v
+.PRECIOUS: $(SYN_DIR)/ul64/%/netlist.v $(SYN_DIR)/trx64/%/netlist.v $(SYN_DIR)/ul16/%/netlist.v \
+  $(SYN_DIR)/trx16/%/netlist.v
 SYN_INPUTS = $(RTL_SOURCES) syn/cm_top.sdc tools/syn_cm_top.tcl
 
 # SYNTHESIS
@@ -115,6 +117,7 @@ synth-report:
 synth-ul64: $(foreach unit,$(UNITS_ul64),$(SYN_DIR)/ul64/$(unit)/sta.rpt)
 synth-trx64: $(foreach unit,$(UNITS_trx64),$(SYN_DIR)/trx64/$(unit)/sta.rpt)
 synth-ul16-units: $(foreach unit,$(PNR_UNITS),$(SYN_DIR)/ul16/$(unit)/netlist.v)
+synth-trx16-units: $(foreach unit,$(PNR_UNITS_trx16),$(SYN_DIR)/trx16/$(unit)/netlist.v)
 
 $(SYN_DIR)/ul64/%/netlist.v: $(SYN_INPUTS)
 	$(call SYNTH_UNIT,$*,ul64)
@@ -124,6 +127,9 @@ $(SYN_DIR)/trx64/%/netlist.v: $(SYN_INPUTS)
 
 $(SYN_DIR)/ul16/%/netlist.v: $(SYN_INPUTS)
 	$(call SYNTH_UNIT,$*,ul16)
+
+$(SYN_DIR)/trx16/%/netlist.v: $(SYN_INPUTS)
+	$(call SYNTH_UNIT,$*,trx16)
 
 # $(1) unit, $(2) build
 define SYNTH_UNIT
@@ -139,6 +145,9 @@ $(SYN_DIR)/trx64/%/sta.rpt: $(SYN_DIR)/trx64/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
 $(SYN_DIR)/ul16/%/sta.rpt: $(SYN_DIR)/ul16/%/netlist.v syn/time_netlist.tcl
+	$(TIME_NETLIST)
+
+$(SYN_DIR)/trx16/%/sta.rpt: $(SYN_DIR)/trx16/%/netlist.v syn/time_netlist.tcl
 	$(TIME_NETLIST)
 
 # The netlist reader of OpenSTA takes no parameters on instances, which only the black boxes of
@@ -158,67 +167,96 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 	  > $(@D)/gatesyn.log 2>&1
 
 # LAYOUT
-# Every UL16 unit is laid out alone from syn/config.mk, with the unit named by PNR_UNIT. The
-# netlist and constraints go in as the flow's synthesis results, so that no stage is redone.
-# The Jacobi and eigenvector arrays are laid out as their repeated processors.
+# Every UL16 unit and the TRX16 downlink set are laid out alone from syn/config.mk, with the unit
+# named by PNR_UNIT and its build by PNR_BUILD. The netlist and constraints go in as the flow's
+# synthesis results, so that no stage is redone. The Jacobi and eigenvector arrays are laid out as
+# their repeated processors.
 PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_axi cm_egress cm_ingress \
   cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_jacobi_proc_pair \
   cm_eigvec_proc cm_jacobi_proc
+PARAMS_trx16 := N_ANT=16 N_BEAM=4 TRX_EN=1
+PNR_UNITS_trx16 := cm_dl_ingress cm_dl_egress cm_weight_store cm_mac_array
 
-pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)_ul16/base
-pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)_ul16/base
+# A layout is named BUILD/UNIT, in the table and below PNR_DIR
+PNR_LAYOUTS := $(addprefix ul16/,$(PNR_UNITS)) $(addprefix trx16/,$(PNR_UNITS_trx16))
+
+# $(1) unit, $(2) build
+pnr_results = $(PNR_DIR)/$(2)/$(1)/results/asap7/$(1)_$(2)/base
 
 ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) \
-  OPENROAD_EXE=$(PNR_EXE) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
-  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(1) PNR_BUILD=$(2) WORK_HOME=$(PNR_DIR)/$(2)/$(1) \
+  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+  -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+# Every layout runs to its end even where another fails, and the table decides the result. A
+# layout whose flow stopped has no exit code of 0 in BUILD/UNIT.rc, which the table refuses. The
+# old codes are removed first, so that a unit whose synthesis fails is not passed on an old layout.
+pnr:
+	@rm -f $(foreach layout,$(PNR_LAYOUTS),$(PNR_DIR)/$(layout).rc)
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) \
+	  $(addprefix pnr-trx16-,$(PNR_UNITS_trx16)) || true
+	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_LAYOUTS)
 
 pnr-report:
-	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+	@python3 syn/layout_report.py $(PNR_DIR) $(PNR_LAYOUTS)
+
+# $(1) unit, $(2) build
+define LAYOUT_UNIT
+rm -rf $(PNR_DIR)/$(2)/$(1) $(PNR_DIR)/$(2)/$(1).rc
+mkdir -p $(call pnr_results,$(1),$(2))
+cp $< $(call pnr_results,$(1),$(2))/1_2_yosys.v
+cp syn/cm_top.sdc $(call pnr_results,$(1),$(2))/1_2_yosys.sdc
+$(call ORFS_MAKE,$(1),$(2)) finish > $(PNR_DIR)/$(2)/$(1).log 2>&1; status=$$?; \
+  echo $$status > $(PNR_DIR)/$(2)/$(1).rc; exit $$status
+endef
+
+pnr-trx16-%: $(SYN_DIR)/trx16/%/netlist.v
+	$(call LAYOUT_UNIT,$*,trx16)
 
 pnr-%: $(SYN_DIR)/ul16/%/netlist.v
-	rm -rf $(PNR_DIR)/$*
-	mkdir -p $(call pnr_results,$*)
-	cp $< $(call pnr_results,$*)/1_2_yosys.v
-	cp syn/cm_top.sdc $(call pnr_results,$*)/1_2_yosys.sdc
-	$(call ORFS_MAKE,$*) finish > $(PNR_DIR)/$*.log 2>&1
+	$(call LAYOUT_UNIT,$*,ul16)
 
 # EQUIVALENCE
 # Each routed unit netlist is proved against its RTL. The reference and the netlist lie one folder
 # below the folder the check runs in.
-eqcheck: $(addprefix eqcheck-,$(PNR_UNITS))
+equivalence: $(addprefix equivalence-,$(PNR_UNITS)) $(addprefix equivalence-trx16-,$(PNR_UNITS_trx16))
 
-eqcheck-%:
-	rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
-	cp $(call pnr_results,$*)/6_final.v $(EQ_DIR)/$*/in/net.v
-	cp -r $(SYN_DIR)/ul16/$*/stages $(EQ_DIR)/$*/in/stages
-	gatesyn ref --top $* $(addprefix -G ,$(call UNIT_PARAMS,$*,ul16)) \
-	  $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  --ignore-assertions -o $(EQ_DIR)/$*/in/ref.v --findings $(EQ_DIR)/$*/in/ref.findings -f $(RTL_F) \
-	  > $(EQ_DIR)/$*/ref.log 2>&1
-	printf '%s\n' \
-	  "input_paths:" \
-	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$*'" \
-	  "verilog_design2_top: '$*'" \
-	  "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)'))]" \
-	  "mode: replace" \
-	  "reset: {rst_n: 0}" \
-	  "reset_cycles: 4" \
-	  "golden_x: dont_care" \
-	  "coarse_cells: true" \
-	  "clock: ['clk']" \
-	  "hints: ['in/stages']" \
-	  "budget_wall_s: $(EQ_BUDGET_S)" \
-	  "threads: $(EQ_THREADS)" \
-	  "report_json: eqcheck.json" \
-	  > $(EQ_DIR)/$*/job.yaml
-	cd $(EQ_DIR)/$* && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-	  tail -3 eqcheck.log; echo "eqcheck $* exit $$status"; exit $$status
+# $(1) unit, $(2) build
+define EQUIVALENCE_UNIT
+rm -rf $(EQ_DIR)/$(2)/$(1) && mkdir -p $(EQ_DIR)/$(2)/$(1)/in
+cp $(call pnr_results,$(1),$(2))/6_final.v $(EQ_DIR)/$(2)/$(1)/in/net.v
+cp -r $(SYN_DIR)/$(2)/$(1)/stages $(EQ_DIR)/$(2)/$(1)/in/stages
+gatesyn ref --top $(1) $(addprefix -G ,$(call UNIT_PARAMS,$(1),$(2))) \
+  $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
+  --ignore-assertions -o $(EQ_DIR)/$(2)/$(1)/in/ref.v --findings $(EQ_DIR)/$(2)/$(1)/in/ref.findings -f $(RTL_F) \
+  > $(EQ_DIR)/$(2)/$(1)/ref.log 2>&1
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)'))]" \
+  "mode: replace" \
+  "reset: {rst_n: 0}" \
+  "reset_cycles: 4" \
+  "golden_x: dont_care" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(EQ_BUDGET_S)" \
+  "threads: $(EQ_THREADS)" \
+  "report_json: eqcheck.json" \
+  > $(EQ_DIR)/$(2)/$(1)/job.yaml
+cd $(EQ_DIR)/$(2)/$(1) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+  tail -3 eqcheck.log; echo "eqcheck $(2) $(1) exit $$status"; exit $$status
+endef
+
+equivalence-trx16-%:
+	$(call EQUIVALENCE_UNIT,$*,trx16)
+
+equivalence-%:
+	$(call EQUIVALENCE_UNIT,$*,ul16)
 
 # GATE-LEVEL TESTS
 # The whole UL16 netlist runs under dv/gate/cm_top_gate.sv, which gives it the parameters of the
