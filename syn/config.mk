@@ -1,15 +1,17 @@
 CM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 CM_PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 
-# The UL16 build is laid out one unit at a time, with the unit named by PNR_UNIT.
+# The UL16 build and the TRX16 downlink set are laid out one unit at a time, with the unit named
+# by PNR_UNIT and its build (ul16 or trx16) by PNR_BUILD.
 PNR_UNIT ?= cm_top
+PNR_BUILD ?= ul16
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
-export DESIGN_NICKNAME = $(PNR_UNIT)_ul16
+export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)
 
 # DESIGN
-# The netlist comes from synthesis at UL16 sizes. The sources are named for completeness only.
+# The netlist comes from synthesis at the sizes of PNR_BUILD. The sources are named for completeness only.
 export VERILOG_FILES = $(addprefix $(CM_ROOT)/,$(shell grep -v '^ *$$' $(CM_ROOT)/rtl/cm_top.f))
 export SDC_FILE = $(CM_ROOT)/syn/cm_top.sdc
 
@@ -21,20 +23,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
 # The RAM wrappers pick these for the UL16 build (elastic buffer, egress buffer, covariance
-# banks). The macros have one Liberty corner only.
+# banks) and the TRX16 set, where the DL egress playout buffer takes nine fakeregfile_128x64.
+# The DL ingress buffer, weight store and MAC array of TRX16 are flops. The macros have one
+# Liberty corner only.
 CM_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The DL egress has nine playout macros for 4,000 cells, and the router could not reach the pins
+# of the macros that the placer had turned over. They are placed unturned by syn/macro_columns.tcl.
+CM_MACRO_PLACEMENT_cm_dl_egress = $(CM_ROOT)/syn/macro_columns.tcl
+export MACRO_PLACEMENT_TCL = $(CM_MACRO_PLACEMENT_$(PNR_UNIT))
+
 # FLOORPLAN
 # Pins take every track, because the wide buses of the unit ports outnumber the slots of
 # every second track on the smaller dies. The eigenvector processor has 9,000 port bits
 # for 42,000 cells, so it gets a larger die. The Jacobi processor gets room for some 60,000 hold
-# buffers on its input paths.
+# buffers on its input paths, and the DL egress room for three columns of macros.
 CM_UTILIZATION_cm_eigvec_proc = 30
 CM_UTILIZATION_cm_jacobi_proc = 35
+CM_UTILIZATION_cm_dl_egress = 30
 export CORE_UTILIZATION = $(or $(CM_UTILIZATION_$(PNR_UNIT)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1

@@ -6,8 +6,12 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 
 SLACK_LINE = re.compile(r"^(WC|BC)\s+(setup|hold)\s+worst_slack\s+(-?\d+(?:\.\d+)?)\s+tns\s+(-?\d+(?:\.\d+)?)$")
+RESET_LINE = re.compile(r"^(WC|BC)\s+(recovery|removal)\s+worst_slack\s+(-?\d+(?:\.\d+)?)\s+tns\s+(-?\d+(?:\.\d+)?)"
+                        r"\s+endpoints\s+(\d+)$")
+RESET_NONE = re.compile(r"^(WC|BC)\s+(recovery|removal)\s+worst_slack\s+none\s+endpoints\s+0$")
 COUNT_LINE = re.compile(r"^(signal_nets|unrouted_nets|instances)\s+(\d+)$")
 DRC_LINES = (
     re.compile(r"^violation type: .+$"),
@@ -35,13 +39,23 @@ def read_corners(path):
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
             continue
+        match = RESET_LINE.match(line)
+        if match:
+            corner, check, worst, total, endpoints = match.groups()
+            if int(endpoints) == 0:
+                raise ReportError(f"{path}:{number}: {corner} {check} on no endpoint")
+            slacks[(corner, check)] = (float(worst), float(total))
+            continue
+        match = RESET_NONE.match(line)
+        if match:
+            raise ReportError(f"{path}:{number}: no {match.group(1)} {match.group(2)} path, the reset pins are untimed")
         match = COUNT_LINE.match(line)
         if match:
             counts[match.group(1)] = int(match.group(2))
             continue
         raise ReportError(f"{path}:{number}: unparsed line: {line}")
     for corner in CORNERS:
-        for check in CHECKS:
+        for check in CHECKS + RESET_CHECKS:
             if (corner, check) not in slacks:
                 raise ReportError(f"{path}: no {corner} {check} slack")
     for name in ("signal_nets", "unrouted_nets"):
@@ -74,10 +88,21 @@ def read_drc(report_path, metrics_path):
     return count
 
 
-def unit_row(pnr_dir, unit):
-    nickname = f"{unit}_ul16"
-    reports = pnr_dir / unit / "reports" / "asap7" / nickname / "base"
-    logs = pnr_dir / unit / "logs" / "asap7" / nickname / "base"
+def read_exit_code(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}, the layout did not run")
+    text = path.read_text().strip()
+    if text != "0":
+        raise ReportError(f"layout flow exit code {text}")
+
+
+def unit_row(pnr_dir, layout):
+    build, unit = layout.split("/")
+    nickname = f"{unit}_{build}"
+    work = pnr_dir / build / unit
+    read_exit_code(pnr_dir / build / f"{unit}.rc")
+    reports = work / "reports" / "asap7" / nickname / "base"
+    logs = work / "logs" / "asap7" / nickname / "base"
     slacks, counts = read_corners(reports / "6_corners.rpt")
     drc = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
     passed = counts["unrouted_nets"] == 0 and drc == 0
@@ -87,29 +112,30 @@ def unit_row(pnr_dir, unit):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: layout_report.py PNR_DIR UNIT...", file=sys.stderr)
+        print("usage: layout_report.py PNR_DIR BUILD/UNIT...", file=sys.stderr)
         return 2
     pnr_dir = Path(sys.argv[1])
-    header = f"{'unit':<18} {'instances':>9} {'unrouted':>8} {'drc':>5}"
+    header = f"{'layout':<26} {'instances':>9} {'unrouted':>8} {'drc':>5}"
     for corner in CORNERS:
-        for check in CHECKS:
-            header += f" {corner + ' ' + check + ' wns/tns ps':>22}"
+        for check in CHECKS + RESET_CHECKS:
+            header += f" {corner + ' ' + check:>19}"
     print(header + "  result")
     failed = 0
-    for unit in sys.argv[2:]:
+    for layout in sys.argv[2:]:
         try:
-            slacks, counts, drc, passed = unit_row(pnr_dir, unit)
+            slacks, counts, drc, passed = unit_row(pnr_dir, layout)
         except (ReportError, ValueError) as error:
-            print(f"{unit:<18} ERROR {error}")
+            print(f"{layout:<26} ERROR {error}")
             failed += 1
             continue
-        row = f"{unit:<18} {counts.get('instances', 0):>9} {counts['unrouted_nets']:>8} {drc:>5}"
+        row = f"{layout:<26} {counts.get('instances', 0):>9} {counts['unrouted_nets']:>8} {drc:>5}"
         for corner in CORNERS:
-            for check in CHECKS:
+            for check in CHECKS + RESET_CHECKS:
                 worst, total = slacks[(corner, check)]
-                row += f" {f'{worst:.1f}/{total:.1f}':>22}"
+                row += f" {f'{worst:.1f}/{total:.1f}':>19}"
         print(row + ("  pass" if passed else "  FAIL"))
         failed += not passed
+    print("Slack columns give the worst slack and the total negative slack in ps.")
     print(f"{len(sys.argv) - 2 - failed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -18,6 +18,41 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# RESET CHECKS BY CORNER
+# Recovery and removal fall in the asynchronous path group, apart from the data paths. A corner
+# with no such path writes none, because a reset net left untimed must not pass as clean.
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    if {[catch {
+      set worst ""
+      set total 0.0
+      set endpoints 0
+      foreach path_end [find_timing_paths -scenes $corner -path_delay $min_max -path_group asynchronous \
+                          -group_path_count 10000000 -endpoint_path_count 1] {
+        if {[$path_end check_role] ne $check} {
+          continue
+        }
+        incr endpoints
+        set slack [sta::time_sta_ui [$path_end slack]]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+        if {$slack < 0} {
+          set total [expr {$total + $slack}]
+        }
+      }
+      if {$worst eq ""} {
+        puts $report "$corner $check worst_slack none endpoints 0"
+      } else {
+        puts $report [format "%-4s %-8s worst_slack %10.1f tns %12.1f endpoints %d" $corner $check \
+          $worst $total $endpoints]
+      }
+    } message]} {
+      puts $report "$corner $check not reported: $message"
+    }
+  }
+}
+
 # ROUTING
 # A signal net with more than one pin and no wire is unrouted.
 set unrouted 0
@@ -47,4 +82,6 @@ foreach corner $::env(CORNERS) {
   catch {report_checks -scenes $corner -path_delay min -group_path_count 5 -format end >> $paths_file}
   catch {report_checks -scenes $corner -path_delay max -fields {slew capacitance fanout} >> $paths_file}
   catch {report_checks -scenes $corner -path_delay min -fields {slew capacitance fanout} >> $paths_file}
+  catch {report_checks -scenes $corner -path_group asynchronous -path_delay max >> $paths_file}
+  catch {report_checks -scenes $corner -path_group asynchronous -path_delay min >> $paths_file}
 }
