@@ -33,8 +33,9 @@ module tb;
       {axi.wdata, axi.wstrb, axi.wlast}
   ));
 
-  // Nothing is accepted while the block is in reset. From a random start
-  // state an internal reset that is already low has no edge, so the flops
+  // Nothing is accepted while the block is in reset. The builds for the
+  // netlist and for Verilator start the synchronizer as the random draw leaves
+  // it, and an internal reset that is already low has no edge, so the flops
   // behind it are reset by the first clock edge: the checks start at the
   // second edge of a reset.
   logic reset_seen;
@@ -74,8 +75,21 @@ module tb;
     test = new(sys, ul, beam, apb, axi, N_ANT);
 
     // The reset falls before the first clock edge, so that the asynchronous
-    // reset acts on the random start state at once
+    // reset acts on the random start state at once. The synchronizer is
+    // started released, because an internal reset that starts low has no edge
+    // and would leave the random state in place up to the first clock edge.
+    // The netlist has no synchronizer of that name and Verilator is not known
+    // to force a flop by name, so both builds start as the draw leaves it.
+`ifdef CM_TB_NETLIST
     #(CLK_HALF_NS * 0.5ns);
+`elsif VERILATOR
+    #(CLK_HALF_NS * 0.5ns);
+`else
+    force dut.u_reset_sync.stage = 2'b11;
+    #(CLK_HALF_NS * 0.25ns);
+    release dut.u_reset_sync.stage;
+    #(CLK_HALF_NS * 0.25ns);
+`endif
     sys.rst_n = 1'b0;
     test.run();
     $finish;
