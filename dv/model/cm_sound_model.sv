@@ -42,7 +42,12 @@ class cm_sound_model extends cm_sounding_sink;
   bit newest_valid;
   int newest_slot;
   bit given_up[int];  // slots whose occasion a soft reset abandoned
-  int drained_late;  // runs dropped because they drained after their occasion closed
+  int drained_late;  // runs with beats after the close of their slot
+  int late_beats;  // beats dropped for it
+  int straddled;  // late runs with beats on both sides of the close
+  longint unsigned late_first_beat;  // first beat of the last late run
+  int dropped_runs;  // runs of an older slot, or of the newest slot with no occasion left
+  int dropped_abandoned;  // of those, runs of a slot whose occasion a soft reset abandoned
 
   function new(int n_build, cm_model_timing timing);
     super.new();
@@ -157,30 +162,32 @@ class cm_sound_model extends cm_sounding_sink;
     run_vectors.delete();
   endfunction
 
-  // The run's accumulators are copied in cycle `copy` and drained from the
-  // cycle after. The store opens an occasion on the first beat of a newer
-  // slot, adds the beats of the newest slot to its open occasion, and drops
-  // the rest.
+  // The run's accumulators are copied in cycle `copy`, and beat w is taken
+  // in cycle copy + 1 + w. The store opens an occasion on the first beat of a
+  // newer slot, adds the beats of the newest slot to its open occasion, and
+  // drops the rest. A slot is closed after the cycle that ends the guard of
+  // its next slot start, so a late drain keeps only its beats up to there.
   virtual function void run_end(int abs_slot, longint unsigned copy);
     cm_sound_occasion occasion = null;
     longint unsigned first_beat = copy + 1;
-    longint unsigned last_beat = copy + 2 * words();
     longint unsigned close = timing.slot_start(run_slot + 1) + SOUND_CLOSE_GUARD;
+    int taken = words();
     if (run_vectors.size() == 0) return;
     if (abs_slot != run_slot)
       errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
 
-    // A beat after the close is dropped. Whether such a beat still opens an
-    // occasion is left open, so the model refuses to guess.
-    if (last_beat >= close) begin
-      if (first_beat < close || !newest_valid || run_slot > newest_slot)
-        errors.push_back($sformatf(
-                         "a drain of slot %0d from cycle %0d meets the close of its occasion in cycle %0d",
-                         run_slot,
-                         first_beat,
-                         close
-                         ));
+    // beats after the close
+    if (first_beat > close) taken = 0;
+    else if (first_beat + longint'(words()) - 1 > close) taken = int'(close - first_beat) + 1;
+    if (taken < words()) begin
       drained_late++;
+      late_beats += words() - taken;
+      if (taken > 0) straddled++;
+      late_first_beat = first_beat;
+      $display("model: drain of slot %0d from cycle %0d, %0d of %0d beats before the close in cycle %0d", run_slot,
+               first_beat, taken, words(), close);
+    end
+    if (taken == 0) begin
       run_vectors.delete();
       return;
     end
@@ -198,7 +205,13 @@ class cm_sound_model extends cm_sounding_sink;
     end else if (run_slot == newest_slot) begin
       foreach (occasions[i]) if (occasions[i].abs_slot == run_slot) occasion = occasions[i];
     end
-    if (occasion != null) foreach (run_vectors[v]) occasion.add(run_subband, run_vectors[v], keep_samples);
+    if (occasion == null) begin
+      dropped_runs++;
+      if (given_up.exists(run_slot)) dropped_abandoned++;
+    end else begin
+      foreach (run_vectors[v])
+        occasion.add(run_subband, run_vectors[v], keep_samples, (taken == words()) ? -1 : 16 * taken);
+    end
     run_vectors.delete();
   endfunction
 

@@ -36,8 +36,9 @@ class cm_sound_occasion;
     return imaginary ? longint'($signed(value[CPX_W-1:IQ_W])) : longint'($signed(value[IQ_W-1:0]));
   endfunction
 
-  // One sounding vector, antenna a at index a (antennas past n_used read zero)
-  function void add(int subband, logic [CPX_W-1:0] antenna[64], bit keep_samples);
+  // One sounding vector, antenna a at index a (antennas past n_used read zero).
+  // A drain cut by the close adds only the entries below `entries`.
+  function void add(int subband, logic [CPX_W-1:0] antenna[64], bit keep_samples, int entries = -1);
     logic [CPX_W-1:0] kept[] = new[n];
     for (int p = 0; p < n; p++) begin
       longint p_re = part(antenna[p], 1'b0);
@@ -47,12 +48,13 @@ class cm_sound_occasion;
         longint q_re = part(antenna[q], 1'b0);
         longint q_im = part(antenna[q], 1'b1);
         int e = cm_jacobi_average::index(n, p, q);
+        if (entries >= 0 && e >= entries) continue;
         acc_re[subband][e] += p_re * q_re + p_im * q_im;
         if (q != p) acc_im[subband][e] += p_im * q_re - p_re * q_im;
       end
     end
     vectors[subband]++;
-    if (keep_samples) samples[subband].push_back(kept);
+    if (keep_samples && entries < 0) samples[subband].push_back(kept);
   endfunction
 
 endclass

@@ -750,6 +750,8 @@ package cm_sound_test_pkg;
         "sound_random": random_slots();
         "sound_soak": soak();
         "sound_ingress_errors": ingress_errors();
+        "sound_soft_reset_newest": soft_reset_newest();
+        "sound_late_drain": late_drain();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -1319,6 +1321,183 @@ package cm_sound_test_pkg;
       if (kept == 0 || kept >= wanted)
         env.fail($sformatf("occasion %0d accumulates %0d of %0d planned vectors", abs_slot, kept, wanted));
     endfunction
+
+    // -------------------------------------------------------------------------
+    // SOFT RESET IN A SOUNDING SLOT
+    // -------------------------------------------------------------------------
+    // Slot 3 sounds in symbols 3, 6 and 9. A soft reset in symbol 3, after the
+    // first two subbands have drained, abandons its occasion. The store keeps
+    // slot 3 as its newest slot, so the rest of symbol 3 and symbols 6 and 9
+    // are dropped and slot 3 gives no job. The occasion in slot 4 is newer and
+    // must go live at slot 6 on top of the AVG that occasion 0 left (k = 1).
+    task soft_reset_newest();
+      int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
+      int cut = 2 * (n_sc / 4) + n_sc / 48;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.sounding_at(0, 3);
+      env.sounding_at(3, 3);
+      env.sounding_at(3, 6);
+      env.sounding_at(3, 9);
+      env.sounding_at(4, 6);
+      env.new_channel();
+      start_traffic();
+
+      occasion(0, 3, 1);
+      data_around(2);
+      env.new_channel();
+      for (int y = 3; y <= 9; y += 3) env.plan_sound_symbol(3, y);
+      env.new_channel();
+      env.plan_sound_symbol(4, 6);
+      data_around(6);
+
+      env.soft_reset(env.model.timing.symbol_start(3, 3) + env.settings.lead + 4 * cut + 2);
+      $display("soft_reset_newest: soft reset at vector %0d of slot 3 symbol 3", cut);
+      env.start_activation(3);
+      env.start_activation(4);
+      env.wait_for_slot(5);
+      env.check_alarm_counts("slot 4");
+      wait_done(7);
+
+      expect_live(0, 2);
+      expect_live(4, 6);
+      env.checks++;
+      if (set_of(3) != null || !env.sound.abandoned_slot(3))
+        env.fail("the model does not abandon the occasion of slot 3 at the soft reset");
+      $display("soft_reset_newest: %0d runs of slot 3 dropped after the soft reset", env.sound.dropped_abandoned);
+      env.checks++;
+      if (env.sound.dropped_abandoned < 2 * int'(env.settings.cfg.n_subband))
+        env.fail($sformatf("%0d runs of slot 3 reach the store after the soft reset, the test needs symbols 6 and 9",
+                           env.sound.dropped_abandoned));
+      env.check_alarm_counts("end of run");
+      env.check_counters();
+      env.checks += env.counters_checked;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // LATE DRAIN
+    // -------------------------------------------------------------------------
+    // Data vectors of one symbol from cycle `start`, one every 4 cycles and
+    // without skew, so that the vector that ends an open sounding run reaches
+    // the MAC array a fixed number of cycles after `start`
+    function void plan_data_from(int abs_slot, int symbol, longint unsigned start);
+      int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
+      cm_model_epoch epoch = env.model.epoch_of(abs_slot);
+      for (int i = 0; i < n_sc; i++) begin
+        cm_ul_vector vector = new();
+        vector.cycle = start + 4 * i;
+        vector.tag.slot = SLOT_W'(env.slot_in_frame(abs_slot));
+        vector.tag.symbol = SYMBOL_W'(symbol);
+        vector.tag.subcarrier = SUBCARRIER_W'(i);
+        vector.tag.subband = SUBBAND_W'(env.model.subband_of(i, int'(epoch.cfg.n_subband)));
+        vector.last = (i == n_sc - 1);
+        foreach (vector.antenna[a]) vector.antenna[a] = env.sample_value();
+        foreach (vector.port_tag[p]) vector.port_tag[p] = vector.tag;
+        env.ul_driver.add_vector(vector);
+      end
+    endfunction
+
+    // Sounding in symbol 12 whose last vector is lost, left out or failing
+    // the tag check, so that its run stays open into the next slot
+    function void open_run(int abs_slot, bit tag_error);
+      int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
+      env.inject[n_sc-1] = tag_error ? UL_ERR_TAG_MISMATCH : UL_ERR_SHORT_SYMBOL;
+      env.plan_sound_symbol(abs_slot, 12);
+    endfunction
+
+    // One subband, D = 2, k = 1. Each run of symbol 12 below loses its last
+    // vector and is ended by the first data vector of the next slot.
+    //  - Slot 0 also sounds in symbol 3. Its run of symbol 12 ends in symbol
+    //    1 of slot 1, long after the close, and must not join occasion 0.
+    //  - Slot 2 also sounds in symbol 3. Its run ends so that the first four
+    //    beats come up to the close and the rest after it.
+    //  - Slot 4 has no other sounding. Its run ends in symbol 1 of slot 5 and
+    //    must open no occasion.
+    //  - Slot 6 has no other sounding. Its first beat is taken in the last
+    //    cycle of the guard, so it opens an occasion of one word.
+    // The first late run gives the model's cycles from the first vector of a
+    // data symbol to the first drain beat it causes, which places the others.
+    task late_drain();
+      int latency;
+      longint unsigned close;
+      cm_sound_set set;
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.settings.cfg.n_subband = 3'd1;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      for (int s = 0; s <= 6; s += 2) env.sounding_at(s, 12);
+      env.new_channel();
+      start_traffic();
+
+      // slot 0, late by a symbol
+      occasion(0, 3, 1);
+      env.new_channel();
+      open_run(0, 1'b0);
+      plan_data_from(1, 1, env.model.timing.symbol_start(1, 1) + env.settings.lead);
+      data_around(2);
+      env.wait_until(env.model.timing.symbol_start(1, 2));
+      env.checks++;
+      if (env.sound.drained_late != 1 || env.sound.straddled != 0) begin
+        env.fail($sformatf("the run of slot 0 symbol 12 gives %0d late drains, %0d of them across the close",
+                           env.sound.drained_late, env.sound.straddled));
+        return;
+      end
+      latency = int'(env.sound.late_first_beat - (env.model.timing.symbol_start(1, 1) + env.settings.lead));
+      $display("late_drain: first drain beat %0d cycles after the data vector that ends the run", latency);
+
+      // slot 2, straddling the close
+      env.new_channel();
+      occasion(2, 3, 1);
+      env.new_channel();
+      open_run(2, 1'b1);
+      close = env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD;
+      plan_data_from(3, 0, close - 3 - latency);
+      data_around(4);
+
+      // slot 4, with no other sounding
+      env.new_channel();
+      open_run(4, 1'b0);
+      plan_data_from(5, 1, env.model.timing.symbol_start(5, 1) + env.settings.lead);
+
+      // slot 6, first beat in the last cycle of the guard
+      env.new_channel();
+      open_run(6, 1'b1);
+      env.start_activation(6);
+      close = env.model.timing.slot_start(7) + SOUND_CLOSE_GUARD;
+      plan_data_from(7, 0, close - latency);
+      data_around(8);
+
+      env.wait_for_slot(6);
+      env.check_alarm_counts("slot 5");
+      wait_done(9);
+      expect_live(0, 2);
+      expect_live(2, 4);
+      expect_live(6, 8);
+      env.checks++;
+      if (set_of(4) != null) env.fail("the model runs an occasion of slot 4 from its late drain");
+      env.checks++;
+      set = set_of(0);
+      if (set == null || set.source.vectors.sum() != SUBCARRIERS_PER_PRB * env.settings.n_prb)
+        env.fail("occasion 0 must hold symbol 3 alone");
+      set = set_of(6);
+      env.checks++;
+      if (set == null || set.source.open_cycle != close)
+        env.fail($sformatf("occasion 6 must open in cycle %0d, the last of its guard", close));
+      $display("late_drain: %0d late drains, %0d across the close, %0d beats dropped", env.sound.drained_late,
+               env.sound.straddled, env.sound.late_beats);
+      env.checks++;
+      if (env.sound.drained_late != 4 || env.sound.straddled != 2)
+        env.fail($sformatf("%0d late drains and %0d across the close, the stimulus must give 4 and 2",
+                           env.sound.drained_late, env.sound.straddled));
+      env.checks++;
+      if (env.model.events[EVENT_TAG] == 0 || env.model.events[EVENT_UNDERRUN] == 0)
+        env.fail($sformatf("the ingress model predicts tag %0d underrun %0d, the stimulus must give both",
+                           env.model.events[EVENT_TAG], env.model.events[EVENT_UNDERRUN]));
+      env.check_alarm_counts("end of run");
+      env.check_counters();
+      env.checks += env.counters_checked;
+    endtask
 
     // -------------------------------------------------------------------------
     // RANDOM SLOTS
