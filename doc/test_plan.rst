@@ -255,15 +255,29 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   that run, and the vectors after it open the occasion. Every report, every beam on the three sets and the alarm
   counters are compared with the model. The test also fails when the model predicts no tag error, underrun or
   overrun, or when an occasion keeps all or none of its planned vectors.
+* ``sound_soft_reset_newest`` (UL16, and UL64 in the regression) sounds in symbols 3, 6 and 9 of slot 3 and
+  soft-resets the block in symbol 3 after two subbands have drained. The store keeps slot 3 as its newest slot,
+  so the rest of symbol 3 and symbols 6 and 9 are dropped and slot 3 has no job, report or weight set. The
+  occasion of slot 4 must then match the model in its reports and weights and go live on the predicted cycle of
+  slot 6. The test fails unless every run of symbols 6 and 9 reaches the store in the model after the reset.
+* ``sound_late_drain`` (UL16, and UL64 in the regression) loses the last vector of a sounding symbol, left out or
+  failing the tag check, so that its run stays open until the first data vector of the next slot. With one
+  subband and ``k = 1`` it covers four late drains: one long after the close of a slot that has an occasion (its
+  beats must not join it), one that straddles the close with four beats before it, one of a slot with no other
+  sounding (no occasion, no report and no ``no_bank``), and one whose first beat is taken in the last cycle of
+  the guard and opens an occasion of one word. The first late drain gives the model's cycles from the data vector
+  to the first drain beat, which place the other two. Every report, beam and alarm counter is compared with the
+  model, and the test fails unless the model sees exactly these four late drains.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
 occasion when the run's drain reaches the covariance store. It applies the store's rules for the newest slot, the
 close guard and the soft reset, which abandons every occasion but keeps the newest slot. A tag error, an underrun,
 an overrun or a soft reset inside a sounding symbol therefore changes the model's covariance as it changes the
-design's. The model fails the run when a drain straddles the close of its occasion, when the first drain of a slot
-comes after that close, or when the first drain beat of an occasion lies within 24 cycles of a soft reset, because
-the specification does not settle those cases to the cycle.
+design's. Beat ``w`` of a drain is taken ``w + 1`` cycles after the copy, and the model drops every beat after
+the close of its slot, whether or not the slot has an occasion. It fails the run when the first drain beat of an
+occasion lies within 24 cycles of a soft reset, because it does not follow a soft reset through the drain
+registers of the MAC array to the cycle.
 
 The sounding model knows the job timing only to a window, because the specification leaves the hand-offs between
 jobs open. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
@@ -585,6 +599,25 @@ Tests
      - blackthorn
      - the same with a late pulse at ``pulse_offset`` 4 that cuts DL symbol 2 of slot 0 (zero weights), and
        whose restarted slot 0 sounds the set that DL symbols 0 and 1 of slot 2 use
+   * - ``trx_dl_drain_wait``
+     - rowan
+     - the early realignment of ``trx_realign_early_dl``, with a sounding symbol that jumps from subcarrier 3 to
+       subband 1 and after two vectors to subband 2. The first vector after each jump fails the UL tag check, so
+       the run of subband 1 keeps one vector and the vector that ends it waits for the drain registers while DL
+       vectors are offered. Every DL vector and ``dl_egress_drop`` is compared with the model, and the test fails
+       unless the model idles the array in that wait with a DL vector offered and a vector held by it is late. A
+       model that takes DL during the wait predicts the two held vectors on time and fails against the design
+   * - ``trx_long_disable_soft_reset``
+     - linden
+     - design review S12: DL symbol 3 of slot 2 ends in a burst of 22 vectors, and ``CTRL.ENABLE`` is cleared for
+       2^16 + 32 cycles right after it, with at least 4 DL vectors held in front of the array. The soft reset
+       that software owes comes in the middle of the disable, and none of the held vectors may leave. The block
+       is then enabled on a new frame, and DL symbols 8 and 9 of slot 0 run on the weights that stayed live
+   * - ``trx_long_disable_no_soft_reset``
+     - linden
+     - the same without the soft reset: every held vector is presented, in order, 2^16 + ``L_DL`` cycles after
+       its take (its wrapped age is 42 to 75 when it reaches egress, so it counts as on time), bit-exact against
+       the model, with no DL alarm
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -678,6 +711,18 @@ compared every DL vector that the model predicts, with its cycle, and every beam
      - pass
      - 735
      - 1 ``dl_egress_drop``, 1 ``dl_underrun``
+   * - ``trx_long_disable_soft_reset``
+     - pass
+     - 1,146 (6 vectors held and discarded by the soft reset)
+     - none
+   * - ``trx_long_disable_no_soft_reset``
+     - pass
+     - 1,152 (6 stale vectors presented 2^16 + 128 cycles after their take)
+     - none
+   * - ``trx_dl_drain_wait``
+     - pass
+     - 735
+     - 2 ``dl_egress_drop`` (both held by a drain wait of 129 boundaries), 1 ``dl_underrun``
 
 Every compared DL vector was non-zero except the 288 that ``trx_reset_hw`` sends after the hardware reset, when the
 weights are zero again, and the 159 of the cut symbol of ``trx_realign_late_dl``, which come before the first set.
@@ -777,9 +822,9 @@ from that state. In silicon the reset acts on its level, and the rule of the int
 reset) that the assertion of ``rst_n`` takes effect at once holds, so the fault is the testbench's. ``tb_ul_trx``
 now starts the synchronizer released, so that the fall of ``rst_n`` before the first edge reaches every flop at
 once. The entry then passed (the table gives that run), and so did its UL64 twin ``top_full_load_random_state``
-(55 s and 60 CPU seconds). The UL64 testbench starts the same way and passes on its seed only because the random
-addresses happen to fall inside the RAMs. It is also compiled against the gate-level netlist and in
-Verilator, where a force of the synchronizer's flops by name is not known to work, so it is left as it is.
+(55 s and 60 CPU seconds). The UL64 testbench now starts the synchronizer released in the same way. Its netlist
+build (``CM_TB_NETLIST``, set in ``dv/gate/tb_top_gate.f``) and its Verilator build leave the synchronizer as the
+draw leaves it, because the netlist has no flop of that name and Verilator is not known to force one by name.
 
 ``top_prb24_trx64`` had earlier run past a 2,400-second limit without a result. Here it passed twice, in 33 s and
 58 s. Run alone with a monitor of the cycle count and of the beats at the ports, it advanced steadily through the
@@ -791,9 +836,9 @@ where the simulator restarted other runs at a lower optimization level (above), 
 Limits
 ~~~~~~
 
-Only ``trx_realign_early_dl`` and ``trx_realign_late_dl`` realign the frame with DL traffic. The array take of a
-DL vector is not visible at the ports, so the late drop rests on the model's replay of the scheduler, which takes
-the UL run-closing cycle from the uplink model and has no covariance drain stall. The output-buffer drop is
+Only ``trx_realign_early_dl``, ``trx_realign_late_dl`` and ``trx_dl_drain_wait`` realign the frame with DL
+traffic. The array take of a DL vector is not visible at the ports, so the late drop rests on the model's replay of
+the scheduler, which takes the UL run-closing cycle and the drain stall from the uplink model. The output-buffer drop is
 predicted only in the tests that stall a port for long. The hold is checked as a window in which ``tready`` must be low, but a cycle
 of ``tready`` low outside it (a full DL ingress) is only counted and reported.
 
@@ -832,8 +877,9 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
        ``top_full_load_ul16`` (31 UL64 tests, ``TOP_UL16_TWINS``)
      - the UL16 twin of each, for example ``top_commit_live_near_ul16`` for ``top_commit_live_near``
    * - ``trx_dl_port_stalls``, ``trx_dl_errors``, ``trx_dl_overflow``, ``trx_cal_commit``, ``trx_switch_hold``,
-       ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered`` and
-       ``trx_r7_soft_reset_split`` (``TRX16_TWINS``)
+       ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered``,
+       ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset`` and
+       ``trx_dl_drain_wait`` (``TRX16_TWINS``)
      - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports

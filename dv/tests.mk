@@ -444,6 +444,8 @@ TESTS += sound_accuracy_ul16 \
   sound_pulse_early_ul16 \
   sound_pulse_missing_ul16 \
   sound_ingress_errors_ul16 \
+  sound_soft_reset_newest_ul16 \
+  sound_late_drain_ul16 \
   sound_random_ul16_amber \
   sound_random_ul16_damson \
   sound_random_ul16_fig \
@@ -453,7 +455,9 @@ TESTS += sound_accuracy_ul16 \
   sound_prb24_full_ul64 \
   sound_every_slot_ul64 \
   sound_ant_change_ul64 \
-  sound_ingress_errors_ul64
+  sound_ingress_errors_ul64 \
+  sound_soft_reset_newest_ul64 \
+  sound_late_drain_ul64
 sound_accuracy_ul16_FILES := dv/top_sound/tb_sound.f
 sound_accuracy_ul16_TOP := tb_sound
 sound_accuracy_ul16_SEED := 1
@@ -544,6 +548,14 @@ sound_ingress_errors_ul16_SEED := 1
 sound_ingress_errors_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_ingress_errors +SEED=sloe \
   +DUMP=$(BUILD)/test/sound_ingress_errors_ul16.dump
 sound_ingress_errors_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_ingress_errors_ul16.dump
+sound_soft_reset_newest_ul16_FILES := dv/top_sound/tb_sound.f
+sound_soft_reset_newest_ul16_TOP := tb_sound
+sound_soft_reset_newest_ul16_SEED := 1
+sound_soft_reset_newest_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_soft_reset_newest +SEED=amber
+sound_late_drain_ul16_FILES := dv/top_sound/tb_sound.f
+sound_late_drain_ul16_TOP := tb_sound
+sound_late_drain_ul16_SEED := 1
+sound_late_drain_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_late_drain +SEED=amber
 sound_random_ul16_amber_FILES := dv/top_sound/tb_sound.f
 sound_random_ul16_amber_TOP := tb_sound
 sound_random_ul16_amber_SEED := 1
@@ -562,6 +574,14 @@ sound_ingress_errors_ul64_SEED := 1
 sound_ingress_errors_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_ingress_errors +SEED=sloe \
   +DUMP=$(BUILD)/test/sound_ingress_errors_ul64.dump
 sound_ingress_errors_ul64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_ingress_errors_ul64.dump
+sound_soft_reset_newest_ul64_FILES := dv/top_sound/tb_sound.f
+sound_soft_reset_newest_ul64_TOP := tb_sound
+sound_soft_reset_newest_ul64_SEED := 1
+sound_soft_reset_newest_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_soft_reset_newest +SEED=amber
+sound_late_drain_ul64_FILES := dv/top_sound/tb_sound.f
+sound_late_drain_ul64_TOP := tb_sound
+sound_late_drain_ul64_SEED := 1
+sound_late_drain_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +TEST=sound_late_drain +SEED=amber
 sound_accuracy_ul64_FILES := dv/top_sound/tb_sound.f
 sound_accuracy_ul64_TOP := tb_sound
 sound_accuracy_ul64_SEED := 1
@@ -787,6 +807,20 @@ trx_realign_late_dl_FILES := dv/top_trx/tb_trx.f
 trx_realign_late_dl_TOP := tb_trx
 trx_realign_late_dl_SEED := 1
 trx_realign_late_dl_ARGS := --timescale 1ns/1ps +TEST=trx_realign_late_dl +SEED=blackthorn
+TESTS += trx_dl_drain_wait
+trx_dl_drain_wait_FILES := dv/top_trx/tb_trx.f
+trx_dl_drain_wait_TOP := tb_trx
+trx_dl_drain_wait_SEED := 1
+trx_dl_drain_wait_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_wait +SEED=rowan
+TESTS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
+trx_long_disable_soft_reset_FILES := dv/top_trx/tb_trx.f
+trx_long_disable_soft_reset_TOP := tb_trx
+trx_long_disable_soft_reset_SEED := 1
+trx_long_disable_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_soft_reset +SEED=linden
+trx_long_disable_no_soft_reset_FILES := dv/top_trx/tb_trx.f
+trx_long_disable_no_soft_reset_TOP := tb_trx
+trx_long_disable_no_soft_reset_SEED := 1
+trx_long_disable_no_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_no_soft_reset +SEED=linden
 
 # TOP LEVEL, UPLINK TESTS ON TRX64 (a subset in the regression, all of them in test-trx-full)
 TESTS += top_full_load_trx64 \
@@ -1064,6 +1098,8 @@ TOP_UL16_TWINS := top_full_load_random_ready top_prb24 top_scs15 top_full_scale 
   top_report_ring_full top_full_load_random_state
 TRX16_TWINS := trx_dl_port_stalls trx_dl_errors trx_dl_overflow trx_cal_commit trx_switch_hold trx_reset_hw \
   trx_reset_soft trx_r3_d4_alternate trx_r3_d_lowered trx_r7_soft_reset_split
+TRX16_TWINS += trx_dl_drain_wait
+TRX16_TWINS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
 define twin_test
 TESTS += $(1)_$(2)
 $(1)_$(2)_FILES := $$($(1)_FILES)
@@ -1088,6 +1124,7 @@ test-trx-full:
 # where another CI test runs the same stimulus with more checks. New tests join CI when they are added to TESTS.
 REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   sound_symbol13_ul64 sound_prb24_full_ul64 sound_every_slot_ul64 \
+  sound_soft_reset_newest_ul64 sound_late_drain_ul64 \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))

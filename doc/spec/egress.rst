@@ -113,8 +113,11 @@ judged by its age modulo ``2^16``. Only a disable makes a path that slow. While 
 scheduler takes nothing, so up to 33 UL vectors wait in the ingress elastic buffer and 8 DL vectors in the DL
 ingress, and they reach egress when the block is enabled again. Software must therefore soft reset the block
 before it sets ``CTRL.ENABLE`` again after a disable of ``2^16`` cycles or more. Without the soft reset a stale
-vector is presented as on time or late by its wrapped age and the vectors behind it wait for it, in DL without an
-alarm, but no vector is presented before its due cycle and the order is kept.
+vector is judged by its wrapped age, and no vector is presented before its due cycle and the order is kept. A
+stale UL beat is presented as on time or late by that age, and the beats behind it wait for it. A stale DL vector
+whose wrapped age lets it meet its due cycle (the DL playout buffer below) is presented in the cycle that age
+gives, without an alarm, and one whose wrapped age is too large is dropped as late with a ``dl_egress_drop``
+pulse.
 
 Stall rule
 ~~~~~~~~~~

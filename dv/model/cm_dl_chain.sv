@@ -15,6 +15,7 @@ class cm_dl_vector;
   bit precode = 1'b1;  // cleared for a vector the array drops by its symbol type
   longint unsigned arrival;  // cycle it reaches DL egress, 0 until known
   bit late;  // too late for its due cycle, dropped by DL egress
+  bit drain_held;  // offered while a UL vector waited for the drain registers
 
   function string describe();
     return $sformatf("DL slot %0d symbol %0d subband %0d subcarrier %0d", tag.slot, tag.symbol, tag.subband,
@@ -35,6 +36,12 @@ typedef enum int {
   DL_EVENT_EGRESS_DROP,
   DL_EVENT_KINDS
 } cm_dl_event_e;
+
+// Offer and take cycle of one UL operation
+typedef struct {
+  longint unsigned take;
+  longint unsigned offer;
+} cm_ul_offer_t;
 
 // ---------------------------------------------------------------------------
 // DL CHAIN
@@ -68,6 +75,10 @@ class cm_dl_chain;
   longint unsigned array_free;  // first cycle of the next operation boundary
   longint unsigned schedule_cycle;  // next cycle to arbitrate
   int late;
+  cm_ul_offer_t ul_offer[$];  // offer cycle of each operation in ul.ops
+  longint unsigned ul_end;  // end of the last UL operation noted, as the UL model has it
+  int drain_wait_cycles;  // boundaries idled with a DL vector offered
+  int drain_late;  // late vectors among those held by a drain wait
 
   function new(cm_model_chain ul);
     this.ul = ul;
@@ -85,6 +96,8 @@ class cm_dl_chain;
     precoded = 0;
     nonzero = 0;
     late = 0;
+    drain_wait_cycles = 0;
+    drain_late = 0;
   endfunction
 
   // Hardware or soft reset: the next vector starts a new symbol, and the
@@ -239,18 +252,58 @@ class cm_dl_chain;
   // ---------------------------------------------------------------------------
   // MAC ARRAY ARBITRATION
   // ---------------------------------------------------------------------------
+  // Called once a cycle after the UL model has formed the vectors of that
+  // cycle. A new operation is offered when its vector reaches the head of the
+  // elastic buffer, MODEL_FORM_TO_OFFER cycles after forming or at the end of
+  // the operation before it, whichever is later. Its take can be later still
+  // only because it waits for the drain registers.
+  function void note_ul_ops(longint unsigned formed_cycle);
+    if (ul_offer.size() > ul.ops.size() || (ul_offer.size() > 0 && ul_offer[0].take != ul.ops[0].take)) begin
+      ul_offer.delete();
+      ul_end = 0;
+    end
+
+    for (int i = ul_offer.size(); i < ul.ops.size(); i++) begin
+      cm_ul_offer_t note;
+      longint unsigned start = ul.ops[i].take - ul.ops[i].closing;
+      note.take  = ul.ops[i].take;
+      note.offer = formed_cycle + MODEL_FORM_TO_OFFER;
+      if (note.offer < ul_end) note.offer = ul_end;
+      if (note.offer > start) note.offer = start;
+      ul_offer.push_back(note);
+      ul_end = ul.ops[i].take + ul.ops[i].cycles;
+    end
+  endfunction
+
+  function longint unsigned ul_offer_cycle();
+    if (ul_offer.size() > 0 && ul_offer[0].take == ul.ops[0].take) return ul_offer[0].offer;
+    return ul.ops[0].take - ul.ops[0].closing;
+  endfunction
+
   // Replays the scheduler over cycles up to the given one. At a free boundary
   // the UL vector goes first, the DL vector otherwise. The UL operations are
-  // those of the UL model, whose take cycle stands in for the offer: when
-  // the UL model has the array busy up to that take, every boundary here lies
-  // at or after it, so the choice at each boundary is the same.
+  // those of the UL model. Its take cycle is the offer unless the vector
+  // waited for the drain registers, and when the UL model has the array busy
+  // up to that take, every boundary here lies at or after it, so the choice
+  // at each boundary is the same.
   function void schedule(longint unsigned last_cycle);
     while (schedule_cycle <= last_cycle) begin
       longint unsigned c = schedule_cycle;
-      bit ul_offered = ul.ops.size() > 0 && ul.ops[0].take - ul.ops[0].closing <= c;
+      bit ul_offered = ul.ops.size() > 0 && ul_offer_cycle() <= c;
       bit dl_offered = offered.size() > 0 && offered[0].taken + DL_OFFER_DELAY <= c;
       schedule_cycle++;
       if (c < array_free) continue;
+
+      // A UL vector that waits for the drain registers counts as offered, so
+      // the array idles and the DL vectors keep waiting.
+      if (ul_offered && c < ul.ops[0].take - ul.ops[0].closing) begin
+        if (dl_offered) begin
+          drain_wait_cycles++;
+          foreach (offered[i]) if (offered[i].taken + DL_OFFER_DELAY <= c) offered[i].drain_held = 1'b1;
+          if (debug) $display("DL model %0d: UL vector waits for the drain registers, DL vector held", c);
+        end
+        continue;
+      end
 
       // a run that the UL vector does not continue is closed in a cycle of its own
       if (ul_offered && ul.ops[0].closing) begin
@@ -258,6 +311,7 @@ class cm_dl_chain;
         array_free = c + 1;
       end else if (ul_offered) begin
         array_free = c + ul.ops[0].cycles;
+        if (ul_offer.size() > 0 && ul_offer[0].take == ul.ops[0].take) void'(ul_offer.pop_front());
         void'(ul.ops.pop_front());
       end else if (dl_offered) begin
         cm_dl_vector vector = offered.pop_front();
@@ -267,6 +321,7 @@ class cm_dl_chain;
           vector.late = 16'(vector.arrival - vector.taken) > 16'(DL_LATENCY - DL_EGRESS_MIN);
           if (vector.late) begin
             late++;
+            if (vector.drain_held) drain_late++;
             if (debug)
               $display("DL model %0d: %s taken by the array, too late for its due cycle %0d", c, vector.describe(),
                        vector.due);

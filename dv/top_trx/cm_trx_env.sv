@@ -69,7 +69,16 @@ class cm_trx_env extends cm_sound_env;
       dl_monitor.run();
       dl_out.run();
       forward_dl();
+      note_ul_ops();
     join_none
+  endtask
+
+  // At the falling edge every UL vector of the cycle has been formed
+  task note_ul_ops();
+    forever begin
+      @(negedge sys.clk);
+      dl.note_ul_ops(sys.cycle - 1);
+    end
   endtask
 
   task forward_dl();

@@ -42,6 +42,9 @@ class cm_trx_test;
       "trx_r7_soft_reset_split": r7_split();
       "trx_realign_early_dl": realign_dl(1'b1);
       "trx_realign_late_dl": realign_dl(1'b0);
+      "trx_dl_drain_wait": dl_drain_wait();
+      "trx_long_disable_soft_reset": long_disable(1'b1);
+      "trx_long_disable_no_soft_reset": long_disable(1'b0);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     sample_ready_modes();
@@ -695,4 +698,7 @@ class cm_trx_test;
     expect_live(0, 2);
     expect_live(2, 4);
   endtask
+
+  `include "cm_trx_long_disable.svh"
+  `include "cm_trx_drain_wait.svh"
 endclass
