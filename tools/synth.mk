@@ -183,7 +183,9 @@ PNR_LAYOUTS := $(addprefix ul16/,$(PNR_UNITS)) $(addprefix trx16/,$(PNR_UNITS_tr
 # $(1) unit, $(2) build
 pnr_results = $(PNR_DIR)/$(2)/$(1)/results/asap7/$(1)_$(2)/base
 
-ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's stages run one after another. Under a parallel make it would look for the constraint files that
+# a stage writes before that stage has run, and under -k it would go on past a failed stage.
+ORFS_MAKE = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(1) PNR_BUILD=$(2) WORK_HOME=$(PNR_DIR)/$(2)/$(1) \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) POST_SYNTH_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
   -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc
