@@ -185,7 +185,7 @@ $(MUTANT_DIR)/%.result:
 
 # Equivalence proofs of the surviving mutants listed in dv/mutants/equivalent.txt (minutes each, outside CI)
 mutants-equivalence:
-	@dv/mutants/prove_equivalent.sh
+	@MUTANT_DIR=$(abspath $(MUTANT_DIR)) dv/mutants/prove_equivalent.sh
 
 # CONTINUOUS INTEGRATION
 # One make runs every job of the six targets, longest first by the durations recorded in dv/ci_durations.txt.

@@ -2,7 +2,7 @@
 # Prove with eqy that each mutant listed in equivalent.txt leaves its module's ports unchanged.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/mutants/eqy
+out=${MUTANT_DIR:-$root/build/mutants}/eqy
 mkdir -p "$out"
 status=0
 
