@@ -342,7 +342,7 @@ package cm_tb_test_pkg;
     task bring_up();
       cm_model_epoch epoch;
       expect_read(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
-      expect_read(REG_BUILD, {15'h0, trx_build, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
+      expect_read(REG_BUILD, {15'h0, trx_build, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'hFFFF_FFFF, "BUILD");
       write_static();
       write_shadow();
       request_commit();

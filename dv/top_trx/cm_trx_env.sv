@@ -159,7 +159,7 @@ class cm_trx_env extends cm_sound_env;
   task bring_up_trx();
     cm_model_epoch epoch;
     expect_read(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
-    expect_read(REG_BUILD, {15'h0, 1'b1, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'h0001_1FFF, "BUILD");
+    expect_read(REG_BUILD, {15'h0, 1'b1, 3'h0, 5'(n_ant_build / 4), 8'(n_ant_build)}, 32'hFFFF_FFFF, "BUILD");
     write_static_trx();
     write_shadow_trx();
     request_commit();
