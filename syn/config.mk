@@ -32,19 +32,22 @@ export ADDITIONAL_LIBS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lib/NLD
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# The DL egress has nine playout macros for 4,000 cells, and the router could not reach the pins
-# of the macros that the placer had turned over. They are placed unturned by syn/macro_columns.tcl.
+# The DL egress has nine playout macros for 4,000 cells and the UL egress three for 5,000, and the
+# router could not reach the pins of the macros that the placer had turned over. They are placed
+# unturned by syn/macro_columns.tcl.
 CM_MACRO_PLACEMENT_cm_dl_egress = $(CM_ROOT)/syn/macro_columns.tcl
+CM_MACRO_PLACEMENT_cm_egress = $(CM_ROOT)/syn/macro_columns.tcl
 export MACRO_PLACEMENT_TCL = $(CM_MACRO_PLACEMENT_$(PNR_UNIT))
 
 # FLOORPLAN
 # Pins take every track, because the wide buses of the unit ports outnumber the slots of
 # every second track on the smaller dies. The eigenvector processor has 9,000 port bits
 # for 42,000 cells, so it gets a larger die. The Jacobi processor gets room for some 60,000 hold
-# buffers on its input paths, and the DL egress room for three columns of macros.
+# buffers on its input paths, and the two egress units room for their columns of macros.
 CM_UTILIZATION_cm_eigvec_proc = 30
 CM_UTILIZATION_cm_jacobi_proc = 35
 CM_UTILIZATION_cm_dl_egress = 30
+CM_UTILIZATION_cm_egress = 18
 export CORE_UTILIZATION = $(or $(CM_UTILIZATION_$(PNR_UNIT)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
