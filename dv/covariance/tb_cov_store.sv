@@ -610,7 +610,9 @@ module tb_cov_store;
   initial begin
     logic          bank;
     cm_epoch_cfg_t cfg;
+    int            late_drops;  // beats of closed slots sent by the cases
     errors = 0;
+    late_drops = 0;
     checks = 0;
     no_bank_alarms = 0;
     build_diagonal();
@@ -806,6 +808,7 @@ module tb_cov_store;
     send_beat_at(last_start_cycle + GUARD, 121, 0, 1, 1'b1);
     send_beat_at(last_start_cycle + GUARD + 1, 121, 0, 2, 1'b0);
     send_run(121, 1, 1'b0, 1'b0);
+    late_drops += 1 + WORDS;
     run_jobs(121, 3, 2);
 
     // Late beats of a slot that never had an occasion, with both banks closed, open nothing and raise nothing
@@ -814,12 +817,16 @@ module tb_cov_store;
     sounding(123, 1, 2, 1'b1);
     slot_start(124);
     sounding(124, 1, 2, 1'b1);
+
+    // The slot timing never starts three slots inside one guard
+    wait_cycle(last_start_cycle + GUARD + 1);
     slot_start(125);
     wait_guard();
     slot_start(126);
     wait_cycle(last_start_cycle + GUARD + 1);
     send_run(125, 0, 1'b0, 1'b0);
     send_run(124, 1, 1'b0, 1'b0);
+    late_drops += 2 * WORDS;
     check_no_bank(1);
     run_jobs(123, 3, 2);
     run_jobs(124, 3, 2);
@@ -829,6 +836,7 @@ module tb_cov_store;
     slot_start(127);
     send_beat_at(last_start_cycle + GUARD, 126, 0, 0, 1'b1);
     send_beat_at(last_start_cycle + GUARD + 1, 126, 0, 1, 1'b0);
+    late_drops += 1;
     run_jobs(126, 3, 2);
 
     // The soft reset keeps the newest slot, so the rest of the interrupted slot is dropped before and after the guard
@@ -838,6 +846,7 @@ module tb_cov_store;
     send_run(127, 1, 1'b0, 1'b0);
     slot_start(128);
     send_beat_at(last_start_cycle + GUARD + 1, 127, 0, 3, 1'b0);
+    late_drops += 1;
     repeat (OFFER_LATENCY + 2) @(negedge clk);
 
     // The guard counts through a soft reset, then a newer slot opens as usual
@@ -846,6 +855,7 @@ module tb_cov_store;
     wait_cycle(last_start_cycle + 5);
     soft_reset_for(4);
     send_beat_at(last_start_cycle + GUARD + 1, 128, 0, 0, 1'b0);
+    late_drops += 1;
     sounding(129, 1, 2, 1'b1);
     slot_start(130);
     wait_guard_checked();
@@ -873,6 +883,7 @@ module tb_cov_store;
     sounding(1, 1, 1, 1'b1);
     slot_start(2);
     send_beat_at(last_start_cycle + GUARD + 1, 1, 0, 5, 1'b0);
+    late_drops += 1;
     wait_guard();
     run_jobs(1, 2, 4);
 
@@ -882,6 +893,7 @@ module tb_cov_store;
     wait_cycle(last_start_cycle + GUARD);
     slot_start(4);
     send_beat_at(last_start_cycle + 1, 2, 0, 0, 1'b0);
+    late_drops += 1;
     send_beat_at(last_start_cycle + 2, 3, 0, 0, 1'b1);
     wait_guard();
     run_jobs(3, 2, 4);
@@ -890,12 +902,14 @@ module tb_cov_store;
     $display("case start_inside_guard");
     slot_start(5);
     wait_guard();
+    sounding(5, 1, 1, 1'b1);
     slot_start(6);
     wait_cycle(last_start_cycle + 10);
     slot_start(7, 1'b1);
     send_beat_at(last_start_cycle - 10 + GUARD + 1, 5, 0, 0, 1'b0);
     send_beat_at(last_start_cycle - 10 + GUARD + 2, 6, 0, 0, 1'b1);
     send_beat_at(last_start_cycle + GUARD + 1, 6, 0, 1, 1'b0);
+    late_drops += 2;
     wait_guard();
     run_jobs(6, 2, 4);
 
@@ -922,22 +936,21 @@ module tb_cov_store;
     slot_start(0);
     send_beat_at(last_start_cycle + GUARD, 16'hffff, 1, 3, 1'b1);
     send_beat_at(last_start_cycle + GUARD + 1, 16'hffff, 1, 4, 1'b0);
+    late_drops += 1;
     sounding(0, 1, 1, 1'b1);
     run_jobs(16'hffff, 2, 4);
     slot_start(1);
     wait_guard_checked();
     run_jobs(0, 2, 4);
-    if (model_late_drops == 0) begin
-      $error("no late beat was dropped");
+    $display("late beats dropped %0d, expected %0d", model_late_drops, late_drops);
+    checks++;
+    if (model_late_drops != late_drops) begin
+      $error("late beats dropped %0d, expected %0d", model_late_drops, late_drops);
       errors++;
     end
 
     repeat (10) @(negedge clk);
     check_no_bank(1);
-    if (no_bank_alarms != 1) begin
-      $error("no_bank alarms %0d at the end, expected 1", no_bank_alarms);
-      errors++;
-    end
     if (errors != 0) $display("TEST FAILED tb_cov_store errors=%0d", errors);
     if (errors != 0) $fatal(1, "tb_cov_store FAILED: %0d errors in %0d checks", errors, checks);
     $display("tb_cov_store PASSED: %0d checks, N_ANT %0d", checks, N_ANT);

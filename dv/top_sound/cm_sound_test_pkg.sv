@@ -1333,6 +1333,7 @@ package cm_sound_test_pkg;
     task soft_reset_newest();
       int n_sc = SUBCARRIERS_PER_PRB * env.settings.n_prb;
       int cut = 2 * (n_sc / 4) + n_sc / 48;
+      int dropped_runs;
       env.settings.cfg.d_delay  = 3'd2;
       env.settings.cfg.k_forget = 4'd1;
       env.sounding_at(0, 3);
@@ -1365,10 +1366,14 @@ package cm_sound_test_pkg;
       if (set_of(3) != null || !env.sound.abandoned_slot(3))
         env.fail("the model does not abandon the occasion of slot 3 at the soft reset");
       $display("soft_reset_newest: %0d runs of slot 3 dropped after the soft reset", env.sound.dropped_abandoned);
+
+      // The soft reset splits the run of subband 2. Its part after the reset drains as a run of its own, as do
+      // subband 3 and every subband of symbols 6 and 9.
+      dropped_runs = 2 * int'(env.settings.cfg.n_subband) + 2;
       env.checks++;
-      if (env.sound.dropped_abandoned < 2 * int'(env.settings.cfg.n_subband))
-        env.fail($sformatf("%0d runs of slot 3 reach the store after the soft reset, the test needs symbols 6 and 9",
-                           env.sound.dropped_abandoned));
+      if (env.sound.dropped_abandoned != dropped_runs)
+        env.fail($sformatf("%0d runs of slot 3 reach the store after the soft reset, expected %0d",
+                           env.sound.dropped_abandoned, dropped_runs));
       env.check_alarm_counts("end of run");
       env.check_counters();
       env.checks += env.counters_checked;
@@ -1419,6 +1424,8 @@ package cm_sound_test_pkg;
     // data symbol to the first drain beat it causes, which places the others.
     task late_drain();
       int latency;
+      int words = (n_ant_build * (n_ant_build + 1) + 31) / 32;
+      int late_beats = 4 * words - 5;
       longint unsigned close;
       cm_sound_set set;
       env.settings.cfg.d_delay = 3'd2;
@@ -1490,6 +1497,11 @@ package cm_sound_test_pkg;
       if (env.sound.drained_late != 4 || env.sound.straddled != 2)
         env.fail($sformatf("%0d late drains and %0d across the close, the stimulus must give 4 and 2",
                            env.sound.drained_late, env.sound.straddled));
+
+      // slots 0 and 4 lose every beat, slot 2 keeps four and slot 6 keeps one
+      env.checks++;
+      if (env.sound.late_beats != late_beats)
+        env.fail($sformatf("%0d late beats dropped, the stimulus must give %0d", env.sound.late_beats, late_beats));
       env.checks++;
       if (env.model.events[EVENT_TAG] == 0 || env.model.events[EVENT_UNDERRUN] == 0)
         env.fail($sformatf("the ingress model predicts tag %0d underrun %0d, the stimulus must give both",

@@ -37,11 +37,12 @@ module cm_cov_store_chk
     input logic [ABS_SLOT_W-1:0] mac_cov_drain_abs_slot,
     input logic                  beat_take,
     input logic                  beat_push,
-    input logic                  beat_late,
     input logic                  newest_valid,
     input logic [ABS_SLOT_W-1:0] newest_slot,
     input logic                  open_valid,
-    input logic [ABS_SLOT_W-1:0] open_slot
+    input logic [ABS_SLOT_W-1:0] open_slot,
+    input logic [           1:0] guard_active,
+    input logic [           1:0] guard_expire
 );
 
   localparam int unsigned WATCH_W = $clog2(CLOSE_GUARD + 2);
@@ -50,38 +51,61 @@ module cm_cov_store_chk
     return $signed(a - b) < $signed(ABS_SLOT_W'(0));
   endfunction
 
-  // Own count of the guard after the latest slot start, restarted by the next one
-  logic                  watch_active;
-  logic [   WATCH_W-1:0] watch_count;
-  logic [ABS_SLOT_W-1:0] watch_slot;
+  // Own guard count for each slot start. An early frame pulse can start a slot inside the guard of the one
+  // before, so two watch entries run side by side and neither restarts the other.
+  localparam int unsigned WATCHES = 2;
+
+  logic [   WATCHES-1:0] watch_active;
+  logic [   WATCH_W-1:0] watch_count  [WATCHES];
+  logic [ABS_SLOT_W-1:0] watch_slot   [WATCHES];
+  logic [   WATCHES-1:0] watch_free;
+  logic [   WATCHES-1:0] watch_close;
+  logic                  watch_take;  // entry for the next slot start
   logic                  closed_valid;
   logic [ABS_SLOT_W-1:0] closed_slot;  // every slot before it is closed
+  logic                  beat_closed;
+
+  // An entry in its last cycle has made its close and its open check, so a slot start may take it
+  always_comb begin
+    for (int unsigned w = 0; w < WATCHES; w++) begin
+      watch_free[w]  = !watch_active[w] || (watch_count[w] == '0);
+      watch_close[w] = watch_active[w] && (watch_count[w] == WATCH_W'(2));
+    end
+    watch_take = !watch_free[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_active <= 1'b0;
-      watch_count  <= '0;
-      watch_slot   <= '0;
+      watch_active <= '0;
+      for (int unsigned w = 0; w < WATCHES; w++) begin
+        watch_count[w] <= '0;
+        watch_slot[w]  <= '0;
+      end
       closed_valid <= 1'b0;
       closed_slot  <= '0;
     end else if (!ctl_all_enable) begin
-      watch_active <= 1'b0;
+      watch_active <= '0;
       closed_valid <= 1'b0;
     end else begin
-      if (watch_active && watch_count == WATCH_W'(2)) begin
-        closed_valid <= 1'b1;
-        closed_slot  <= watch_slot;
+      for (int unsigned w = 0; w < WATCHES; w++) begin
+        if (watch_close[w]) begin
+          closed_valid <= 1'b1;
+          closed_slot  <= watch_slot[w];
+        end
+        if (watch_active[w]) begin
+          if (watch_count[w] == '0) watch_active[w] <= 1'b0;
+          else watch_count[w] <= watch_count[w] - 1'b1;
+        end
       end
       if (tim_ws_ul_slot_start) begin
-        watch_active <= 1'b1;
-        watch_count  <= WATCH_W'(CLOSE_GUARD + 1);
-        watch_slot   <= tim_ws_ul_abs_slot;
-      end else if (watch_active) begin
-        if (watch_count == '0) watch_active <= 1'b0;
-        else watch_count <= watch_count - 1'b1;
+        watch_active[watch_take] <= 1'b1;
+        watch_count[watch_take]  <= WATCH_W'(CLOSE_GUARD + 1);
+        watch_slot[watch_take]   <= tim_ws_ul_abs_slot;
       end
     end
   end
+
+  assign beat_closed = beat_take && closed_valid && slot_before(mac_cov_drain_abs_slot, closed_slot);
 
   // Parity of the drain words at issue and write-back, taken from the tags
   logic [7:0] drain_issue_word;
@@ -171,15 +195,24 @@ module cm_cov_store_chk
 
   // CLOSED SLOTS
   a_closed_slot_not_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    beat_take && closed_valid && slot_before(mac_cov_drain_abs_slot, closed_slot) |-> !beat_push);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_closed |-> !beat_push);
 
   a_late_beat_no_alarm :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_late |=> !no_bank_alarm);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_closed |=> !no_bank_alarm);
 
-  a_open_closed_after_guard :
+  for (genvar w = 0; w < WATCHES; w++) begin : g_watch
+    a_open_closed_after_guard :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      watch_active[w] && watch_count[w] == '0 |-> !(open_valid && slot_before(open_slot, watch_slot[w])));
+  end
+
+  a_watch_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ws_ul_slot_start |-> |watch_free);
+
+  // A third guard would overwrite a running one. The slot timing never starts three slots inside one guard.
+  a_guard_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    watch_active && watch_count == '0 |-> !(open_valid && slot_before(open_slot, watch_slot)));
+    tim_ws_ul_slot_start |-> !(&(guard_active & ~guard_expire)));
 
   a_newest_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,7 +226,7 @@ module cm_cov_store_chk
       |-> closed_valid && slot_before($past(newest_slot), closed_slot));
 
   c_late_beat_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_take && active && beat_late);
+  cover property (@(posedge clk) disable iff (!rst_n) beat_closed && active);
 
   c_drain_stall :
   cover property (@(posedge clk) disable iff (!rst_n) mac_cov_drain_valid && !cov_mac_drain_ready);
