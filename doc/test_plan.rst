@@ -883,7 +883,8 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
      - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports
-   * - ``sound_symbol13_ul64``, ``sound_prb24_full_ul64``, ``sound_every_slot_ul64``
+   * - ``sound_symbol13_ul64``, ``sound_prb24_full_ul64``, ``sound_every_slot_ul64``,
+       ``sound_soft_reset_newest_ul64``, ``sound_late_drain_ul64``
      - the UL16 entries of the same scenarios
    * - ``top_err_tag_mismatch_trx64``, ``top_reset_hw_traffic_trx64``, ``sound_accuracy_trx64``
      - ``top_err_tag_mismatch_ul16``, ``top_reset_hw_traffic_ul16`` and ``sound_accuracy_ul64``, with

@@ -1,0 +1,288 @@
+Implementation
+==============
+
+We synthesize and lay out the block from one set of constraints, ``syn/cm_top.sdc``, for the top and for every
+unit. It has one clock at 2.713 ns (368.64 MHz). Every port has a maximum delay of 30% of the period and a minimum
+delay of 35 ps on inputs (the clock-to-q of a neighbouring flop at the fast corner) and -20 ps on outputs (its hold
+time). The delays count from a virtual clock that the router aligns with the block's own clock tree, because the
+neighbouring units hang on the same tree. The tool that runs each step is named in ``tools/README.rst``.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the UL64 build unit by unit at the slow corner (ASAP7 RVT SS), because the whole UL16
+build is already a million cells. The MAC, Jacobi and eigenvector arrays are synthesized as their shell (scheduler,
+drain, sequencer and exchange) with the repeated element as a black box, and each element on its own. The top is
+synthesized as glue with the units as black boxes. The same target builds the TRX64 set (``make synth-trx64``),
+which holds the downlink units and the units whose logic changes with ``TRX_EN``, each whole at TRX64 parameters.
+
+The figure of a unit is the worst slack of its written netlist, timed by OpenSTA with ideal clocks. The target
+fails on a negative figure or on a clock that synthesis relaxed. Two groups of paths are left out of the figure:
+
+- Recovery and removal at the reset pins, because the reset net gets its buffer tree only in layout. In netlist
+  timing recovery fails in ``cm_timing`` (-2282.5 ps), ``cm_cov_store`` (-1633.2 ps) and ``cm_control``
+  (-1221.7 ps), and in the TRX64 set in ``cm_timing`` (-2676.2 ps), ``cm_control`` (-1224.7 ps) and the weight
+  store, whose 24,576 calibration-table registers reset to 1.0 from ``rst_n`` and miss it by 74 ns. The layouts
+  below time recovery and removal after the reset tree is built.
+- Paths through the black boxes of the array shells and the top glue, which are not timed.
+
+For the release, ``make synth`` ran as one target on commit 36df24a, whose RTL is that of this release (later
+commits change only testbenches, checkers, documents and the layout flow). No unit relaxed the clock and every
+unit meets it, so the target passed. The first invocation lost the UL64 ``cm_mac_array`` shell to the
+out-of-memory killer, because it shared the machine with the layouts and needs about 8 GB. That unit was
+synthesized again by its own target (``make build/synth/ul64/cm_mac_array/sta.rpt``, 21 minutes), and a second
+``make synth`` in the same folder found every other unit current and printed the tables below with exit status 0.
+The first invocation took 35 minutes of wall time with three units at a time.
+
+UL64 build
+~~~~~~~~~~
+
+``cm_mac_col`` is built only in TRX64, with the same ``N_BEAM`` of 16 as the UL64 run.
+
+================================ ======= ========== ======================================================================================================================
+Unit                             Cells   Slack (ps) Worst path
+================================ ======= ========== ======================================================================================================================
+``cm_control``                   4,614   +320.3     apb_paddr[11] to apb_prdata[4]
+``cm_timing``                    5,018   +726.9     ctl_tim_pulse_window[1] to u_ul_line.line_abs[15]$_DFFE_PN0P_/D
+``cm_ingress``                   95,614  +850.3     ctl_all_soft_reset to ing_ctl_quiet
+``cm_egress``                    3,990   +979.8     mac_egr_beam_desc[0] to u_playout.on_time_s1$_DFFE_PP_/D
+``cm_report_axi``                3,380   +613.9     ctl_rpt_ring_size[1] to outstanding[1]$_DFFE_PN0P_/D
+``cm_job_seq``                   440     +1019.6    ctl_all_soft_reset to seq_ctl_quiet
+``cm_normalizer``                18,047  +1002.5    ctl_all_soft_reset to nrm_ctl_quiet
+``cm_cov_store``                 137,669 +502.9     mac_cov_drain_abs_slot[0] to queue_data[0][1148]$_DFFE_PP_/D
+``cm_subspace_sel``              249,919 +660.9     product_s2[3][1][56]$_DFFE_PP_/CLK to sel_ws_wr_weights[1385]$_DFFE_PP_/D
+``cm_weight_store``              974,883 +1017.4    tim_ws_ul_abs_slot[0] to switch_slot[0]$_DFFE_PN0P_/D
+``cm_mac_array`` (shell)         619,735 +298.8     ing_mac_vec_desc[50] to mac_ws_rd_valid
+``cm_jacobi_array`` (shell)      8,567   +1405.9    nrm_jac_load_valid to load_q[101]$_DFFE_PP_/D
+``cm_eigvec_array`` (shell)      24,874  +1615.2    jac_eig_rot_valid to count_q[2]$_DFFE_PN0P_/D
+``cm_mac_cell`` (1 of 512)       4,078   +225.0     acc_step_s2[0] to acc_im[94]$_DFFE_PP_/D
+``cm_mac_row`` (1 of 16)         20,633  +257.1     prod_s3[1281]$_DFFE_PP_/CLK to c4_re_s4[103]$_DFFE_PP_/D
+``cm_mac_col`` (1 of 32, TRX64)  11,766  +312.5     cal_s6[17]$_DFFE_PP_/CLK to cal_prod_im_s7[31]$_DFFE_PP_/D
+``cm_jacobi_diag`` (in a pair)   26,254  +219.6     g_angle[1].u_stage.out_y[26]$_DFFE_PP_/CLK to g_angle[2].u_stage.out_x[25]$_DFFE_PP_/D
+``cm_jacobi_proc_pair`` (1 of 8) 27,803  +235.2     u_diag.g_angle[1].u_stage.out_x[4]$_DFFE_PP_/CLK to u_diag.g_angle[2].u_stage.out_y[26]$_DFFE_PP_/D
+``cm_jacobi_proc`` (1 of 28)     119,041 +394.6     u_rot_block.g_col[0].u_rot.g_mul[3].u_mul.p_s3[1]$_DFFE_PP_/CLK to u_rot_block.g_col[0].u_rot.y1_im_s4[56]$_DFFE_PP_/D
+``cm_eigvec_proc`` (1 of 64)     43,626  +438.8     u_rot.g_mul[10].u_mul.p_s3[22]$_DFFE_PP_/CLK to u_rot.y1_im_s4[56]$_DFFE_PP_/D
+``cm_top`` (glue)                2,168   +2567.9    u_reset_sync.stage[0]$_DFF_PN0_/CLK to u_reset_sync.stage[1]$_DFF_PN0_/D
+================================ ======= ========== ======================================================================================================================
+
+TRX64 set
+~~~~~~~~~
+
+======================== ========= ========== ==========================================================
+Unit                     Cells     Slack (ps) Worst path
+======================== ========= ========== ==========================================================
+``cm_dl_ingress``        19,010    +895.9     ctl_all_soft_reset to dl_mac_vec_valid
+``cm_dl_egress``         13,455    +597.2     ctl_all_soft_reset to u_playout.count[7]$_DFF_PN0_/D
+``cm_weight_store``      1,047,096 +643.1     tim_ws_dl_abs_slot[1] to deadline_pulse$_DFF_PN0_/D
+``cm_timing``            6,948     +958.9     ctl_tim_pulse_window[0] to ul_frame[9]$_DFF_PN0_/D
+``cm_control``           4,568     +415.7     apb_paddr[10] to apb_prdata[24]
+``cm_mac_col`` (1 of 32) 11,766    +312.5     cal_s6[17]$_DFFE_PP_/CLK to cal_prod_im_s7[31]$_DFFE_PP_/D
+======================== ========= ========== ==========================================================
+
+Large units
+~~~~~~~~~~~
+
+The UL64 weight store holds its banks in flip-flops. Of its 974,883 cells, 262,144 registers are the bank bits
+(``bank_q``: 4 subbands, 2 banks, 16 beams, 64 antennas, 32 bits), each with an enable select and an output
+inverter, which makes about 786,000 cells or 82% of the unit. The 16 beam reads, each choosing one of 16 half-rows
+of 1,024 bits, take most of the rest. Its netlist timing takes about 14 minutes and 5.1 GB. Moving the banks into
+SRAM macros would be a new design of the unit, because the macros would have to deliver 16,384 bits a cycle to the
+MAC array and take a 2,048-bit row from the selector while the other bank is read.
+
+The MAC array shell is large because of its drain registers. Of its 204,232 registers, 199,680 hold a finished
+covariance run (2,080 entries of 96 bits) while the next run accumulates, and with a three-way select and an output
+inverter on every bit they make over 95% of its cells. They are the second accumulator set of the specification
+and cannot move to SRAM, because a run end copies all of them in one cycle. The UL64 shell is built with
+``TRX_EN`` at 0 and so has no precode control. The TRX64 shell, synthesized by the same rule with the TRX64
+parameters given as ``PARAMS_ul64`` on the make command line, met the clock by 318.5 ps (622,505 cells) when it
+was last run, before this release, and was not run again for it.
+
+The cell target builds cell (15, 31), which holds no diagonal pair. A diagonal cell (15, 0), synthesized by the
+same rule with ``UNIT_LAST_COL_ul64=0``, met the clock by 218.2 ps (4,466 cells), also before this release.
+
+Layout estimates
+~~~~~~~~~~~~~~~~
+
+Synthesis spends spare time on area, so its own estimates of the layout leave thin margins on the arithmetic
+units, although their netlists meet the clock:
+
+- The whole UL16 MAC array that ``make pnr`` lays out (``make build/synth/ul16/cm_mac_array/sta.rpt``, 198,619
+  cells) meets the clock by 235.1 ps in netlist timing, but the estimate leaves only 4 ps, on the accumulator
+  adders of the cells and the weight inputs of their multipliers. By the same estimate a build for speed would
+  leave about 700 ps.
+- The estimates for the Jacobi diagonal processor, the processor pair and ``cm_eigvec_proc`` leave 2, 18 and 4 ps,
+  where their netlists meet the clock by 219.6 to 438.8 ps. The diagonal processor's worst paths are its
+  two-iteration CORDIC stages.
+
+Layout
+------
+
+``make pnr`` lays out the UL16 build (16 antennas, 4 beams) unit by unit under the stock OpenROAD flow, from
+``syn/config.mk`` with the unit named by ``PNR_UNIT`` and its build by ``PNR_BUILD``, and four downlink units at
+TRX16 sizes (16 antennas, 4 layers): ``cm_dl_ingress``, ``cm_dl_egress`` and the TRX forms of ``cm_weight_store``
+and ``cm_mac_array``. The whole UL16 build is about a million cells, and its one whole layout ended with 306 router
+violations, unrouted nets and hold failures of 624 ps on the input ports, so it is laid out unit by unit. The Jacobi
+and eigenvector arrays are laid out as their processors. The array shells, the top glue and the TRX64 build are not
+laid out.
+
+Each layout runs to its end even where another fails, and ``syn/layout_report.py`` then prints one table and
+fails on a flow that stopped, a router DRC violation, an unrouted net, a negative slack, a missing section or a
+line it cannot parse. In layout the reset net gets its buffer tree, so the table also gives recovery and removal
+at the reset pins, from the asynchronous path group of each corner (``syn/report_corners.tcl``). ``make
+equivalence`` then proves each routed netlist equal to its RTL (``make equivalence-UNIT`` and ``make
+equivalence-trx16-UNIT`` for one unit).
+
+Hold repair
+~~~~~~~~~~~
+
+The processors have thousands of port bits, and their input paths miss hold by about 50 ps, because the port
+budgets count from a neighbour on the same clock tree. The stock hold repair after the clock tree stops when its
+buffers reach a fifth of the instance count, which left ``cm_eigvec_proc`` with -52.1 ps of hold at WC and
+-47.5 ps at BC (about 9,000 failing endpoints). ``syn/hold_repair.tcl`` therefore runs the repair once more after
+the clock tree with a limit of 60%, which inserted 31,317 further buffers in ``cm_eigvec_proc`` and 19,791 in
+``cm_jacobi_proc``.
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+The macro placer turned some playout macros of the two egress units over, and the router then left several
+hundred violations on M4 along their pin edges (347 in the UL egress). ``syn/macro_columns.tcl`` places them
+unturned in columns, on a die with room for the columns (30% utilization for the DL egress and 18% for the UL
+egress).
+
+Release results
+~~~~~~~~~~~~~~~
+
+For the release, ``make pnr`` ran as one target on commit 1b0a64d, whose RTL is that of the release, with four
+layouts at a time on two cores each, in 79 minutes of wall time and 184 minutes of CPU time. The unit netlists
+came from a first invocation of the same target, in which every layout stopped after its floorplan, because the
+flow ran its stages in parallel under the parallel make. The flow of each unit now runs its stages serially.
+Seventeen layouts passed. The UL egress failed with 347 router violations at the macro pin edges. After the macro placement above
+was added for it (commit c24623d, a change of ``syn/config.mk`` only), the unit was laid out again by ``make
+pnr-cm_egress`` in the same folder while ``make pnr`` was still running, and the table that ``make pnr`` printed
+at its end read that layout. All 18 layouts passed, and ``make equivalence`` found every routed netlist equivalent
+to its RTL. Slacks are the worst slack in ps after detailed route, at the slow (WC) and fast (BC) corners, and no
+layout has a negative slack of any kind.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_control``          13,798    0   0        +201.6   +38.4   +1691.0     +61.4      +636.1   +19.1   +1745.5     +73.1
+``ul16/cm_timing``           15,329    0   0        +733.7   +25.7   +1667.2     +54.6      +1278.1  +20.2   +1725.2     +71.0
+``ul16/cm_job_seq``          1,571     0   0        +903.9   +20.7   +1720.6     +49.1      +979.6   +20.0   +1775.8     +60.6
+``ul16/cm_report_axi``       8,146     0   0        +811.8   +31.7   +1747.8     +70.6      +982.4   +20.5   +1783.0     +67.7
+``ul16/cm_egress``           21,009    0   0        +881.6   +38.0   +1732.7     +71.2      +959.0   +18.4   +1771.2     +71.4
+``ul16/cm_ingress``          21,589    0   0        +790.8   +30.9   +1678.5     +44.5      +908.0   +17.9   +1723.2     +67.3
+``ul16/cm_normalizer``       47,804    0   0        +700.9   +40.0   +1545.3     +71.2      +866.4   +23.1   +1660.3     +85.2
+``ul16/cm_weight_store``     158,438   0   0        +992.0   +36.8   +1538.0     +75.3      +1369.9  +24.7   +1628.7     +95.7
+``ul16/cm_subspace_sel``     179,196   0   0        +639.4   +46.0   +1469.4     +90.0      +840.6   +24.4   +1597.2     +98.8
+``ul16/cm_cov_store``        562,473   0   0        +89.7    +29.0   +1176.8     +61.5      +499.0   +13.2   +1369.5     +121.7
+``ul16/cm_mac_array``        517,704   0   0        +131.1   +52.0   +1031.1     +115.1     +554.1   +24.9   +1322.2     +142.5
+``ul16/cm_jacobi_proc_pair`` 69,149    0   0        +235.1   +52.1   +1662.5     +52.1      +1490.5  +25.4   +1711.8     +75.6
+``ul16/cm_eigvec_proc``      163,995   0   0        +373.3   +35.1   +1751.6     +47.3      +1179.4  +30.8   +1722.8     +80.0
+``ul16/cm_jacobi_proc``      362,463   0   0        +375.5   +48.4   +1409.4     +73.6      +1046.1  +26.2   +1518.0     +114.5
+``trx16/cm_dl_ingress``      17,152    0   0        +825.0   +42.9   +1625.2     +60.9      +928.4   +20.9   +1703.3     +78.1
+``trx16/cm_dl_egress``       36,360    0   0        +681.5   +39.1   +1710.8     +76.6      +843.7   +15.8   +1734.5     +89.3
+``trx16/cm_weight_store``    222,180   0   0        +471.4   +27.2   +1114.8     +61.1      +1115.6  +27.6   +1421.0     +100.2
+``trx16/cm_mac_array``       632,862   0   0        +58.5    +61.3   +1054.2     +94.1      +496.4   +28.6   +1318.5     +138.2
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
+Run times
+~~~~~~~~~
+
+These times come from earlier runs of the same flow, before this release. On a shared machine a layout on two
+cores took 17 minutes (``cm_eigvec_proc``, 163,995 instances with fill) to
+27 minutes (``cm_jacobi_proc``, 362,463), and 24 and 46 minutes with the unit's synthesis (``cm_mac_array``,
+517,704, and ``cm_cov_store``, 548,354), in at most 3.6 GB. With their synthesis, the five smaller units below
+took 2 to 3 minutes each and the weight store 7 minutes, in at most 1.2 GB, at a load of 14 to 20 on 8 cores.
+
+======================= ================= ===================== =========
+Unit                    Synthesized cells Instances (with fill) Wall time
+======================= ================= ===================== =========
+``cm_egress``           1,204             6,540                 2:40
+``cm_report_axi``       2,697             8,146                 2:14
+``cm_control``          4,645             13,798                2:21
+``cm_timing``           5,018             15,329                2:52
+``cm_ingress``          5,691             21,255                3:00
+``cm_weight_store``     60,720            158,438               7:08
+======================= ================= ===================== =========
+
+Gate level
+----------
+
+.. LEAD: make gate-reset, make gate-test
+
+Two gate-level targets run outside CI on the whole UL16 netlist (1,004,770 cells). Started from unknown register
+values, it leaves reset with every control output known (``make gate-reset``), and it passes the 24-PRB top-level
+test over one symbol, with 288 beam beats bit-exact against the model (``make gate-test``). Both were run on a
+netlist of the RTL before the latest changes to the control, ingress, egress, timing and weight-store units, and
+have not been run again since.
+
+Check run costs
+---------------
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds testbenches of the regression again in Verilator with line, branch and cover-point
+coverage, runs 26 of their tests there and merges the results (``dv/coverage/coverage.mk``). These runs
+(``COV_RUNS``) are the top-level runs that hit the test plan's cover points, the TRX runs of the DL cover points and
+the unit runs with the directed cases of the ingress, the job chain and the 64-antenna covariance store, and
+together they reach every design file. ``make coverage-full`` runs the whole set of 76 runs on 24 builds
+(``COV_FULL_RUNS``) with the same rules, outside CI.
+
+The top-level, sounding and TRX testbenches run at 16 antennas in both sets. A 64-antenna TRX build takes
+Verilator 12 minutes and gives 410 MB of C++ in 370 files, which we estimate at about two CPU hours to compile, so
+the DL path is measured on a 16-antenna TRX build (one DL port, four layers) that the TRX testbench drives with
+``+define+CM_N_ANT=16``.
+
+Every build and every run has its own target (``coverage-build-NAME``, ``coverage-run-NAME``) under
+``$(BUILD)/cov``, so a parallel make spreads them, and the C++ compile of a build takes its job slots from the
+caller's make. Each target fails under 90% of the RTL's lines or branches, on a bin of the test plan's cover points
+that no run hit, on a failed run, a missing coverage file, a design file with no data, an exclusion that matches
+nothing, and on a line it cannot parse. Each also prints the CPU time of its builds and runs.
+
+.. LEAD: make ci
+
+The CI set costs about 2,210 CPU seconds on the shared machine: 1,205 s for its six builds, each measured on its
+own target, and 1,004 s for its 26 runs in one ``make coverage`` with ``JOBS=3`` (UL16 top-level runs of 31 to
+155 s, TRX16 runs of 31 to 66 s, unit runs under a second), which took 490 s of wall time on the loaded machine.
+The full set, then 75 runs, took about 7,400 CPU seconds in a clean-clone ``make ci``.
+
+The two top-level builds are the long ones. The UL16 build takes 412 CPU seconds, of which Verilator takes about 20
+and the C++ compile of 181 files the rest, and the TRX16 build takes 591 seconds for 232 files. With a serial
+compile on the loaded machine they took 953 and 1,575 s of wall time, and under ``make ci`` the compile is spread
+over the free job slots. Of the compile time, 146 small class files take about 1.2 s each, mostly to load the
+precompiled header. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
+compared (198 to 130 s on 58 files), so about 70 s a build. We did not take it, because unoptimized code slows
+every run, by an amount we have not measured.
+
+Mutants
+~~~~~~~
+
+``make mutants`` counts a mutant as killed only when its test fails. A copy that does not build, a run cut off by
+the wall-clock guard and a run ended by a signal are reported as such, and fail the target unless the row is waived
+or proved equivalent. A row may name a cheaper test than the one it was drawn with, once
+``dv/mutants/run.sh try ID TEST`` has shown that test to kill it. M02 runs against ``commit_ul``, whose commit-gap
+check fails within seconds, where ``timing_ul`` took about a minute of CPU time. M27 runs against
+``jacobi_diag_seed_one``, in which the diagonal processor's assertions fail as they did in ``jacobi_core_ul16``.
+With three mutants at a time on a loaded machine the 36 rows take 180 to 190 CPU seconds. M01 and M03 stay on
+``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``, ``timing_trx_hold_lead``,
+``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived against that test.
+
+M03 and M07 are waived, with their reasons in ``dv/mutants/waived.txt``. M03's line is built only in the UL
+builds, so no TRX test can reach it. M06, M20 and M25 are proved equivalent by ``make mutants-equivalence``.
+M20's proof on the UL16 covariance store joins the bits of the RAM write data and of the drain sums into one
+partition each. M25's proof drives the sequencer's soft reset from a register that resets low, as the control unit
+does, because at the sequencer's own ports a soft reset held high through the hardware reset shows the mutant.
+
+M15 and M16 left the table because the weight store's DL rework rewrote their lines, M10 and M11 when the playout
+buffer moved into its own module, and M42 and M43 when the due pointer rewrote their lines of the playout buffer.
+Rows were drawn on the same files in their place.
+
+Soak
+~~~~
+
+``make soak`` starts all eight seeds at once. We ran them seed by seed with the same rule, two at a time on a
+shared machine, so the target has not been run as one. A 350-slot seed took 411 to 586 s and a 150-slot seed 387
+to 563 s of wall time. The results are in the test plan (Soak).
