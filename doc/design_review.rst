@@ -23,8 +23,9 @@ A later review took the rules that the specification gained for three open cases
 covariance store across a soft reset, a drain beat that arrives after the close guard of its occasion, and a DL
 vector offered while a UL vector waits for the drain registers. They are S14 to S16. The review worked cases through
 the specification and the RTL, and found the faults S17 to S20. S17 to S19 were shown on a scratch testbench of
-the covariance store that is not part of the project, and S20 from the specification and the scheduler RTL. None of
-the tests named for S14 to S20 has run yet.
+the covariance store that is not part of the project, and S20 from the specification and the scheduler RTL. The
+unit tests of the covariance store then showed S21 against the first change, and a reading of the store gave
+S22.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +301,7 @@ the tests named for S14 to S20 has run yet.
        an occasion as usual. The covariance section (Occasions and Soft reset) says so, and the design already did
        it. S17 covers a soft reset that comes before the first beat of the slot.
      - ``sound_soft_reset_newest_ul16``, ``sound_soft_reset_newest_ul64`` and directed cases in ``tb_cov_store``
-       (``covariance_ul16``, ``covariance_ul64``). Not yet run.
+       (``covariance_ul16``, ``covariance_ul64``).
    * - S15
      - Sounding in symbol 13 of slot n on one subband, whose vector with the last flag is lost, so its run stays
        open. Slot n + 1 has no sounding. The next UL vector comes more than ``CLOSE_GUARD`` cycles after the start
@@ -313,7 +314,8 @@ the tests named for S14 to S20 has run yet.
        store holds the closed boundary beside its newest slot, and the guard counts through a soft reset.
      - ``sound_late_drain_ul16``, ``sound_late_drain_ul64`` and directed cases in ``tb_cov_store``
        (``covariance_ul16``, ``covariance_ul64``), a beat in the last cycle of the guard and in the cycle after
-       it. Not yet run.
+       it. The first design opened an occasion for the late beats, and the case is caught by
+       ``late_beat_no_occasion`` in ``tb_cov_store``.
    * - S16
      - TRX64. A sounding run shortened by dropped vectors leaves the drain registers busy, so the UL vector that
        ends the next run is offered but not taken for up to the rest of one 130-beat drain. A DL vector is offered
@@ -325,7 +327,8 @@ the tests named for S14 to S20 has run yet.
        array takes it 115 cycles or more after its take on ``s_dl`` reaches egress late and is dropped with
        ``dl_egress_drop``. The MAC section (Scheduler) says so, and the design already did it. S20 shows that the
        wait is not confined to traffic outside the contract.
-     - ``trx_dl_drain_wait`` on TRX64 in the regression and its TRX16 twin in CI. Not yet run.
+     - ``trx_dl_drain_wait`` on TRX64 in the regression and its TRX16 twin in CI. With a model that takes DL
+       during the wait, the TRX16 twin fails against the design.
    * - S17
      - UL16, sounding in symbol 13 of slot n only. A soft reset lands early in symbol 13, before the first run of
        slot n has drained, so the newest slot is still n - 1 or older. After the soft reset the rest of subband 0
