@@ -210,13 +210,16 @@ Unit                    Synthesized cells Instances (with fill) Wall time
 Gate level
 ----------
 
-.. LEAD: make gate-reset, make gate-test
+Two gate-level targets run outside CI on the whole UL16 netlist, which ``make gate-reset`` synthesizes first
+(``make synth-ul16``). For the release both ran on the netlist of commit e83b77f, whose RTL is that of the
+release, with 1,055,192 cells:
 
-Two gate-level targets run outside CI on the whole UL16 netlist (1,004,770 cells). Started from unknown register
-values, it leaves reset with every control output known (``make gate-reset``), and it passes the 24-PRB top-level
-test over one symbol, with 288 beam beats bit-exact against the model (``make gate-test``). Both were run on a
-netlist of the RTL before the latest changes to the control, ingress, egress, timing and weight-store units, and
-have not been run again since.
+- ``make gate-reset`` starts the netlist from unknown register values, and it leaves reset with every control
+  output known (2,182 checks). With the synthesis it took 22 minutes of wall time.
+- ``make gate-test`` runs the 24-PRB top-level test over one symbol on the netlist, with the testbench of commit
+  36df24a. It sounds in slot 0, and the model puts the set live at slot 2 (cycle 368,789). All 288 beam beats
+  were built from live weights and matched the model bit for bit in their due cycle, with a latency of 112
+  cycles. The run took 121 minutes of wall time and 70 minutes of CPU time on the shared machine.
 
 Check run costs
 ---------------
