@@ -245,9 +245,9 @@ caller's make. Each target fails under 90% of the RTL's lines or branches, on a 
 that no run hit, on a failed run, a missing coverage file, a design file with no data, an exclusion that matches
 nothing, and on a line it cannot parse. Each also prints the CPU time of its builds and runs.
 
-.. LEAD: make ci
-
-The CI set costs about 2,210 CPU seconds on the shared machine: 1,205 s for its six builds, each measured on its
+On the release RTL, ``make coverage`` on its own took 22.7 minutes of wall time and 3,077 CPU seconds with
+``JOBS=3`` on the loaded machine, and every rule passed. Before the release the CI set cost about 2,210 CPU seconds
+on the shared machine: 1,205 s for its six builds, each measured on its
 own target, and 1,004 s for its 26 runs in one ``make coverage`` with ``JOBS=3`` (UL16 top-level runs of 31 to
 155 s, TRX16 runs of 31 to 66 s, unit runs under a second), which took 490 s of wall time on the loaded machine.
 The full set, then 75 runs, took about 7,400 CPU seconds in a clean-clone ``make ci``.

@@ -849,6 +849,18 @@ CI and the regression
 present form, with the batching and reports of ``make test``, in its own folder (``$(BUILD)/regress``). It runs
 outside CI, and we run it once in full on the final RTL before a release.
 
+For release 1.0, ``make regress`` ran on commit 3f0013b, whose RTL is the release RTL, and all 258 tests passed,
+0 failed, every entry of ``make test-trx-full`` among them. It shared the machine with the release synthesis,
+layout and gate-level runs. The first invocation, with three jobs, was stopped after 50 minutes and 13 passed
+tests to free memory, and the run was resumed by its own ``test-groups`` step with six jobs in the same folder,
+which kept the finished groups and ran the rest in 111 minutes of wall time and 25,530 CPU seconds. Those CPU
+seconds are about twice what the same tests take on an idle machine, because every core was shared. Later
+commits change the testbenches and checkers only: the BUILD register is compared at full width, the covariance
+store's checker follows one guard per slot start, and the new sounding tests check exact counts. The CI list ran
+with those changes in the release's ``make ci``, and ``sound_late_drain_ul64`` and ``sound_soft_reset_newest_ul64``
+passed with them on their own. The other UL64 and TRX64 entries that only the regression runs were not run
+again with them.
+
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
 regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
