@@ -160,9 +160,11 @@ flow ran its stages in parallel under the parallel make. The flow of each unit n
 Seventeen layouts passed. The UL egress failed with 347 router violations at the macro pin edges. After the macro placement above
 was added for it (commit c24623d, a change of ``syn/config.mk`` only), the unit was laid out again by ``make
 pnr-cm_egress`` in the same folder while ``make pnr`` was still running, and the table that ``make pnr`` printed
-at its end read that layout. All 18 layouts passed, and ``make equivalence`` found every routed netlist equivalent
-to its RTL. Slacks are the worst slack in ps after detailed route, at the slow (WC) and fast (BC) corners, and no
-layout has a negative slack of any kind.
+at its end read that layout. All 18 layouts passed. ``make equivalence`` proved 17 routed netlists equivalent to
+their RTL. The TRX16 ``cm_mac_array`` ended with no answer at the then default budget of 1,200 s, and a second
+run of its own target with ``EQ_BUDGET_S=3000`` and ``EQ_THREADS=4`` proved it equivalent in 32 minutes. The
+default budget is now 3,000 s. Slacks are the worst slack in ps after detailed route, at the slow (WC) and fast
+(BC) corners, and no layout has a negative slack of any kind.
 
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
