@@ -24,6 +24,14 @@ package cm_pkg;
   localparam int unsigned JAC_BLOCK = 8;  // elements per processor side
   localparam int unsigned JAC_LOAD_LANES = 8;  // entries per load beat
 
+  // Tracking transform: T = Rn Vt in Q2.34, exact sums of products at 2^-64
+  localparam int unsigned TRK_T_W = 36;
+  localparam int unsigned TRK_T_FRAC = 34;
+  localparam int unsigned TRK_ACC_W = 74;
+  localparam int unsigned TRK_ACC_FRAC = 64;
+  localparam int unsigned TRK_THR_W = 12;  // angle threshold, units of 2^-12 rad
+  localparam int unsigned TRK_REFRESH_W = 9;  // refresh period 1 to 256
+
   // ---------------------------------------------------------------------------
   // AIR-INTERFACE TIMING (clk cycles)
   // ---------------------------------------------------------------------------
@@ -102,6 +110,11 @@ package cm_pkg;
     logic [2:0] d_delay;    // 2 to 4 slots
     logic [2:0] out_shift;  // combine output scaling
     logic [2:0] dl_shift;   // precode output scaling, TRX only
+    logic       track_en;   // warm jobs allowed
+    logic [1:0] warm_sweeps;  // 1 to 3
+    logic [TRK_REFRESH_W-1:0] refresh;  // jobs after a cold one, 1 to 256
+    logic [TRK_THR_W-1:0] angle_thr;  // tracking-loss threshold on |theta|
+    logic       restart;    // clears every V valid flag when committed
   } cm_epoch_cfg_t;
 
   typedef struct packed {
@@ -122,6 +135,7 @@ package cm_pkg;
   // ALARMS (one-cycle event pulses into control)
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic track_loss;
     logic dl_egress_drop;  // DL alarms, TRX only
     logic dl_sched_drop;
     logic dl_underrun;
@@ -166,7 +180,9 @@ package cm_pkg;
 
   // Header beat of an eigenvalue report, whose frame, slot and their flag the report writer fills
   typedef struct packed {
-    logic [12:0]           reserved_top;
+    logic [10:0]           reserved_top;
+    logic                  track_loss;
+    logic                  warm;
     logic                  position_unknown;
     logic                  avg_replaced;
     logic                  no_energy;
