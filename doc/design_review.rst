@@ -27,6 +27,22 @@ the covariance store that is not part of the project, and S20 from the specifica
 unit tests of the covariance store then showed S21 against the first change, and a reading of the store gave
 S22.
 
+Warm-started tracking was reviewed as a change of the architecture by a reviewer who had no part in its plan. The
+review worked cases through the plan with a floating-point model of the ordering (inner angle only, every pair
+once in 63 steps) and found W1 to W6. While we wrote the tracking section of the specification, we worked further
+cases through its rules and found W7 to W12. Four cases gave no fault:
+
+* A committed restart and a tracking loss in one warm job both clear V valid of the subband. The loss raises one
+  alarm and flags the report, the write-back leaves V valid clear, and the next job is cold.
+* A soft reset in the cycle in which the write-back ends (the cycle of ``trk_seq_wb_done``) finds the sequencer
+  still in ``WBACK``, so V valid stays clear (W11 gives the rule for that cycle). The V store may then be part
+  old and part new, but it is read again only after a cold job has rewritten it. A soft reset one cycle later finds
+  the whole ``V`` written and V valid set, which is correct.
+* A ``REFRESH`` lowered below the count of a subband makes its next job cold, which sets the count to 0. An
+  occasion that opened before the commit keeps the value of its own epoch.
+* A no-energy warm job adds one to the count, skips the write-back and keeps the stored ``V``. Its tracking-loss
+  flag is the subject of W7.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -408,3 +424,130 @@ S22.
      - The store forgets its newest slot once that slot is closed. The closed slots keep its late beats out.
      - ``a_newest_dropped_closed`` and ``a_newest_forward`` in the covariance store's checker, in every test
        that binds it. No directed case runs a gap of 2^15 slots.
+   * - W1
+     - 64 antennas, L = 16, a 27 dB spread, the average moved by a random unitary of 2 degrees each occasion. One
+       warm sweep left the largest principal angle at 1.0 to 1.8 degrees on all 200 occasions with a flat noise
+       floor, and above 0.5 degrees on 177 of 200 with a sample-covariance floor. At 0.5 degrees a move it stayed
+       at 0.24 degrees or below, and three sweeps at 2 degrees a move gave 0.02.
+     - high
+     - One sweep is the tracking mode, with its target stated for moves of up to 0.5 degrees. ``WARM_SWEEPS``
+       runs from 1 to 3, and three sweeps carry the target at moves of up to 2 degrees (tracking section,
+       Accuracy and unitarity).
+     - The 256-occasion runs of ``tb_track_chain`` at one sweep and 0.5 degrees and at three sweeps and 2 degrees,
+       each with a flat and a sample-covariance floor, every job bit-exact against the model and checked against
+       ``eigh``. The 8-occasion runs of the same bench in CI.
+   * - W2
+     - Tracking loss compared every ``|theta|`` with a threshold. Pairs of nearly equal diagonals (noise positions,
+       repeated eigenvalues) rotate by 44 to 45 degrees in a normal warm sweep, so any threshold either fired on
+       every job or never.
+     - high
+     - A pair is compared only when its diagonals differ by at least 3 dB (``|a - d| >= min(a, d)``), against
+       ``ANGLE_THR`` in units of 2^-12 rad (715, about 10 degrees, at reset). Normal motion then peaks at 0.3 to
+       3.6 degrees and a replaced channel at 20 to 35.
+     - Directed trip cases of the diagonal processor (``jacobi_diag_*``). No loss in the ``tb_track_chain``
+       tracking runs. The replaced-channel run of ``tb_track_chain`` and the top-level loss test, each flagged on
+       the first warm job with the next job cold. A repeated-eigenvalue warm test with no loss.
+   * - W3
+     - A warm job flags tracking loss, or a restart is committed while it runs, and V valid is cleared. Its own
+       write-back then sets the flag again, so the next job runs warm from the lost ``V``. With no periodic
+       refresh nothing ever forced a cold job.
+     - high
+     - One clear-pending bit for the running job, set by every clear event of its subband. The write-back sets V
+       valid only when the job lost no track and the bit is clear. The decision is taken when the averaging pass
+       ends, so an event during the pass gives a cold job.
+     - Top-level tests of a restart committed during a warm job and of a tracking loss, each followed by a job
+       that must be cold, against the model. The formal proof of the V valid rule on the sequencer and the same
+       properties in its checker.
+   * - W4
+     - Disabled at 64 antennas, set to 32 and enabled. The first job ran warm from the top-left 32 x 32 block of a
+       64 x 64 ``V`` (singular values 0.06 to 1.0), which gave a principal angle of 69 degrees and eigenvalues 1.6
+       to 3.1 dB low, with no way back. The reverse change read V words never written.
+     - medium
+     - Every change of ``ANT64`` pulses ``cov_seq_avg_clear`` for every subband, which clears AVG valid and every
+       V valid, so each subband's next job is cold. The V store always holds ``N x N`` matrices. W8 gives a case
+       that this misses.
+     - The top-level antenna change test in warm mode, first job cold and bit-exact against the model. The
+       antenna change case of the covariance store's unit test.
+   * - W5
+     - With no refresh, the coefficient rounding (the cosine rounds to exactly 1 at small angles, so
+       ``c^2 + |g|^2 > 1``) grows the column norms linearly: 1.7e-3 after 200 warm occasions and 0.1 dB of
+       eigenvalue error after about 2,900.
+     - medium
+     - ``REFRESH`` runs from 1 to 256 with no setting that never refreshes, counted as warm jobs since the last
+       cold job. The tracking section states the unitarity bound over 256 warm jobs.
+     - The 256-occasion runs of ``tb_track_chain`` with the unitarity check on every stored ``V``. The top-level
+       refresh test, with ``REFRESH`` lowered below the count so that the next job is cold.
+   * - W6
+     - The write-back is added to every job, cold ones included. The second transform phase over the upper
+       triangle, with only the accumulators on or above the diagonal busy, takes ``N^2`` rather than about
+       ``N^2/2`` cycles.
+     - low
+     - The deadline covers every mix of cold and warm jobs with their write-backs (selector section, Deadline with
+       tracking). Phase 2 keeps every accumulator busy as ``N/8`` rows of 8 lanes and takes ``N(N+8)/2`` cycles,
+       2,304 at 64 antennas.
+     - Cycle counts of a warm job in ``track_ul64`` and ``track_ul16``, the same for every matrix. Top-level
+       cycle counts of a warm job at one and three sweeps and of a cold job at 64 antennas.
+   * - W7
+     - UL64 with 32 antennas and tracking on. The cold job leaves ``V`` exactly block diagonal, so ``A0`` of the
+       next warm job is exactly zero outside the top-left 32 x 32 block, and every warm sweep meets pairs of two
+       zero positions (``a = d = 0``, ``b = 0``). The gate passes them because ``0 >= 0``. The angle CORDIC,
+       started from (0, 0), adds every ``alpha_i``, so ``t = 3,655,921`` (49.9 degrees), above every
+       ``ANGLE_THR`` up to 3,570. Every warm job then flags tracking loss and raises the alarm, and the next job
+       is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and clears a V valid flag that
+       a no-energy job should leave. A matrix with no noise floor above a few LSBs also gives pairs of near-zero
+       diagonals that pass the gate with an angle set by rounding.
+     - high
+     - Not fixed in the design. Proposed: a pair with ``b = 0`` never trips, because the processor applies the
+       identity to it, and the processor already carries the ``b = 0`` flag to its last stage. This removes the
+       32-antenna and no-energy cases. The near-zero case would need a floor on ``max(a, d)`` in the gate.
+     - Not covered by a test yet. A diagonal-processor case with ``a = d = 0`` and ``b = 0``, and a 32-antenna
+       warm test on UL64, show it.
+   * - W8
+     - UL64 at 32 antennas with tracking on. The occasion of slot n has closed, and the block is disabled before
+       the sequencer takes it. ``ANT64`` is set and the block enabled. The change clears AVG valid and every V
+       valid, but the occasion of slot n, accumulated at 32 antennas, is decomposed after it. Its jobs restart AVG
+       from that accumulation, run cold and set V valid with the ``V`` of a 32-antenna matrix. The next occasion,
+       at 64 antennas, then runs warm from that ``V``, which is the failing case of W4, and with ``k >= 1`` it
+       also averages the 32-antenna matrix into its own.
+     - medium
+     - Not fixed in the design. Proposed: a change of ``ANT64`` also abandons every open and closed occasion of
+       the covariance store, as a soft reset does. Until then software must soft reset the block after a change
+       of ``ANT64`` and before it sets ``ENABLE``.
+     - Not covered by a test.
+   * - W9
+     - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear. The commit request then completes at once,
+       which is the take that clears ``RESTART``, and the timing unit pulses ``tim_seq_restart`` only for a commit
+       taken while the block is enabled. No V valid flag is cleared, and the first jobs after the enable run warm
+       from the ``V`` stored before the disable.
+     - low
+     - Not fixed in the design. Proposed: the timing unit also pulses ``tim_seq_restart`` for a commit with
+       ``RESTART`` taken while the block is disabled, since the V valid flags do not depend on the timeline.
+     - Not covered by a test.
+   * - W10
+     - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at
+       (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of the 74-bit
+       accumulator, so the sum wraps and the entry comes out at -2^31 instead of 2^31 - 1. A testbench can load
+       such a ``V`` through the write-back and get such a ``T`` from a full-scale ``Rn``.
+     - low
+     - None. The eigenvector array never holds such a ``V``, because an entry of a unitary matrix has a magnitude
+       of at most 1 (2^30). The tracking section states the limit, so that no test loads such a ``V``.
+     - Not needed.
+   * - W11
+     - A committed restart, or a soft reset, in the cycle of ``trk_seq_wb_done`` for subband s. The write-back
+       sets V valid from the registered clear-pending bit, which the event has not yet set, while the event clears
+       it. If the set wins, the next job of s runs warm from a ``V`` that the event declared stale.
+     - medium
+     - A clear event wins over the write-back in the same cycle, and an event in the cycle a job starts sets that
+       job's clear-pending bit (tracking section, V valid).
+     - The sequencer checker's assertion that V valid of s is clear in the cycle after a clear event of s, and
+       the formal proof of the V valid rule.
+   * - W12
+     - UL16, ``D`` = 4, sounding in four slots in a row as in ``sound_no_bank``, tracking on. Occasion 3 is skipped
+       while the jobs of occasion 1 run and occasion 2 holds the other bank. The ``no_bank`` pulse clears every V
+       valid flag, so the running job and the next job of each subband are cold. Those jobs belong to occasions 1
+       and 2 and set V valid again, so the jobs of occasion 4, the first after the skip, run warm from the ``V`` of
+       occasion 2 across two slots of channel motion. The clear never reaches the jobs it was meant for.
+     - low
+     - Not fixed in the design. Proposed: the covariance store marks the first occasion it opens after a skip,
+       and every job of a marked occasion is cold.
+     - Not covered by a test.

@@ -4,7 +4,8 @@ Coleraine-MIMO interface specification
 Coleraine-MIMO reduces the frequency-domain resource elements of up to 64 antennas to up to 16 beams on each of up
 to four subbands. In sounding symbols it accumulates each subband's covariance, averages it across occasions, and
 finds the dominant subspace by two-sided cyclic Jacobi on a folded Brent-Luk array. The selected eigenvectors become
-the combining weights of a later slot, switched in band on an exact slot boundary. Everything at the ports and
+the combining weights of a later slot, switched in band on an exact slot boundary. With tracking enabled, a job can
+instead refine the subband's previous eigenvectors with one to three sweeps. Everything at the ports and
 registers that a user or a testbench can observe is specified here and in the sections included below. Where this
 document and a unit's behaviour disagree, this document decides.
 
@@ -49,7 +50,7 @@ One RTL source gives every build through three top-level parameters.
 multiply-accumulators. TRX64 adds the DL layer port, the precode mode of the MAC array, the DL direction of the
 weight store with the calibration table, and the four DL antenna ports (see Downlink). Software reads the build
 parameters from the ``BUILD`` register (offset 0x004: ``N_ANT``, ``N_BEAM`` and ``TRX_EN``) and the identity from
-the ``ID`` register (offset 0x000, 0x434D_0100 for version 1.0), as the register map gives them (Registers).
+the ``ID`` register (offset 0x000, 0x434D_0101 for version 1.1), as the register map gives them (Registers).
 
 We process a 32-antenna run on a 64-antenna build (static setting ``ant64`` cleared) exactly as a 64-antenna run
 whose antennas 32 to 63 are zero. Ports 2 and 3 are then ignored: their ``tready`` stays high while the block is
@@ -71,7 +72,8 @@ starts it until the first cycle after it ends.
 Top-level ports
 ---------------
 
-``N_PORT`` is ``N_ANT/16``. ``TAG_W`` is the width of the stream tag, 23 bits.
+``N_PORT`` is ``N_ANT/16``. ``TAG_W`` is the width of the stream tag, 23 bits. Tracking adds no port. It is
+controlled through ``SHADOW2`` and seen in the report header and the ``track_loss`` alarm (registers section).
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +293,7 @@ Unit sections
 .. include:: spec/egress.rst
 .. include:: spec/covariance.rst
 .. include:: spec/normalizer.rst
+.. include:: spec/tracking.rst
 .. include:: spec/jacobi_rotation.rst
 .. include:: spec/jacobi_array.rst
 .. include:: spec/selector.rst

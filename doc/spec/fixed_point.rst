@@ -176,3 +176,27 @@ Each rotation may change a column norm by at most ``eps``, and each step
 rounds every diagonal entry twice. The model also checks that every sweep
 rotates each of the N(N-1)/2 index pairs exactly once and ends with every
 index back at its starting position.
+
+Tracking transform
+------------------
+
+The transform of a warm job (tracking section) multiplies the stored V at
+its full 32-bit width. The store holds that word anyway, and the 33 x 36-bit
+products fit the same split multiplies as the other units, so nothing is
+gained by rounding V to the coefficient width first. T keeps 3 more fraction
+bits than the Jacobi word (Q2.34 in 36 bits), so that its rounding adds less
+than one LSB of the Jacobi word to A0.
+
+With V unitary, every entry of ``T = Rn Vt`` and of ``A0 = Vt^H T`` is bounded
+by the largest eigenvalue of Rn, which the normalizer keeps below the trace
+and so below 2^-1. Neither saturation takes effect in operation.
+
+Rounding T adds at most 2^-35 to each part of an entry, and phase 2 sums
+these errors weighted by a column ``v_i`` of V. Each part of a computed A0
+entry therefore lies within
+
+``0.5 + ||v_i|| * sqrt(2N) * 2^-4``
+
+LSBs (2^-31) of the exact ``Vt^H Rn Vt`` of the stored V and the loaded Rn,
+the first term being the rounding of A0 itself. For a unit column that is
+1.21 LSBs at 64 antennas and 0.85 at 16.

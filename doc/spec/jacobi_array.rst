@@ -134,7 +134,8 @@ For every row r and pair k, with (c, g) the rotation of pair k:
 
 which is ``V' = V U`` with one rounding. The columns are then permuted like the
 positions of A: ``V_new[r][f(p)] = V'[r][p]``. V is set to the identity
-(V[p][p] = (2^30, 0), every other entry (0, 0)) at every start.
+(V[p][p] = (2^30, 0), every other entry (0, 0)) at every cold start. A warm
+start keeps V as the row load left it.
 
 Interfaces
 ----------
@@ -154,10 +155,14 @@ port                       dir    type                                    meanin
 ``nrm_jac_load``           in     ``cm_jac_load_t``                       row, column group and eight entries
 ``nrm_jac_start``          in     logic                                   start pulse
 ``nrm_jac_sweeps``         in     logic [3:0]                             sweep count, sampled with the start
+``trk_jac_warm``           in     logic                                   warm start, sampled with the start
+``seq_jac_threshold``      in     logic [11:0]                            ``ANGLE_THR``, held for the job
+``jac_seq_loss``           out    logic                                   tracking loss of the job
 ``jac_busy``               out    logic                                   job running
 ``jac_sel_done``           out    logic                                   one-cycle pulse, A and V final
 ``jac_sel_diag``           out    logic [N_ANT-1:0][31:0]                 real diagonal A[p][p].re
-``jac_eig_start``          out    logic                                   load the identity into V
+``jac_eig_start``          out    logic                                   start V for a job
+``jac_eig_warm``           out    logic                                   the start keeps V (warm job)
 ``jac_eig_rot_valid``      out    logic                                   rotations of one step valid
 ``jac_eig_rot``            out    ``cm_jac_rot_t`` [N_ANT/2-1:0]          rotation of every pair k
 ``eig_jac_step_done``      in     logic                                   eigenvector step finished
@@ -170,12 +175,18 @@ port                       dir    type                                    meanin
 =========================  =====  ======================================  ==============================================
 ``ctl_all_soft_reset``     in     logic                                   drop the step in progress
 ``eig_ctl_quiet``          out    logic                                   soft reset seen and the array idle
-``jac_eig_start``          in     logic                                   load the identity
+``jac_eig_start``          in     logic                                   load the identity, or keep V when warm
+``jac_eig_warm``           in     logic                                   warm start, with ``jac_eig_start``
 ``jac_eig_rot_valid``      in     logic                                   rotations of one step valid
 ``jac_eig_rot``            in     ``cm_jac_rot_t`` [N_ANT/2-1:0]          rotation of every pair k
 ``eig_jac_step_done``      out    logic                                   one-cycle pulse after each step's exchange
 ``sel_eig_rd_col``         in     logic [5:0]                             V column to read
 ``eig_sel_col``            out    ``cm_jac_cpx_t`` [N_ANT-1:0]            V[r][col] for every row r
+``trk_eig_load_valid``     in     logic                                   row load valid
+``trk_eig_load_row``       in     logic [5:0]                             row to load
+``trk_eig_load_data``      in     ``cm_jac_cpx_t`` [N_ANT-1:0]            V[row][col] for every column col
+``trk_eig_rd_row``         in     logic [5:0]                             V row to read
+``eig_trk_row``            out    ``cm_jac_cpx_t`` [N_ANT-1:0]            V[row][col] for every column col
 =========================  =====  ======================================  ==============================================
 
 Load
@@ -200,10 +211,12 @@ Start and done
 
 A start pulse is accepted when the array is idle, ``ctl_all_enable`` is high
 and soft reset is low. A start while busy is ignored and flagged by a checker
-assertion. An accepted start samples the sweep count S. The range is 4 to 10,
-and a checker assertion flags any other value. The array still runs exactly S
-sweeps, with 0 taken as 16. The job runs S * (N-1) steps. The start is passed
-to the eigenvector array as ``jac_eig_start`` in the next cycle.
+assertion. An accepted start samples the sweep count S and ``trk_jac_warm``.
+The range is 4 to 10 for a cold start and 1 to 3 for a warm one, and a checker
+assertion flags any other value. The array still runs exactly S sweeps, with 0
+taken as 16. The job runs S * (N-1) steps. The start is passed to the
+eigenvector array as ``jac_eig_start`` in the next cycle, with ``jac_eig_warm``
+high for a warm start.
 
 ``jac_busy`` is high from the cycle after the start up to and including the
 cycle of ``jac_sel_done``. From ``jac_sel_done`` on, ``jac_sel_diag`` holds
@@ -224,6 +237,34 @@ high in every cycle that follows a cycle in which soft reset was asserted and
 its array was idle (from the third cycle of soft reset at the latest). A new job may be loaded and started in the cycle after
 soft reset is released, and it gives exactly the result it would give after a
 hardware reset.
+
+Tracking loss
+~~~~~~~~~~~~~
+
+Each diagonal processor gets ``jac_diag_threshold`` (the array's
+``seq_jac_threshold``) and returns ``diag_jac_trip`` in the cycle of
+``diag_jac_rot_valid`` for the same pair, so ``DIAG_LATENCY`` does not change.
+The trip rule is given in the tracking section. The array ORs the trips of
+every pair rotation of the job into its loss flag, which the start clears.
+``jac_seq_loss`` shows the flag from ``jac_sel_done`` until the next start,
+and is 0 after a cold job. The comparison is made in every job, and the
+rotations, the diagonal and V of a cold job are unchanged by it.
+
+Row load
+~~~~~~~~
+
+A cycle with ``trk_eig_load_valid`` high writes row ``trk_eig_load_row`` of V:
+processor (row/8, J) writes its element row (row % 8), columns 0 to 7, from
+``trk_eig_load_data[8J]`` to ``trk_eig_load_data[8J + 7]``. Rows are loaded
+only between the end of one job and the start of the next, and a checker
+assertion flags a load while the array runs a job.
+
+Row read
+~~~~~~~~
+
+``eig_trk_row[c]`` in cycle t + 2 is V[r][c] for the row r given on
+``trk_eig_rd_row`` in cycle t. The read does not change V and is independent
+of the column read, so both can run in the same cycle.
 
 Column read
 ~~~~~~~~~~~
@@ -286,6 +327,8 @@ With ``DIAG_LATENCY`` = 32 from the rotation section, a step is 63 cycles:
 =======  ========  ==========  =====================  =====================
 N        S         steps       job cycles             budget
 =======  ========  ==========  =====================  =====================
+64       1 (warm)  63          3,983                  --
+64       3 (warm)  189         11,921                 --
 64       4         252         15,890                 --
 64       8         504         31,766                 36,288
 64       10        630         39,704                 --

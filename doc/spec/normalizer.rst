@@ -50,6 +50,10 @@ From ``seq_nrm_start`` the normalizer takes 2 cycles to find ``m``, issues the b
 pulses ``nrm_jac_start`` and ``nrm_seq_done`` together, ``B + 7`` cycles after ``seq_nrm_start`` for ``B``
 beats (295 at 64 antennas).
 
+The beats and the start reach the Jacobi array through the tracking transform, whose ``nrm_trk_*`` inputs take the
+normalizer's ``nrm_jac_*`` outputs. In a cold job the transform passes them on unchanged in the same cycle. In a
+warm job it keeps them and loads the array with the transformed matrix (tracking section).
+
 Ports
 ~~~~~
 

@@ -87,6 +87,12 @@ the record carries:
    * - ``restart``
      - 1
      - AVG was invalid and was replaced by the accumulation
+   * - ``warm``
+     - 1
+     - the job was warm (tracking section)
+   * - ``track_loss``
+     - 1
+     - the warm job lost track
    * - ``eigenvalues``
      - ``N_ANT`` x 32
      - sorted diagonal, largest first, Q1.31
@@ -117,9 +123,10 @@ Selector ports
      - in
      - 2, 1, 5, 1
      - target of the writes, ``L`` and the write enable, sampled with the start
-   * - ``seq_sel_abs_slot``, ``seq_sel_shift``, ``seq_sel_sweeps``, ``seq_sel_no_energy``, ``seq_sel_restart``
+   * - ``seq_sel_abs_slot``, ``seq_sel_shift``, ``seq_sel_sweeps``, ``seq_sel_no_energy``, ``seq_sel_restart``,
+       ``seq_sel_warm``, ``seq_sel_loss``
      - in
-     - 16, 7, 4, 1, 1
+     - 16, 7, 4, 1, 1, 1, 1
      - report header fields, sampled with the start
    * - ``sel_seq_done``
      - out
@@ -148,12 +155,16 @@ Job sequence
 The job sequencer runs one job at a time. It takes the oldest closed occasion from the covariance store and runs
 its subbands 0 to ``n_subband - 1``:
 
-1. averaging pass (the last subband's pass releases the bank),
-2. normalization and load, then the Jacobi decomposition with the occasion's sweep count,
+1. averaging pass (the last subband's pass releases the bank), at whose end the job is decided cold or warm,
+2. normalization and load, then the Jacobi decomposition with the occasion's sweep count, or in a warm job the
+   tracking transform and the warm sweeps,
 3. on ``jac_sel_done``, a request for the subband's free weight bank (``seq_ws_job_valid``). The sequencer
    waits while ``ws_seq_bank_free`` is low, because a bank that is active or pending must never be written.
    A no-energy job writes nothing and does not wait,
-4. the selector's beam schedule and report.
+4. the selector's beam schedule and report,
+5. the write-back of ``V`` into the V store (state ``WBACK``), except in a no-energy job.
+
+The tracking section gives the decision, the write-back and the sequencer's tracking ports.
 
 After the last subband it pulses ``seq_ws_set_valid`` with the occasion's absolute slot, the mask of the subbands
 that ran and the keep mask of those that had no energy. The weight set is then complete.
@@ -205,7 +216,8 @@ From ``seq_cov_avg_start`` to the last weight write, with a free weight bank, a 
 At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps and 40,692 at 10 sweeps, and
 ``C_jac`` grows by 3,969 cycles a sweep. The count does not depend on the matrix. At 16 antennas
 ``C_job = 172 + C_jac``. A job that waits for its weight bank, or for the report writer to take the previous job's
-record, is longer by the wait.
+record, is longer by the wait. The write-back of tracking follows the last weight write of every job with energy,
+and a warm job has the tracking transform and fewer sweeps in place of ``C_jac`` (tracking section, Cycle counts).
 
 Activation deadline
 ~~~~~~~~~~~~~~~~~~~
@@ -266,6 +278,31 @@ Depending on the combination, the later sets then go live for DL one slot late, 
 directions, or later from set to set (for example 10 sweeps with ``DL_ADVANCE`` 5 to 9), each with a ``deadline``
 pulse. Software must therefore keep the sweep count and ``DL_ADVANCE`` inside the table when it sounds in every
 slot, and may go outside it only with sounding every other slot or less often, accepting the DL delay.
+
+Deadline with tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table above is the deadline of four cold jobs without their write-backs. Tracking lengthens a set in two ways.
+Every job with energy adds its write-back ``C_wb``, because the sequencer starts the next job, or completes the
+set, only after it. A warm job replaces ``C_jac(S)`` with ``C_trk + C_jac(S_w)``. With the same 163 cycles of
+hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs completes
+
+``F(k) = 2,048 + 163 + k C_warm + (4 - k) C_cold``
+
+cycles after the UL boundary into ``n + 1``, with ``C_cold`` and ``C_warm`` from the tracking section. For four
+cold jobs at 10 sweeps this is ``2,211 + 4 (988 + 39,704 + C_wb) = 164,979 + 4 C_wb``.
+
+Each subband decides on its own, so every ``k`` from 0 to 4 can occur. All four jobs are cold after a restart or
+with aligned refresh counts, and all four are warm in steady tracking. ``F`` is linear in ``k``, so the worst mix
+is four jobs of the longer kind. From the two job formulas
+
+``C_warm - C_cold = C_trk - (S - S_w) (N - 1) STEP``
+
+so four warm jobs are the worst mix when ``C_trk`` is longer than ``S - S_w`` sweeps of the Jacobi array, and four
+cold jobs otherwise.
+
+For four cold jobs every row of the table above moves later by ``4 C_wb``. Every largest ``DL_ADVANCE`` stays as it
+is while ``4 C_wb`` fits the smallest margin (1,209 cycles at 7 sweeps), that is for ``C_wb`` up to 302 cycles.
 
 Soft reset
 ~~~~~~~~~~

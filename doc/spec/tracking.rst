@@ -1,0 +1,427 @@
+Warm-started tracking
+---------------------
+
+A warm job refines the eigenvectors of a subband's previous job instead of starting the Jacobi array from the
+identity. We keep ``V_s``, the full ``N x N`` eigenvector matrix of the last completed job of subband ``s``, in a V
+store. A warm job transforms the new normalized average into the basis of ``V_s``, loads ``V_s`` into the
+eigenvector array and runs 1 to 3 sweeps. Tracking is a run-time mode of every build, with ``N = N_ANT`` and
+``P = N/8`` as in the Jacobi array section. A cold job computes exactly what it computed before tracking existed,
+bit for bit and cycle for cycle up to its last weight write, and then writes its V back to the store.
+
+Warm job
+~~~~~~~~
+
+A warm job of subband ``s`` runs these steps:
+
+1. The averaging pass and the normalizer run as in a cold job, with the same exponent. The trace does not change
+   under a unitary change of basis, so the shift ``e`` of the report keeps its meaning.
+2. The tracking transform (``cm_track``) takes the normalizer's load beats and start instead of the Jacobi array.
+   It computes the upper triangle of ``A0 = Vt^H Rn Vt``, where ``Rn`` is the loaded matrix and ``Vt`` the stored
+   ``V_s``, and loads ``A0`` into the Jacobi array in the normalizer's beat format.
+3. While it reads ``Vt`` it also loads every row of ``Vt`` into the eigenvector array, so that ``A0`` and the start
+   of ``V`` belong to the same basis.
+4. The Jacobi array runs ``WARM_SWEEPS`` sweeps (1 to 3) from a warm start, which keeps the loaded ``V`` instead
+   of loading the identity.
+5. The selector runs as in a cold job, and the report carries the ``warm`` flag.
+6. The write-back copies the final ``V`` into the store for subband ``s``.
+
+Weights from a warm job go live exactly like weights from a cold one. One sweep is the tracking mode. Two or three
+sweeps follow a channel that moves faster than the accuracy target below allows for one.
+
+Tracking transform
+~~~~~~~~~~~~~~~~~~
+
+The transform sits between the normalizer and the Jacobi array in every build. In a cold job it passes the
+normalizer's ``nrm_trk_*`` signals to its ``trk_jac_*`` outputs through wires only, with ``trk_jac_warm`` low, so
+the Jacobi array sees the same beats in the same cycles as before.
+
+In a warm job every value is an exact integer until one of the two roundings below. ``Rn[r][c]`` is a loaded entry
+(Q1.31). For ``c < r`` it is the conjugate of the loaded ``Rn[c][r]``, formed by negating the sign-extended
+imaginary part, which cannot overflow. ``V[r][c]`` is a stored entry (Q2.30). We use:
+
+- ``sat_n(x)``, which clamps ``x`` to ``[-2^(n-1), 2^(n-1) - 1]``,
+- ``>>>``, the arithmetic right shift (``floor`` of the quotient).
+
+**Phase 1** forms ``T = Rn Vt`` a row at a time, with each B operand scaled to 36 bits (``Rn * 2^3``, LSB 2^-34):
+
+``T[r][j] = sat_36((sum over c of (Rn[r][c] * 2^3) * V[c][j] + 2^29) >>> 30)``
+
+so ``T`` has 36 bits with its LSB at 2^-34 (``TRK_T_W``, ``TRK_T_FRAC``).
+
+**Phase 2** forms the upper triangle of ``A0 = Vt^H T``:
+
+``A0[i][j] = sat_32((sum over r of conj(V[r][i]) * T[r][j] + 2^32) >>> 33)`` for ``i <= j``
+
+which is Q1.31 again. The imaginary part of a diagonal entry is forced to 0, because for a Hermitian ``Rn`` it is
+only rounding noise. Each sum runs over ``r`` or ``c`` from 0 to ``N - 1``. Every complex product is exact (LSB
+2^-64) and each of its parts is summed exactly in a 74-bit signed accumulator (``TRK_ACC_W``). A phase 1 sum
+stays within 2^72. A phase 2 sum reaches 2^73, one above the accumulator's range, only when every term is 2^67,
+which needs both parts of ``V[r][i]`` at -2^31 in every row. The eigenvector array never holds such a ``V``,
+because an entry of a unitary matrix has a magnitude of at most 1 (2^30), so no sum overflows in operation (design
+review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not renormalize,
+so ``A0`` keeps the exponent of ``Rn``.
+
+The unit has ``N`` complex multiply-accumulators.
+
+- In phase 1 accumulator ``j`` adds ``Rn[r][c] * V[c][j]`` while ``c`` runs from 0 to ``N - 1``, one ``c`` a
+  cycle. Each cycle reads one row of ``Vt`` from the V store and one beat word from the Rn buffer, whose entry is
+  broadcast to every accumulator. A finished row of ``T`` is written to the T buffer as one word. Phase 1 takes
+  ``N^2`` cycles.
+- In phase 2 the accumulators form ``N/8`` rows of 8 lanes. One pass computes ``N/8`` consecutive rows of one 8 x 8
+  block ``(a, g)`` of ``A0`` with ``a <= g``, reading one row of ``Vt`` and one row of ``T`` a cycle for ``N``
+  cycles. The rows of a finished pass leave as load beats, one a cycle, while the next pass accumulates. There are
+  ``P(P+1)/2`` blocks of ``8/P`` passes each (``N/8 = P``), so phase 2 takes ``N(N+8)/2`` cycles (2,304 at 64
+  antennas and 192 at 16).
+
+The order of the beats into the Jacobi array is free, because the array writes each beat where its row and
+column group say. ``trk_jac_start`` follows the last beat, with ``trk_jac_sweeps = WARM_SWEEPS`` and
+``trk_jac_warm`` high. The rows of ``Vt`` that phase 1 reads for ``T`` row 0 are rows 0 to ``N - 1`` in order, and
+the unit passes them to the eigenvector array on ``trk_eig_load_*`` in the same cycles, so the load costs no extra
+read.
+
+RAMs
+~~~~
+
+The three RAMs are one-port (``cm_ram_1p``, read latency 1, no write mask).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words
+     - Word
+     - Address
+     - UL64 and TRX64
+     - UL16
+   * - V store
+     - ``4N``
+     - ``N`` entries of 64 bits
+     - subband, row
+     - 256 x 4,096 bits
+     - 64 x 1,024 bits
+   * - Rn buffer
+     - ``4P(P+1)`` (the beat count)
+     - 8 entries of 64 bits
+     - beat index in arrival order
+     - 288 x 512 bits
+     - 24 x 512 bits
+   * - T buffer
+     - ``N``
+     - ``N`` entries of 2 x 36 bits
+     - row of ``T``
+     - 64 x 4,608 bits
+     - 16 x 1,152 bits
+
+A V store row is ``V[row][0]`` to ``V[row][N-1]`` of one subband, exactly as the eigenvector array holds it
+(``V[row][col]`` is element ``(row % 8, col % 8)`` of processor ``(row/8, col/8)``).
+
+The accesses follow one order, and no two of them meet on one RAM in one cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequencer state
+     - V store
+     - Rn buffer
+     - T buffer
+   * - ``LOAD`` of a warm job
+     - none
+     - one write for every normalizer beat
+     - none
+   * - ``DECOMP`` of a warm job, phase 1
+     - one row read a cycle, ``N^2`` in all (the first ``N`` also load the eigenvector array)
+     - one read a cycle
+     - one write every ``N`` cycles
+   * - ``DECOMP`` of a warm job, phase 2
+     - one row read a cycle, ``N`` for each pass
+     - none
+     - one row read a cycle
+   * - ``WBACK`` of a job with energy
+     - one row write a cycle, ``N`` in all
+     - none
+     - none
+
+Phase 1 starts after the normalizer's last beat, and phase 2 after the last ``T`` row has been written. A
+finished row of ``T`` is written in a cycle in which no row of ``T`` is read, because phase 2 reads only after
+phase 1 ends. The write-back runs only in the sequencer's ``WBACK`` state, which never overlaps ``LOAD`` or
+``DECOMP`` of any job. The transform fills the Rn buffer in ``LOAD`` of a warm job and runs both phases in its
+``DECOMP``, before the Jacobi start. The transform's checker
+(``cm_track_chk``) asserts that the V store is accessed only as the table gives.
+
+Write-back
+~~~~~~~~~~
+
+After the selector has written the last beam (``sel_seq_done``), a job with energy enters ``WBACK``. The sequencer
+pulses ``seq_trk_wb_start`` with the job's subband on ``seq_trk_subband``. The transform reads rows 0 to ``N - 1``
+of the eigenvector array on ``trk_eig_rd_row`` (data on ``eig_trk_row`` two cycles later), writes each into the V
+store row of that subband and pulses ``trk_seq_wb_done`` one cycle after the last write. The row read does not
+disturb the array and is independent of the selector's column read.
+
+Cold jobs write back too, so that a subband can turn warm on its next job. A no-energy job skips ``WBACK`` and
+leaves the stored ``V_s`` and its V valid flag as they are, because its ``V`` comes from an all-zero matrix. The
+end of ``WBACK`` sets or clears the flag as given under V valid. The sequencer then starts the next job.
+
+Cold or warm
+~~~~~~~~~~~~
+
+The sequencer keeps, for every subband ``s``, a V valid flag ``vvalid[s]`` and a count ``count[s]`` of warm jobs
+since the last cold job. It decides in the cycle the averaging pass of the job ends (``cov_seq_avg_done``), before
+the normalizer starts. The job is warm when all of these hold, and cold otherwise:
+
+- ``TRACK_EN`` is set in the occasion's epoch,
+- ``vvalid[s]`` is set,
+- the averaging pass did not restart AVG (``cov_seq_avg_restart`` low),
+- ``count[s]`` is below ``REFRESH`` of the occasion's epoch.
+
+A warm job adds one to ``count[s]`` and a cold job sets it to 0. ``REFRESH`` runs from 1 to 256 with no setting
+that never refreshes, because only a cold job removes the small loss of unitarity that every warm sweep adds. A
+``REFRESH`` lowered below the count of a subband makes its next job cold. With ``REFRESH = 1`` warm and cold jobs
+alternate. The settings come from the epoch that the occasion captured when it opened (covariance section,
+Occasions), so every job of one occasion uses the same ones.
+
+The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes
+every clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event
+has already declared stale. The normalizer's first beat comes after the decision, and ``seq_trk_warm``,
+``seq_trk_subband`` and ``seq_trk_sweeps`` hold from then until the job's Jacobi start has been given.
+
+V valid
+~~~~~~~
+
+The write-back of a job sets ``vvalid[s]`` when the job lost no track and its clear-pending bit is clear, and
+clears it otherwise. The clear-pending bit belongs to the running job. It is cleared when a job starts and set by
+every clear event of that job's subband until the job's ``WBACK`` ends. A bit per subband, set while a job of the
+subband runs and cleared when its next job starts, reduces to this one bit. Only one job runs at a time, so the bit
+of every other subband is always clear when it could matter.
+
+A hardware reset clears every ``vvalid`` at once, and the other events below clear it in the cycle after they are
+seen:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Seen as
+     - Subbands
+   * - hardware reset
+     - ``rst_n``
+     - all
+   * - any clear of AVG valid (a soft reset in the subband's averaging pass, a change of ``ANT64``)
+     - ``cov_seq_avg_clear[s]``
+     - those pulsed
+   * - an occasion skipped for want of a bank
+     - ``cov_seq_no_bank``
+     - all
+   * - a soft reset while the sequencer is in ``WBACK`` of ``s``
+     - ``ctl_all_soft_reset``
+     - ``s``
+   * - a restart (``RESTART`` in ``SHADOW2``) committed while the block is enabled
+     - ``tim_seq_restart``
+     - all
+   * - tracking loss of the job
+     - ``jac_seq_loss`` at the Jacobi done of a warm job
+     - the job's subband
+
+The skipped occasion clears the flags when it is skipped, which comes before the jobs of the occasions still
+queued ahead of it, so the first job after the gap can still be warm (design review, W12). A restart committed
+while the block is disabled clears nothing (design review, W9).
+
+A clear event always wins over the write-back in the same cycle, so ``vvalid[s]`` is clear in the cycle after any
+clear event of ``s``. A job starts in the cycle of its ``seq_cov_avg_start`` pulse, and an event in that cycle
+sets the job's clear-pending bit.
+
+The effect is that the first job of ``s`` that starts after a clear event is cold, and so is a job that an event
+met while it ran, because its write-back leaves the flag clear. The job after that one can be warm. A no-energy job
+leaves the flag as it is.
+
+Tracking loss
+~~~~~~~~~~~~~
+
+In every job each diagonal processor compares the inner angle of each pair with the threshold ``ANGLE_THR`` (12
+bits, units of 2^-12 rad, 715 being about 10 degrees). A pair trips when
+
+``(|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
+
+where ``a`` and ``d`` are the signed 32-bit diagonal entries of the pair as the processor holds them, the
+difference is exact, and ``t = Z2 >> 1`` is the magnitude of the inner angle in units of 2^-22 rad (rotation
+section, step 6). The first term, the gate, passes only pairs whose diagonals differ by at least 3 dB. Pairs of
+nearly equal diagonals (noise positions or a repeated eigenvalue) rotate by up to pi/4 in normal operation and
+would trip any threshold. With the gate a normal drift gives a degree or two and a sudden change of the channel
+tens of degrees.
+
+The trip leaves the processor in the cycle of the pair's rotation (``diag_jac_trip`` with
+``diag_jac_rot_valid``). The Jacobi array ORs the trips of every pair rotation of every sweep of a warm job into
+its loss flag, which is cleared at the start, held from ``jac_sel_done`` until the next start on ``jac_seq_loss``,
+and always 0 in a cold job.
+
+When a warm job ends its Jacobi run with the flag set, the sequencer:
+
+- clears ``vvalid[s]``, so the next job of ``s`` is cold,
+- pulses the ``track_loss`` alarm once (alarm 16, registers section),
+- sets the ``track_loss`` bit of the job's report header.
+
+The job keeps its sweep count and its cycles, and its weights go live as usual.
+
+Note that ``t`` is the angle CORDIC's result even when ``b = 0``, where the processor applies the identity. An
+all-zero pair gives ``t = 3,655,921`` (about 49.9 degrees) and passes the gate because ``0 >= 0``, so it trips for
+every ``ANGLE_THR`` up to 3,570. A warm job that holds such a pair always loses track. Every warm job of a
+no-energy subband does, and so does every warm job of a 32-antenna run on a 64-antenna build (design review, W7).
+
+32 antennas on the 64-antenna build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transform works at the full ``N`` of the build, like the Jacobi array. A 32-antenna run loads zeros outside
+the top-left 32 x 32 block of ``Rn``, and ``A0`` is exact for that. The V store always holds full ``N x N``
+matrices. A change of ``ANT64`` clears AVG valid of every subband and with it every ``vvalid``, so the first job
+of each subband after it is cold. Note that an occasion that was accumulated before the change can still be
+decomposed after it. Its cold job then stores a ``V`` of the old antenna count and sets ``vvalid`` (design
+review, W8).
+
+Reset
+~~~~~
+
+A hardware reset clears every ``vvalid``, every count and the clear-pending bit. The V store is not cleared. Its
+contents are never read before a cold job of the subband has written them, because every subband's first job
+after the reset is cold.
+
+A soft reset abandons the transform or the write-back at once, and no V store write happens after the cycle of the
+reset. ``trk_ctl_quiet`` follows the same rule as the normalizer's quiet output. The soft reset keeps the V store,
+every ``vvalid`` and every count, with two exceptions that the V valid table gives. A soft reset in the averaging
+pass clears AVG valid and so ``vvalid`` of that subband, and one during ``WBACK`` of ``s`` clears ``vvalid[s]``,
+because the stored ``V_s`` may then be part old and part new. A soft reset elsewhere in a warm job leaves
+``vvalid[s]`` set, because the job wrote nothing to the store, and the count keeps that job.
+
+Cycle counts
+~~~~~~~~~~~~
+
+A job is counted from ``seq_cov_avg_start`` to its last V store write, with a free weight bank. The parts are
+those of the selector section (Job cycle count) and:
+
+* ``C_trk``, from ``nrm_trk_start`` to ``trk_jac_start``, ``N^2 + N(N+8)/2 + L_trk`` cycles in a warm job, where
+  ``L_trk`` is the transform's fixed pipeline latency,
+* ``C_wb``, from the last weight write to the last V store write, ``N + L_wb`` cycles with ``L_wb`` the write-back's
+  fixed latency.
+
+With ``S`` the cold and ``S_w`` the warm sweep count:
+
+* ``C_cold = C_avg + C_load + C_jac(S) + C_sel + C_wb``,
+* ``C_warm = C_avg + C_load + C_trk + C_jac(S_w) + C_sel + C_wb``.
+
+``C_jac`` grows by one sweep's cycles for each sweep, and a no-energy job has no ``C_wb``. Neither count depends
+on the matrix. A warm job at 64 antennas and one sweep must take at most 16,000 cycles.
+
+Accuracy and unitarity
+~~~~~~~~~~~~~~~~~~~~~~
+
+The warm targets hold for occasions whose average moves from the previous one by a random unitary, with 64
+antennas, ``L = 16``, a 3 dB gap between eigenvalues ``L`` and ``L + 1``, and a flat or a sample-covariance noise
+floor. After one cold job and over 256 consecutive warm jobs (``REFRESH = 256``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Warm sweeps
+     - Move per occasion
+     - Largest principal angle to ``numpy.linalg.eigh``
+     - Dominant eigenvalues within 30 dB of the largest
+   * - 1
+     - up to 0.5 degrees
+     - below 0.5 degrees
+     - within 0.1 dB
+   * - 3
+     - up to 2 degrees
+     - below 0.5 degrees
+     - within 0.1 dB
+
+No tracking loss may be flagged in these runs. When the channel is replaced by an unrelated one, the first warm
+job must flag tracking loss and the next job of the subband must be cold.
+
+The stored ``V`` is exactly the ``V`` the eigenvector array left, and the transform only reads it, so its loss of
+unitarity comes from the rotations alone. It grows with every sweep since the last cold job loaded the identity. We
+extend the bound of the fixed-point study (Invariants) to ``s`` counted over the cold job and every warm job since:
+the largest ``|Re| + |Im|`` of an entry of ``V^H V - I`` stays within ``(N - 1) * s * eps + 2^-26``, with
+``eps = 2^-20``. Over a cold job of 10 sweeps and 256 warm jobs of 3 sweeps at 64 antennas that is
+``63 * 778 * 2^-20 + 2^-26``, about 0.047.
+
+Ports of the transform
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cm_track`` (parameter ``N_ANT``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ctl_all_soft_reset``, ``trk_ctl_quiet``
+     - in, out
+     - 1, 1
+     - soft reset and quiet, as in every unit
+   * - ``seq_trk_warm``, ``seq_trk_subband``, ``seq_trk_sweeps``
+     - in
+     - 1, 2, 2
+     - the job is warm, its subband and its warm sweep count, held from before the first beat to the Jacobi start
+       (the subband also through a write-back)
+   * - ``nrm_trk_load_valid``, ``nrm_trk_load``, ``nrm_trk_start``, ``nrm_trk_sweeps``
+     - in
+     - 1, ``cm_jac_load_t``, 1, 4
+     - the normalizer's beats and start
+   * - ``trk_jac_load_valid``, ``trk_jac_load``, ``trk_jac_start``, ``trk_jac_sweeps``, ``trk_jac_warm``
+     - out
+     - 1, ``cm_jac_load_t``, 1, 4, 1
+     - beats and start to the Jacobi array, passed through in a cold job
+   * - ``trk_eig_load_valid``, ``trk_eig_load_row``, ``trk_eig_load_data``
+     - out
+     - 1, 6, ``N_ANT`` x ``cm_jac_cpx_t``
+     - one row of ``Vt`` a cycle into the eigenvector array, warm job only
+   * - ``seq_trk_wb_start``, ``trk_seq_wb_done``
+     - in, out
+     - 1, 1
+     - write-back start, and done one cycle after the last V store write
+   * - ``trk_eig_rd_row``, ``eig_trk_row``
+     - out, in
+     - 6, ``N_ANT`` x ``cm_jac_cpx_t``
+     - row read of the eigenvector array, data two cycles later
+
+The sequencer gains these ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cov_seq_avg_clear``
+     - in
+     - 4
+     - one-cycle pulse for every clear of AVG valid, one bit a subband
+   * - ``cov_seq_no_bank``
+     - in
+     - 1
+     - the covariance store's ``no_bank`` pulse
+   * - ``tim_seq_restart``
+     - in
+     - 1
+     - a commit with ``RESTART`` set was taken
+   * - ``jac_seq_loss``
+     - in
+     - 1
+     - the Jacobi array's loss flag
+   * - ``seq_trk_warm``, ``seq_trk_subband``, ``seq_trk_sweeps``, ``seq_trk_wb_start``, ``trk_seq_wb_done``
+     - out, out, out, out, in
+     - 1, 2, 2, 1, 1
+     - job and write-back handshake with the transform
+   * - ``seq_jac_threshold``
+     - out
+     - 12
+     - ``ANGLE_THR`` of the occasion's epoch, held for the job
+   * - ``seq_sel_warm``, ``seq_sel_loss``
+     - out
+     - 1, 1
+     - report header bits, taken by the selector with its start
+   * - ``seq_ctl_track_loss``
+     - out
+     - 1
+     - ``track_loss`` alarm pulse
