@@ -30,7 +30,9 @@ S22.
 Warm-started tracking was reviewed as a change of the architecture by a reviewer who had no part in its plan. The
 review worked cases through the plan with a floating-point model of the ordering (inner angle only, every pair
 once in 63 steps) and found W1 to W6. While we wrote the tracking section of the specification, we worked further
-cases through its rules and found W7 to W12. Four cases gave no fault:
+cases through its rules and found W7 to W12. The angles of W7 were shown on a scratch testbench of the present
+diagonal processor that is not part of the project, and the other rows come from the rules alone. Four cases gave
+no fault:
 
 * A committed restart and a tracking loss in one warm job both clear V valid of the subband. The loss raises one
   alarm and flags the report, the write-back leaves V valid clear, and the next job is cold.
@@ -495,7 +497,8 @@ cases through its rules and found W7 to W12. Four cases gave no fault:
        ``ANGLE_THR`` up to 3,570. Every warm job then flags tracking loss and raises the alarm, and the next job
        is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and clears a V valid flag that
        a no-energy job should leave. A matrix with no noise floor above a few LSBs also gives pairs of near-zero
-       diagonals that pass the gate with an angle set by rounding.
+       diagonals that pass the gate with an angle set by rounding (``a = 3``, ``d = 1``, ``b = 1`` gives
+       ``t = 1,647,116``, 22.5 degrees).
      - high
      - Not fixed in the design. Proposed: a pair with ``b = 0`` never trips, because the processor applies the
        identity to it, and the processor already carries the ``b = 0`` flag to its last stage. This removes the
