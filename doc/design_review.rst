@@ -532,16 +532,18 @@ no fault:
        accumulator, so the sum wraps and the entry comes out at -2^31 instead of 2^31 - 1. A testbench can load
        such a ``V`` through the write-back and get such a ``T`` from a full-scale ``Rn``.
      - low
-     - None. The eigenvector array never holds such a ``V``, because an entry of a unitary matrix has a magnitude
-       of at most 1 (2^30). The tracking section states the limit, so that no test loads such a ``V``.
-     - Not needed.
+     - Not fixed in the design, and harmless in operation, because the eigenvector array never holds such a ``V``
+       (an entry of a unitary matrix has a magnitude of at most 1, 2^30). The tracking section states the limit.
+       A 75-bit phase 2 accumulator would make the transform exact for every input.
+     - ``track_ul64_extreme_v`` loads exactly this ``V`` with every ``Rn`` entry at 2^31 - 1 and expects the exact
+       result, so it passes only with the wider accumulator.
    * - W11
      - A committed restart, or a soft reset, in the cycle of ``trk_seq_wb_done`` for subband s. The write-back
        sets V valid from the registered clear-pending bit, which the event has not yet set, while the event clears
        it. If the set wins, the next job of s runs warm from a ``V`` that the event declared stale.
      - medium
-     - A clear event wins over the write-back in the same cycle, and an event in the cycle a job starts sets that
-       job's clear-pending bit (tracking section, V valid).
+     - A clear event wins over the write-back in the same cycle, and a clear event in the decision cycle makes the
+       job cold (tracking section, V valid).
      - The sequencer checker's assertion that V valid of s is clear in the cycle after a clear event of s, and
        the formal proof of the V valid rule.
    * - W12

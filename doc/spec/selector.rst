@@ -283,14 +283,16 @@ Deadline with tracking
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The table above is the deadline of four cold jobs without their write-backs. Tracking lengthens a set in two ways.
-Every job with energy adds its write-back ``C_wb``, because the sequencer starts the next job, or completes the
-set, only after it. A warm job replaces ``C_jac(S)`` with ``C_trk + C_jac(S_w)``. With the same 163 cycles of
+Every job with energy adds its write-back ``C_wb``, because the sequencer starts the next job only after it. The
+set is complete with the last weight write of its last job, before that job's write-back, so three write-backs
+lie in its path. A warm job replaces ``C_jac(S)`` with ``C_trk + C_jac(S_w)``. With the same 163 cycles of
 hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs completes
 
-``F(k) = 2,048 + 163 + k C_warm + (4 - k) C_cold``
+``F(k) = 2,048 + 163 + k C_warm + (4 - k) C_cold - C_wb``
 
 cycles after the UL boundary into ``n + 1``, with ``C_cold`` and ``C_warm`` from the tracking section. For four
-cold jobs at 10 sweeps this is ``2,211 + 4 (988 + 39,704 + C_wb) = 164,979 + 4 C_wb``.
+cold jobs at 10 sweeps this is ``2,211 + 4 (988 + 39,704) + 3 C_wb = 164,979 + 3 C_wb``. The write-back of the
+last job delays the first job of the next occasion by ``C_wb`` when that occasion is already waiting.
 
 Each subband decides on its own, so every ``k`` from 0 to 4 can occur. All four jobs are cold after a restart or
 with aligned refresh counts, and all four are warm in steady tracking. ``F`` is linear in ``k``, so the worst mix
@@ -301,8 +303,8 @@ is four jobs of the longer kind. From the two job formulas
 so four warm jobs are the worst mix when ``C_trk`` is longer than ``S - S_w`` sweeps of the Jacobi array, and four
 cold jobs otherwise.
 
-For four cold jobs every row of the table above moves later by ``4 C_wb``. Every largest ``DL_ADVANCE`` stays as it
-is while ``4 C_wb`` fits the smallest margin (1,209 cycles at 7 sweeps), that is for ``C_wb`` up to 302 cycles.
+For four cold jobs every row of the table above moves later by ``3 C_wb``. Every largest ``DL_ADVANCE`` stays as it
+is while ``3 C_wb`` fits the smallest margin (1,209 cycles at 7 sweeps), that is for ``C_wb`` up to 403 cycles.
 
 Soft reset
 ~~~~~~~~~~

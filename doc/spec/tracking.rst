@@ -188,10 +188,11 @@ V valid
 ~~~~~~~
 
 The write-back of a job sets ``vvalid[s]`` when the job lost no track and its clear-pending bit is clear, and
-clears it otherwise. The clear-pending bit belongs to the running job. It is cleared when a job starts and set by
-every clear event of that job's subband until the job's ``WBACK`` ends. A bit per subband, set while a job of the
-subband runs and cleared when its next job starts, reduces to this one bit. Only one job runs at a time, so the bit
-of every other subband is always clear when it could matter.
+clears it otherwise. The clear-pending bit belongs to the running job. The job's decision clears it, and every
+clear event of the job's subband from the next cycle until the job's ``WBACK`` ends sets it. An event before the
+decision has already made the job cold, so the bit need not keep it. A bit per subband would reduce to this one
+bit, because only one job runs at a time and the bit of every other subband would always be clear when it could
+matter.
 
 A hardware reset clears every ``vvalid`` at once, and the other events below clear it in the cycle after they are
 seen:
@@ -226,12 +227,12 @@ queued ahead of it, so the first job after the gap can still be warm (design rev
 while the block is disabled clears nothing (design review, W9).
 
 A clear event always wins over the write-back in the same cycle, so ``vvalid[s]`` is clear in the cycle after any
-clear event of ``s``. A job starts in the cycle of its ``seq_cov_avg_start`` pulse, and an event in that cycle
-sets the job's clear-pending bit.
+clear event of ``s``. A clear event in the decision cycle makes the job cold, and leaves its clear-pending bit
+clear.
 
-The effect is that the first job of ``s`` that starts after a clear event is cold, and so is a job that an event
-met while it ran, because its write-back leaves the flag clear. The job after that one can be warm. A no-energy job
-leaves the flag as it is.
+The effect is that every job of ``s`` decided after a clear event is cold. A job that an event meets after its
+decision leaves the flag clear at its write-back, so the next job is cold as well. A no-energy job leaves the flag
+as it is.
 
 Tracking loss
 ~~~~~~~~~~~~~
