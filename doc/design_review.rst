@@ -494,17 +494,17 @@ no fault:
        next warm job is exactly zero outside the top-left 32 x 32 block, and every warm sweep meets pairs of two
        zero positions (``a = d = 0``, ``b = 0``). The gate passes them because ``0 >= 0``. The angle CORDIC,
        started from (0, 0), adds every ``alpha_i``, so ``t = 3,655,921`` (49.9 degrees), above every
-       ``ANGLE_THR`` up to 3,570. Every warm job then flags tracking loss and raises the alarm, and the next job
-       is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and clears a V valid flag that
-       a no-energy job should leave. A matrix with no noise floor above a few LSBs also gives pairs of near-zero
-       diagonals that pass the gate with an angle set by rounding (``a = 3``, ``d = 1``, ``b = 1`` gives
-       ``t = 1,647,116``, 22.5 degrees).
+       ``ANGLE_THR`` up to 3,570. With the trip taken on ``t`` alone, every warm job flags tracking loss and raises
+       the alarm, and the next job is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and
+       clears a V valid flag that a no-energy job should leave.
      - high
-     - Not fixed in the design. Proposed: a pair with ``b = 0`` never trips, because the processor applies the
-       identity to it, and the processor already carries the ``b = 0`` flag to its last stage. This removes the
-       32-antenna and no-energy cases. The near-zero case would need a floor on ``max(a, d)`` in the gate.
+     - A pair with ``b = 0`` never trips, because the processor applies the identity to it and its angle counts as
+       zero. The processor already carries the ``b = 0`` flag to its last stage. A pair of diagonals within a few
+       LSBs of zero with a non-zero ``b`` still passes the gate with an angle set by rounding (``a = 3``,
+       ``d = 1``, ``b = 1`` gives ``t = 1,647,116``, 22.5 degrees), which only a matrix with no noise floor above a
+       few LSBs gives. That case is left open, and the tracking section states it.
      - Not covered by a test yet. A diagonal-processor case with ``a = d = 0`` and ``b = 0``, and a 32-antenna
-       warm test on UL64, show it.
+       warm test on UL64, cover it.
    * - W8
      - UL64 at 32 antennas with tracking on. The occasion of slot n has closed, and the block is disabled before
        the sequencer takes it. ``ANT64`` is set and the block enabled. The change clears AVG valid and every V
@@ -518,13 +518,15 @@ no fault:
        of ``ANT64`` and before it sets ``ENABLE``.
      - Not covered by a test.
    * - W9
-     - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear. The commit request then completes at once,
-       which is the take that clears ``RESTART``, and the timing unit pulses ``tim_seq_restart`` only for a commit
-       taken while the block is enabled. No V valid flag is cleared, and the first jobs after the enable run warm
-       from the ``V`` stored before the disable.
+     - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
+       enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
+       taken while the block is enabled, and ``RESTART`` stays set until such a commit. No V valid flag is
+       cleared, so the jobs after the enable run warm from the ``V`` stored before the disable until software
+       next commits, and that later commit, made for another reason, then clears every V valid flag.
      - low
-     - Not fixed in the design. Proposed: the timing unit also pulses ``tim_seq_restart`` for a commit with
-       ``RESTART`` taken while the block is disabled, since the V valid flags do not depend on the timeline.
+     - Not fixed in the design. Proposed: a commit request that completes while the block is disabled also
+       pulses ``tim_seq_restart`` when ``RESTART`` is set and clears it, since the V valid flags do not depend on
+       the timeline. Until then software commits ``RESTART`` after the enable.
      - Not covered by a test.
    * - W10
      - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at

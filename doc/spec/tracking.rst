@@ -224,7 +224,7 @@ seen:
 
 The skipped occasion clears the flags when it is skipped, which comes before the jobs of the occasions still
 queued ahead of it, so the first job after the gap can still be warm (design review, W12). A restart committed
-while the block is disabled clears nothing (design review, W9).
+while the block is disabled takes effect only with the first commit taken after the enable (design review, W9).
 
 A clear event always wins over the write-back in the same cycle, so ``vvalid[s]`` is clear in the cycle after any
 clear event of ``s``. A clear event in the decision cycle makes the job cold, and leaves its clear-pending bit
@@ -240,14 +240,22 @@ Tracking loss
 In every job each diagonal processor compares the inner angle of each pair with the threshold ``ANGLE_THR`` (12
 bits, units of 2^-12 rad, 715 being about 10 degrees). A pair trips when
 
-``(|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
+``(b != 0) and (|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
 
-where ``a`` and ``d`` are the signed 32-bit diagonal entries of the pair as the processor holds them, the
-difference is exact, and ``t = Z2 >> 1`` is the magnitude of the inner angle in units of 2^-22 rad (rotation
-section, step 6). The first term, the gate, passes only pairs whose diagonals differ by at least 3 dB. Pairs of
+where ``a``, ``d`` and ``b`` are the entries of the pair as the processor holds them (``a`` and ``d`` signed 32-bit,
+the difference exact), and ``t = Z2 >> 1`` is the magnitude of the inner angle in units of 2^-22 rad (rotation
+section, step 6). The middle term, the gate, passes only pairs whose diagonals differ by at least 3 dB. Pairs of
 nearly equal diagonals (noise positions or a repeated eigenvalue) rotate by up to pi/4 in normal operation and
 would trip any threshold. With the gate a normal drift gives a degree or two and a sudden change of the channel
 tens of degrees.
+
+A pair with ``b = 0`` gets the identity (rotation section, step 10), so its angle counts as zero. Its ``t`` is
+not, because the angle CORDIC started from (0, 0) adds every ``alpha_i`` and gives ``t = 3,655,921`` (about 49.9
+degrees), and an all-zero pair passes the gate because ``0 >= 0``. Without the first term every warm job of a
+no-energy subband and every warm job of a 32-antenna run on a 64-antenna build, whose zero positions form such
+pairs, would lose track (design review, W7). Note that a pair whose diagonals are both within a few LSBs of zero
+and whose ``b`` is not zero still passes the gate, with an angle set by rounding, so a matrix with no noise floor
+above a few LSBs can lose track.
 
 The trip leaves the processor in the cycle of the pair's rotation (``diag_jac_trip`` with
 ``diag_jac_rot_valid``). The Jacobi array ORs the trips of every pair rotation of every sweep of a warm job into
@@ -261,11 +269,6 @@ When a warm job ends its Jacobi run with the flag set, the sequencer:
 - sets the ``track_loss`` bit of the job's report header.
 
 The job keeps its sweep count and its cycles, and its weights go live as usual.
-
-Note that ``t`` is the angle CORDIC's result even when ``b = 0``, where the processor applies the identity. An
-all-zero pair gives ``t = 3,655,921`` (about 49.9 degrees) and passes the gate because ``0 >= 0``, so it trips for
-every ``ANGLE_THR`` up to 3,570. A warm job that holds such a pair always loses track. Every warm job of a
-no-energy subband does, and so does every warm job of a 32-antenna run on a 64-antenna build (design review, W7).
 
 32 antennas on the 64-antenna build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
