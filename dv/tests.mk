@@ -1124,7 +1124,7 @@ test-trx-full:
 # where another CI test runs the same stimulus with more checks. New tests join CI when they are added to TESTS.
 REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   sound_symbol13_ul64 sound_prb24_full_ul64 sound_every_slot_ul64 \
-  sound_soft_reset_newest_ul64 sound_late_drain_ul64 \
+  sound_soft_reset_newest_ul64 sound_late_drain_ul64 sound_ingress_errors_ul64 \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Draw mutant lines across the RTL units with shuf and pick each one's fault.
 
-Run once; later runs only add rows for new ids. An optional file pattern limits a unit's draw to some of its files. Lines are drawn per unit so that every unit gets a share, half of
-the rows from control logic and half from datapath logic. Each drawn line gets the first operator of the fixed list
-below that applies to it.
+Run once; later runs only add rows for new ids. An optional file pattern limits a unit's draw to some of its files,
+and --since REV limits it to the lines that were added or changed after that commit. Lines are drawn per unit so
+that every unit gets a share, half of the rows from control logic and half from datapath logic. Each drawn line gets
+the first operator of the fixed list below that applies to it.
 """
 import csv
 import pathlib
@@ -63,6 +64,16 @@ def candidate_lines(path):
     return rows
 
 
+def changed_lines(path, since):
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", str(path)], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + length))
+    return lines
+
+
 def shuf(items, seed):
     text = "\n".join(str(i) for i in range(len(items)))
     proc = subprocess.run(f"shuf --random-source=<(yes {seed})", shell=True, executable="/bin/bash",
@@ -72,8 +83,11 @@ def shuf(items, seed):
 
 def main():
     units = sys.argv[1:]
+    since = None
+    if units[:1] == ["--since"]:
+        since, units = units[1], units[2:]
     if not units:
-        sys.exit("usage: draw.py UNIT:COUNT:TEST[:FILES] [UNIT:COUNT:TEST[:FILES] ...]")
+        sys.exit("usage: draw.py [--since REV] UNIT:COUNT:TEST[:FILES] [UNIT:COUNT:TEST[:FILES] ...]")
     seed = SEED_FILE.read_text().strip()
     existing = []
     if TABLE.exists():
@@ -89,8 +103,11 @@ def main():
         files = sorted(p for p in (ROOT / "rtl" / unit).glob(pattern) if not p.name.endswith("_chk.sv"))
         pool = {"control": [], "data": []}
         for path in files:
+            fresh = changed_lines(path, since) if since else None
             for number, kind, name, old, new in candidate_lines(path):
                 rel = str(path.relative_to(ROOT))
+                if fresh is not None and number not in fresh:
+                    continue
                 if (rel, str(number)) not in taken:
                     pool[kind].append((rel, number, kind, name, old, new))
         want = {"control": (count + 1) // 2, "data": count // 2}
