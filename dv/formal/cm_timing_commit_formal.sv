@@ -29,6 +29,7 @@ module cm_timing_commit_formal
 
   // DESIGN UNDER PROOF
   logic                       commit_done;
+  logic                       restart;
   logic                       ul_slot_start;
   logic                       dl_slot_start;
   logic      [ABS_SLOT_W-1:0] ul_abs;
@@ -68,6 +69,7 @@ module cm_timing_commit_formal
       .tim_all_realign      (),
       .tim_all_ul_epoch_cur (epoch_cur),
       .tim_all_ul_epoch_next(epoch_next),
+      .tim_seq_restart      (restart),
       .tim_ctl_ul_valid     (),
       .tim_ctl_ul_slot      (),
       .tim_ctl_ul_symbol    (),
@@ -216,6 +218,9 @@ module cm_timing_commit_formal
       end
 
       a_done_needs_request : assert (!commit_done || request_d1);
+
+      // a restart is given exactly for a taken request whose shadow asks for it
+      a_restart_on_take : assert (restart == (take_d1 && shadow_d1.restart));
 
       // lemma: the reference gap is the unit's own age counter
       a_age_range : assert (u_timing.commit_age <= COMMIT_GAP);

@@ -21,7 +21,8 @@ module cm_timing_commit_sva
     input logic          [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] table_next,
     input logic                                                               lead_start,
     input logic          [         ABS_SLOT_W-1:0]                            lead_abs,
-    input logic          [                    3:0]                            commit_age
+    input logic          [                    3:0]                            commit_age,
+    input logic                                                               tim_seq_restart
 );
 
   localparam logic [3:0] COMMIT_GAP = 4'd8;
@@ -104,6 +105,12 @@ module cm_timing_commit_sva
   a_done_on_take :
   assert property (ctl_all_enable |=> (tim_ctl_commit_done == $past(take)));
 
+  a_restart_on_take :
+  assert property (take && ctl_tim_epoch_cfg.restart |=> tim_seq_restart);
+
+  a_restart_only_on_take :
+  assert property (tim_seq_restart |-> $past(take && ctl_tim_epoch_cfg.restart));
+
   a_done_needs_request :
   assert property (tim_ctl_commit_done |-> $past(ctl_tim_commit_req));
 
@@ -150,5 +157,6 @@ bind cm_timing cm_timing_commit_sva #(
     .table_next           (table_next),
     .lead_start           (lead_start),
     .lead_abs             (lead_abs),
-    .commit_age           (commit_age)
+    .commit_age           (commit_age),
+    .tim_seq_restart      (tim_seq_restart)
 );

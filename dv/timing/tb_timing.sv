@@ -41,6 +41,7 @@ module tb_timing;
   logic quiet;
   logic dl_hold;
   logic epoch_commit, epoch_retire;
+  logic restart;
 
   cm_timing #(
       .TRX_EN(TRX_EN)
@@ -77,6 +78,7 @@ module tb_timing;
       .tim_all_ul_epoch_next(epoch_next),
       .tim_ws_epoch_commit  (epoch_commit),
       .tim_ws_epoch_retire  (epoch_retire),
+      .tim_seq_restart      (restart),
       .tim_ctl_ul_valid     (ctl_valid),
       .tim_ctl_ul_slot      (ctl_slot),
       .tim_ctl_ul_symbol    (ctl_symbol),
@@ -264,7 +266,10 @@ module tb_timing;
   bit expect_done;
   bit expect_commit_pulse;
   bit expect_retire_pulse;
+  bit expect_restart_pulse;
   longint commit_cycles[$];  // leading boundaries where a commit was taken
+  int restart_pulses;
+  int restart_skipped;  // commits of a restart request while disabled
 
   // ---------------------------------------------------------------------------
   // CONTROL REGISTER EMULATION
@@ -422,6 +427,10 @@ module tb_timing;
                        epoch_retire, expect_commit_pulse, expect_retire_pulse));
       end
       if (epoch_retire) retire_pulses++;
+      if (restart !== expect_restart_pulse) begin
+        fail($sformatf("restart %0b, expected %0b", restart, expect_restart_pulse));
+      end
+      if (restart) restart_pulses++;
 
       // DL hold: the published symbol, the one 128 cycles ahead, or a sounding one within 128 cycles back
       begin
@@ -490,7 +499,9 @@ module tb_timing;
     expect_done         = 1'b0;
     expect_commit_pulse = 1'b0;
     expect_retire_pulse = 1'b0;
+    expect_restart_pulse = 1'b0;
     if (!enable) begin
+      if (commit_req && !commit_done && shadow_cfg.restart) restart_skipped++;
       model_cur        = '{cfg: shadow_cfg, first_slot: '0};
       model_next       = '{cfg: shadow_cfg, first_slot: '0};
       model_table_cur  = shadow_table;
@@ -506,6 +517,7 @@ module tb_timing;
         model_table_cur = model_table_next;
         expect_retire_pulse = !commit_req;
         expect_commit_pulse = commit_req;
+        expect_restart_pulse = commit_req && shadow_cfg.restart;
         if (commit_req) begin
           model_next       = '{cfg: shadow_cfg, first_slot: 16'(lead_abs(cycle + 2))};
           model_table_next = shadow_table;
@@ -654,6 +666,11 @@ module tb_timing;
     value.d_delay   = 3'($urandom_range(2, 4));
     value.out_shift = 3'($urandom_range(0, 7));
     value.dl_shift  = 3'($urandom_range(0, 7));
+    value.track_en  = 1'($urandom_range(0, 1));
+    value.warm_sweeps = 2'($urandom_range(1, 3));
+    value.refresh   = 9'($urandom_range(1, 256));
+    value.angle_thr = 12'($urandom());
+    value.restart   = 1'($urandom_range(0, 1));
     return value;
   endfunction
 
@@ -783,6 +800,7 @@ module tb_timing;
   // ---------------------------------------------------------------------------
   initial begin
     int seed;
+    cm_epoch_cfg_t restart_cfg;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors                  = 0;
@@ -818,6 +836,9 @@ module tb_timing;
     expect_done             = 1'b0;
     expect_commit_pulse     = 1'b0;
     expect_retire_pulse     = 1'b0;
+    expect_restart_pulse    = 1'b0;
+    restart_pulses          = 0;
+    restart_skipped         = 0;
     last_sound              = -1000;
     last_disabled           = 0;
     enable_prior            = 1'b0;
@@ -934,7 +955,10 @@ module tb_timing;
     checking = 1'b0;
     repeat (4) @(negedge clk);
     checking = 1'b1;
-    // a commit request while disabled completes at once
+    // a commit request while disabled completes at once, and gives no restart
+    restart_cfg = random_cfg();
+    restart_cfg.restart = 1'b1;
+    shadow_write_at(cycle + 1, restart_cfg, random_table());
     request_commit_at(cycle + 2);
     static_cfg.scs30 = 1'b0;
     static_cfg.dl_advance = TRX_EN ? 4'((seed * 3) % 7) : 4'd0;
@@ -982,7 +1006,13 @@ module tb_timing;
         errors);
     $display("DL hold: %0d cycles in %0d windows, %0d retirements", hold_cycles, hold_windows,
              retire_pulses);
+    $display("restart pulses %0d, restart requests committed while disabled %0d", restart_pulses,
+             restart_skipped);
     if (TRX_EN && (hold_windows == 0 || retire_pulses == 0)) fail("no DL hold window or retirement seen");
+    if (restart_skipped == 0) fail("no restart request committed while disabled");
+    if (restart_pulses == 0 || restart_pulses == commit_cycles.size()) begin
+      fail("commits with and without a restart not both seen");
+    end
     if (errors != 0 || checked_symbols == 0) begin
       $display("TEST FAILED tb_timing errors=%0d", errors);
       $error("tb_timing FAILED");

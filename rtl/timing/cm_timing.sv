@@ -41,6 +41,7 @@ module cm_timing
     output cm_epoch_t tim_all_ul_epoch_next,
     output logic tim_ws_epoch_commit,
     output logic tim_ws_epoch_retire,
+    output logic tim_seq_restart,
     // status for the register file
     output logic tim_ctl_ul_valid,
     output logic [SLOT_W-1:0] tim_ctl_ul_slot,
@@ -388,9 +389,11 @@ module cm_timing
     if (!rst_n) begin
       tim_ws_epoch_commit <= 1'b0;
       tim_ws_epoch_retire <= 1'b0;
+      tim_seq_restart     <= 1'b0;
     end else begin
       tim_ws_epoch_commit <= ctl_all_enable && commit_take;
       tim_ws_epoch_retire <= ctl_all_enable && epoch_retire && !commit_take;
+      tim_seq_restart     <= ctl_all_enable && commit_take && ctl_tim_epoch_cfg.restart;
     end
   end
 

@@ -31,7 +31,8 @@ module cm_timing_chk
     input logic           [           3:0] commit_age,
     input logic                            tim_ing_dl_hold,
     input logic                            tim_ws_epoch_commit,
-    input logic                            tim_ws_epoch_retire
+    input logic                            tim_ws_epoch_retire,
+    input logic                            tim_seq_restart
 );
 
   logic [SLOT_W-1:0] slots;
@@ -177,6 +178,11 @@ module cm_timing_chk
   a_commit_pulse_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) tim_ws_epoch_commit |-> tim_ctl_commit_done);
 
+  // A restart is a commit whose new epoch carries the restart bit, and only such a commit
+  a_restart_is_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_seq_restart == (tim_ws_epoch_commit && tim_all_ul_epoch_next.cfg.restart));
+
   a_retire_moves_next :
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_ws_epoch_retire |-> (tim_all_ul_epoch_cur == tim_all_ul_epoch_next) && $stable(
@@ -194,7 +200,8 @@ module cm_timing_chk
         tim_ws_ul_slot_start,
         tim_ws_dl_slot_start,
         tim_all_realign,
-        tim_ctl_commit_done
+        tim_ctl_commit_done,
+        tim_seq_restart
       }
   ));
 
