@@ -7,6 +7,7 @@ module tb_commit;
   localparam int PULSE_LATENCY = 5;
   localparam int ADVANCE = 3;  // DL advance in symbols for TRX_EN
   localparam int COMMIT_GAP = 8;
+  localparam bit [31:0] SHADOW2_RESTART = 32'h2CB1_0012;
 
   // ---------------------------------------------------------------------------
   // DUT: control and timing
@@ -36,6 +37,7 @@ module tb_commit;
   cm_epoch_t epoch_cur, epoch_next;
   cm_alarm_t tim_alarm;
   logic irq;
+  logic restart;
 
   cm_control #(
       .N_ANT      (64),
@@ -118,6 +120,7 @@ module tb_commit;
       .tim_all_realign      (realign),
       .tim_all_ul_epoch_cur (epoch_cur),
       .tim_all_ul_epoch_next(epoch_next),
+      .tim_seq_restart      (restart),
       .tim_ctl_ul_valid     (ctl_valid),
       .tim_ctl_ul_slot      (ctl_slot),
       .tim_ctl_ul_symbol    (ctl_symbol),
@@ -136,6 +139,10 @@ module tb_commit;
   int     checks;
 
   always @(posedge clk) cycle++;
+
+  longint restart_cycles[$];
+
+  always @(negedge clk) if (restart) restart_cycles.push_back(cycle);
 
   task automatic fail(string what);
     errors++;
@@ -224,6 +231,21 @@ module tb_commit;
     if ((TRX_EN ? ws_dl_start : ws_ul_start) !== 1'b1) fail($sformatf("%s: no boundary", name));
   endtask
 
+  // RESTART in SHADOW2 and whether boundary B gave a restart in B-1
+  task automatic expect_restart(string name, longint boundary, bit pulse, bit pending);
+    bit [31:0] data;
+    bit        seen;
+    read_at(boundary + 2, 'h02C, data);
+    seen = 1'b0;
+    foreach (restart_cycles[index]) if (restart_cycles[index] == boundary - 1) seen = 1'b1;
+    checks++;
+    if (seen !== pulse) fail($sformatf("%s: restart pulse %0b, expected %0b", name, seen, pulse));
+    if (epoch_next.cfg.restart !== pulse) fail($sformatf("%s: epoch restart bit", name));
+    if (data !== (pending ? SHADOW2_RESTART : SHADOW2_RESTART & ~32'h2)) begin
+      fail($sformatf("%s: SHADOW2 %08x after the boundary", name, data));
+    end
+  endtask
+
   // No commit at boundary B: the next epoch is unchanged after it
   task automatic expect_no_commit(string name, longint boundary, int mark, int first_slot);
     wait_cycle(boundary + 2);
@@ -309,6 +331,24 @@ module tb_commit;
     expect_no_commit("inside the gap", lead_boundary(boundary_index + 1), 6, boundary_index);
     expect_commit("after the gap", lead_boundary(boundary_index + COMMIT_GAP), 7,
                   boundary_index + COMMIT_GAP);
+    boundary_index += COMMIT_GAP;
+
+    // RESTART written by B-3 goes with the commit at B and reads 0 from B. Written at B-2 or B-1 it
+    // misses that epoch and waits for the next commit.
+    for (int lead = 3; lead >= 1; lead--) begin
+      boundary_index += COMMIT_GAP + 1;
+      write_at(lead_boundary(boundary_index) - 50, 'h01C, 32'h1);
+      write_at(lead_boundary(boundary_index) - lead, 'h02C, SHADOW2_RESTART);
+      expect_restart($sformatf("RESTART at B-%0d", lead), lead_boundary(boundary_index), lead >= 3,
+                     lead < 3);
+      if (lead < 3) begin
+        boundary_index += COMMIT_GAP;
+        write_at(lead_boundary(boundary_index) - 50, 'h01C, 32'h1);
+        expect_restart($sformatf("RESTART at B-%0d, next commit", lead), lead_boundary(boundary_index),
+                       1'b1, 1'b0);
+      end
+    end
+    if (restart_cycles.size() != 3) fail($sformatf("%0d restart pulses, expected 3", restart_cycles.size()));
 
     $display("tb_commit TRX_EN=%0d: %0d cycles, %0d epoch checks, %0d errors", TRX_EN, cycle,
              checks, errors);

@@ -9,7 +9,9 @@ module tb_control;
   localparam int N_ALARM_SRC = 3;
   localparam int N_QUIET = 4;
   localparam int COUNT_MAX = 65535;
-  localparam int ALARMS = 16;
+  localparam int ALARMS = 17;
+  localparam int COUNT_LOW = 16;  // counters of alarms 0 to 15 at 0x040, the rest from 0x0A0
+  localparam bit [31:0] SHADOW2_RESET = 32'h2CB1_0010;
 
   typedef logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] sym_table_t;
 
@@ -122,9 +124,16 @@ module tb_control;
   int            m_d_delay;
   int            m_out_shift;
   int            m_dl_shift;
+  bit            m_track_en;
+  bit            m_restart;
+  int            m_warm_sweeps;
+  int            m_refresh;
+  int            m_angle_thr;
+  bit            m_enable_last;  // enable as the timing unit saw it in the previous cycle
+  bit            m_restart_set_last;  // RESTART written with 1 in the previous cycle
   bit            m_commit;
-  bit     [15:0] m_status;
-  bit     [15:0] m_irq_enable;
+  bit     [ALARMS-1:0] m_status;
+  bit     [ALARMS-1:0] m_irq_enable;
   bit            m_irq;
   int            m_count                                                     [ALARMS];
   int            m_cal_antenna;
@@ -148,6 +157,8 @@ module tb_control;
   int            races;
   int            soft_requests;
   int            busy_refusals;
+  int            restart_clears;
+  int            restart_kept;
 
   task automatic fail(string what);
     errors++;
@@ -172,6 +183,13 @@ module tb_control;
     m_d_delay     = 2;
     m_out_shift   = 0;
     m_dl_shift    = 0;
+    m_track_en    = 0;
+    m_restart     = 0;
+    m_warm_sweeps = 1;
+    m_refresh     = 256;
+    m_angle_thr   = 715;
+    m_enable_last = 0;
+    m_restart_set_last = 0;
     m_commit      = 0;
     m_status      = '0;
     m_irq_enable  = '0;
@@ -190,12 +208,22 @@ module tb_control;
     m_ring_clear = 0;
   endtask
 
+  function automatic int count_offset(int alarm);
+    return (alarm < COUNT_LOW) ? 'h040 + 4 * alarm : 'h0A0 + 4 * (alarm - COUNT_LOW);
+  endfunction
+
+  // Alarm whose counter sits at the offset, or -1
+  function automatic int count_alarm(int offset);
+    for (int alarm = 0; alarm < ALARMS; alarm++) if (count_offset(alarm) == offset) return alarm;
+    return -1;
+  endfunction
+
   // Register contents as read, and whether the offset is mapped
   function automatic bit model_read(int offset, output bit [31:0] value);
     value = '0;
     if (offset[1:0] != 0) return 0;
     case (offset)
-      'h000: value = 32'h434D_0100;
+      'h000: value = 32'h434D_0101;
       'h004: value = (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT);
       'h008: value = {30'd0, m_soft, m_enable};
       'h00C:
@@ -210,6 +238,9 @@ module tb_control;
       'h020: value = 32'(m_status);
       'h024: value = 32'(m_irq_enable);
       'h028: value = 32'(m_status & m_irq_enable);
+      'h02C:
+      value = (32'(m_angle_thr) << 20) | (32'(m_refresh) << 8) | (32'(m_warm_sweeps) << 4) |
+                     (32'(m_restart) << 1) | 32'(m_track_en);
       'h030: value = {tim_valid, 5'd0, tim_frame, 4'd0, tim_symbol, 3'd0, tim_slot};
       'h034: value = {TRX_EN ? tim_dl_abs : 16'd0, tim_ul_abs};
       'h080: value = (32'(m_cal_subband) << 8) | 32'(m_cal_antenna);
@@ -219,7 +250,7 @@ module tb_control;
       'h098: value = 32'(wr_ptr);
       'h09C: value = 32'(m_rd_ptr);
       default: begin
-        if (offset >= 'h040 && offset < 'h080) value = 32'(m_count[(offset-'h040)/4]);
+        if (count_alarm(offset) >= 0) value = 32'(m_count[count_alarm(offset)]);
         else if (offset >= 'h100 && offset < 'h150) value = 32'(m_symtab[(offset-'h100)/4]);
         else return 0;
       end
@@ -252,6 +283,7 @@ module tb_control;
         if (merged[19:16] < 4 || merged[19:16] > 10) return 1;
       end
       'h018: if (merged[2:0] < 2 || merged[2:0] > 4) return 1;
+      'h02C: if (merged[5:4] == 0 || merged[16:8] == 0 || merged[16:8] > 256) return 1;
       'h09C: if (merged[15:0] >= m_ring_size) return 1;
       default: ;
     endcase
@@ -261,7 +293,7 @@ module tb_control;
   // ---------------------------------------------------------------------------
   // CYCLE MODEL AND CHECKS
   // ---------------------------------------------------------------------------
-  logic [15:0] alarm_any;
+  logic [ALARMS-1:0] alarm_any;
   logic        hold_outputs_check;
 
   always_comb begin
@@ -275,7 +307,10 @@ module tb_control;
     bit        refused;
     bit [31:0] merged;
     bit [31:0] data_masked;
-    bit [15:0] next_status;
+    bit [ALARMS-1:0] next_status;
+    bit        restart_written;
+    bit        restart_set;
+    bit        enable_now;
     bit        clear_counter [ALARMS];
     int        offset;
     bit        next_soft;
@@ -299,6 +334,11 @@ module tb_control;
           epoch_cfg.d_delay !== 3'(m_d_delay) || epoch_cfg.out_shift !== 3'(m_out_shift) ||
           epoch_cfg.dl_shift !== 3'(m_dl_shift)) begin
         fail("shadow outputs");
+      end
+      if (epoch_cfg.track_en !== m_track_en || epoch_cfg.restart !== m_restart ||
+          epoch_cfg.warm_sweeps !== 2'(m_warm_sweeps) || epoch_cfg.refresh !== 9'(m_refresh) ||
+          epoch_cfg.angle_thr !== 12'(m_angle_thr)) begin
+        fail($sformatf("tracking shadow outputs, restart %0b expected %0b", epoch_cfg.restart, m_restart));
       end
       for (int slot = 0; slot < 20; slot++) begin
         for (int symbol = 0; symbol < 14; symbol++) begin
@@ -325,6 +365,9 @@ module tb_control;
       for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
       next_status = m_status;
       next_soft   = m_soft;
+      enable_now  = m_enable;
+      restart_written = 0;
+      restart_set = 0;
       soft_request_expected = 0;
       if (psel && penable) begin
         accesses++;
@@ -374,8 +417,16 @@ module tb_control;
               m_out_shift = merged[10:8];
               m_dl_shift  = merged[18:16];
             end
-            'h020: next_status = next_status & ~data_masked[15:0];
-            'h024: m_irq_enable = merged[15:0];
+            'h02C: begin
+              m_track_en = merged[0];
+              m_warm_sweeps = merged[5:4];
+              m_refresh = merged[16:8];
+              m_angle_thr = merged[31:20];
+              restart_written = pstrb[0];
+              restart_set = pstrb[0] && pwdata[1];
+            end
+            'h020: next_status = next_status & ~data_masked[ALARMS-1:0];
+            'h024: m_irq_enable = merged[ALARMS-1:0];
             'h080: begin
               m_cal_antenna = merged[5:0];
               m_cal_subband = merged[9:8];
@@ -396,7 +447,7 @@ module tb_control;
             end
             'h09C: m_rd_ptr = merged[15:0];
             default: begin
-              if (offset >= 'h040 && offset < 'h080) clear_counter[(offset-'h040)/4] = 1;
+              if (count_alarm(offset) >= 0) clear_counter[count_alarm(offset)] = 1;
               if (offset >= 'h100 && offset < 'h150) m_symtab[(offset-'h100)/4] = merged[27:0];
             end
           endcase
@@ -416,6 +467,17 @@ module tb_control;
       end else if (commit_done) begin
         m_commit = 0;
       end
+      // restart: cleared by a commit taken while enabled, unless written with 1 then or one cycle earlier
+      if (restart_written) begin
+        if (restart_set && commit_done && m_enable_last) restart_kept++;
+        m_restart = restart_set;
+      end else if (commit_done && m_enable_last) begin
+        if (m_restart && m_restart_set_last) restart_kept++;
+        else if (m_restart) restart_clears++;
+        if (!m_restart_set_last) m_restart = 0;
+      end
+      m_restart_set_last = restart_written && restart_set;
+      m_enable_last = enable_now;
       for (int index = 0; index < ALARMS; index++) begin
         if (alarm_any[index]) begin
           if (clear_counter[index]) races++;
@@ -477,6 +539,30 @@ module tb_control;
     repeat (cycles) @(negedge clk);
   endtask
 
+  task automatic pulse_commit_done();
+    @(negedge clk);
+    commit_done = 1'b1;
+    @(negedge clk);
+    commit_done = 1'b0;
+  endtask
+
+  // A SHADOW2 write, with the commit acknowledgement `lead` cycles after its setup phase (1 is its access phase)
+  task automatic write_restart_near_done(bit [31:0] data, int lead);
+    fork
+      apb_write('h02C, data);
+      begin
+        if (lead == 0) commit_done = 1'b1;
+        else begin
+          repeat (lead) @(negedge clk);
+          commit_done = 1'b1;
+        end
+        @(negedge clk);
+        commit_done = 1'b0;
+      end
+    join
+    idle(1);
+  endtask
+
   // Expected values that the specification lists explicitly
   task automatic expect_read(int offset, bit [31:0] expected, string what);
     bit [31:0] data;
@@ -501,6 +587,7 @@ module tb_control;
           'h020,
           'h024,
           'h028,
+          'h02C,
           'h030,
           'h034,
           'h080,
@@ -512,7 +599,7 @@ module tb_control;
       };
       return known[$urandom_range(0, known.size()-1)];
     end
-    if (choice == 6) return 'h040 + 4 * $urandom_range(0, ALARMS - 1);
+    if (choice == 6) return count_offset($urandom_range(0, ALARMS - 1));
     if (choice == 7) return 'h100 + 4 * $urandom_range(0, 19);
     return $urandom_range(0, 4095);
   endfunction
@@ -534,6 +621,10 @@ module tb_control;
           data[19:16] = 4'($urandom_range(4, 10));
         end
         'h018:   data[2:0] = 3'($urandom_range(2, 4));
+        'h02C: begin
+          data[5:4]  = 2'($urandom_range(1, 3));
+          data[16:8] = 9'($urandom_range(1, 256));
+        end
         'h094:   data[15:0] = 16'($urandom_range(0, 40));
         'h09C:   data[15:0] = 16'($urandom_range(0, 40));
         default: ;
@@ -591,15 +682,16 @@ module tb_control;
     rst_n = 1'b1;
     reset_release = cycle;
     checking = 1'b1;
-    expect_read('h000, 32'h434D_0100, "ID right after reset");
+    expect_read('h000, 32'h434D_0101, "ID right after reset");
     expect_read('h004, (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT), "BUILD");
     expect_read('h008, 32'h0000_0000, "CTRL reset");
     expect_read('h00C, 32'h0001_1111, "STATIC0 reset");
     expect_read('h010, 32'h0040_0000, "STATIC1 reset");
     expect_read('h014, 32'h0008_0400 | 32'(N_BEAM), "SHADOW0 reset");
     expect_read('h018, 32'h0000_0002, "SHADOW1 reset");
+    expect_read('h02C, SHADOW2_RESET, "SHADOW2 reset");
     for (int offset = 'h01C; offset < 'h150; offset += 4) begin
-      if (model_read(offset, data) && !(offset inside {'h030, 'h034, 'h098})) begin
+      if (model_read(offset, data) && !(offset inside {'h02C, 'h030, 'h034, 'h098})) begin
         expect_read(offset, 32'h0, $sformatf("reset value at %03x", offset));
       end
     end
@@ -649,7 +741,7 @@ module tb_control;
         repeat (400) begin
           @(negedge clk);
           for (int source = 0; source < N_ALARM_SRC; source++)
-          alarm[source] = 16'($urandom()) & 16'($urandom());
+          alarm[source] = ALARMS'({$urandom(), $urandom()} & {$urandom(), $urandom()});
         end
         alarm = '0;
       end
@@ -659,8 +751,8 @@ module tb_control;
           int
           offset = ($urandom_range(
               0, 1
-          ) == 0) ? 'h020 : 'h040 + 4 * $urandom_range(
-              0, ALARMS - 1
+          ) == 0) ? 'h020 : count_offset(
+              $urandom_range(0, ALARMS - 1)
           );
           if ($urandom_range(0, 2) == 0) apb_write(offset, $urandom());
           else apb_read(offset, data);
@@ -671,13 +763,13 @@ module tb_control;
     for (int trial = 0; trial < 2 * ALARMS; trial++) begin
       psel = 1'b1;
       pwrite = 1'b1;
-      paddr = (trial % 2 == 0) ? 12'h020 : 12'(('h040 + 4 * (trial % ALARMS)));
+      paddr = (trial % 2 == 0) ? 12'h020 : 12'(count_offset(trial % ALARMS));
       pwdata = 32'hFFFF_FFFF;
       pstrb = 4'hF;
       penable = 1'b0;
       @(negedge clk);
       penable = 1'b1;
-      alarm[trial%N_ALARM_SRC] = 16'(1 << (trial % ALARMS));
+      alarm[trial%N_ALARM_SRC] = ALARMS'(1 << (trial % ALARMS));
       @(negedge clk);
       alarm = '0;
       psel = 1'b0;
@@ -687,18 +779,104 @@ module tb_control;
     // saturation of one counter
     for (int pulse = 0; pulse < COUNT_MAX + 10; pulse++) begin
       @(negedge clk);
-      alarm[0] = 16'h8000;
-      alarm[1] = (pulse % 3 == 0) ? 16'h8000 : 16'h0000;
+      alarm[0] = ALARMS'(17'h0_8000);
+      alarm[1] = (pulse % 3 == 0) ? ALARMS'(17'h0_8000) : '0;
     end
     @(negedge clk);
     alarm = '0;
     expect_read('h07C, 32'h0000_FFFF, "saturated counter");
     apb_write('h07C, 32'h0);
     expect_read('h07C, 32'h0000_0000, "cleared counter");
-    apb_write('h020, 32'hFFFF);
+    apb_write('h020, 32'h1_FFFF);
     expect_read('h020, 32'h0, "all alarms cleared");
     idle(2);
     if (irq !== 1'b0) fail("irq with no alarm");
+
+    // -------------------------------------------------------------------------
+    // Tracking loss, the alarm whose counter is at 0x0A0
+    // -------------------------------------------------------------------------
+    apb_write('h024, 32'h0001_0000);
+    apb_write('h0A0, 32'h0);
+    @(negedge clk);
+    alarm[N_ALARM_SRC-1] = ALARMS'(1 << 16);
+    @(negedge clk);
+    alarm = '0;
+    idle(1);
+    if (irq !== 1'b1) fail("no irq for track_loss");
+    expect_read('h020, 32'h0001_0000, "track_loss sticky");
+    expect_read('h028, 32'h0001_0000, "track_loss in IRQ_STATUS");
+    expect_read('h0A0, 32'h0000_0001, "track_loss counter");
+    expect_read('h080, 32'h0000_0000, "CAL_INDEX untouched by alarm 16");
+    repeat (3) begin
+      @(negedge clk);
+      alarm[0] = ALARMS'(1 << 16);
+    end
+    @(negedge clk);
+    alarm = '0;
+    expect_read('h0A0, 32'h0000_0004, "track_loss counts every pulse");
+    apb_write('h0A0, 32'h0);
+    expect_read('h0A0, 32'h0000_0000, "track_loss counter cleared");
+    expect_read('h020, 32'h0001_0000, "counter clear keeps the alarm");
+    apb_write('h020, 32'h0001_0000);
+    expect_read('h020, 32'h0, "track_loss cleared");
+    idle(2);
+    if (irq !== 1'b0) fail("irq after track_loss cleared");
+    apb_write('h024, 32'h0);
+
+    // -------------------------------------------------------------------------
+    // Tracking shadow register: read back and range errors
+    // -------------------------------------------------------------------------
+    apb_write('h02C, 32'hFFF1_0031);
+    expect_read('h02C, 32'hFFF1_0031, "SHADOW2 read back");
+    apb_write('h02C, 32'h0001_0001);
+    apb_write('h02C, 32'h0000_0011);
+    apb_write('h02C, 32'h0001_0111);
+    apb_write('h02C, 32'h0001_FF31);
+    apb_write('h02C, 32'h0000_0000, 4'b0100);
+    apb_write('h02C, 32'h0000_0500, 4'b0010);
+    apb_write('h02C, 32'h0000_0000, 4'b0001);
+    expect_read('h02C, 32'hFFF1_0031, "refused SHADOW2 writes");
+    apb_write('h02C, 32'h0000_FF00, 4'b0010);
+    apb_write('h02C, 32'h0000_FF00, 4'b0110);
+    expect_read('h02C, 32'hFF00_FF31, "REFRESH 255 by two byte lanes");
+    apb_write('h02C, 32'h0001_0000, 4'b0100);
+    expect_read('h02C, 32'hFF00_FF31, "REFRESH 511 by one byte lane refused");
+    apb_write('h02C, 32'h2CB0_0120);
+    expect_read('h02C, 32'h2CB0_0120, "REFRESH 1, two warm sweeps");
+    apb_write('h02C, 32'hABC0_0000, 4'b1100);
+    expect_read('h02C, 32'hABC0_0120, "ANGLE_THR by two byte lanes");
+
+    // -------------------------------------------------------------------------
+    // RESTART cleared by the commit that carries it
+    // -------------------------------------------------------------------------
+    apb_write('h008, 32'h1);
+    apb_write('h02C, 32'h2CB1_0012);
+    expect_read('h02C, 32'h2CB1_0012, "RESTART set");
+    pulse_commit_done();
+    expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the commit");
+    pulse_commit_done();
+    expect_read('h02C, 32'h2CB1_0010, "RESTART stays clear");
+    // while disabled the commit completes without a restart and the request stays
+    apb_write('h008, 32'h0);
+    apb_write('h02C, 32'h2CB1_0013);
+    idle(1);
+    pulse_commit_done();
+    expect_read('h02C, 32'h2CB1_0013, "RESTART kept by a commit while disabled");
+    apb_write('h008, 32'h1);
+    idle(1);
+    // writes of 1 around the acknowledgement: in its cycle and one before they stay, two before they do not
+    for (int lead = 0; lead < 4; lead++) begin
+      write_restart_near_done(32'h2CB1_0012, lead);
+      expect_read('h02C, (lead < 3) ? 32'h2CB1_0012 : 32'h2CB1_0010,
+                  $sformatf("RESTART with the acknowledgement %0d cycles after the access phase", lead - 1));
+      pulse_commit_done();
+      expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the next commit");
+    end
+    // a 0 in the acknowledgement cycle clears as well
+    apb_write('h02C, 32'h2CB1_0012);
+    write_restart_near_done(32'h2CB1_0010, 1);
+    expect_read('h02C, 32'h2CB1_0010, "RESTART written 0 with the acknowledgement");
+    apb_write('h02C, SHADOW2_RESET);
 
     // -------------------------------------------------------------------------
     // Commit request and the done race
@@ -790,11 +968,22 @@ module tb_control;
       rpt_busy = $urandom_range(0, 3) == 0;
       if ($urandom_range(0, 7) == 0) begin
         @(negedge clk);
-        alarm[$urandom_range(0, N_ALARM_SRC-1)] = 16'(1 << $urandom_range(0, ALARMS - 1));
+        alarm[$urandom_range(0, N_ALARM_SRC-1)] = ALARMS'(1 << $urandom_range(0, ALARMS - 1));
         @(negedge clk);
         alarm = '0;
       end
-      if ($urandom_range(0, 1) == 0) begin
+      if ($urandom_range(0, 7) == 0) begin
+        automatic int lead = $urandom_range(0, 3);
+        fork
+          apb_write(offset, random_data(offset), 4'hF);
+          begin
+            repeat (lead) @(negedge clk);
+            commit_done = 1'b1;
+            @(negedge clk);
+            commit_done = 1'b0;
+          end
+        join
+      end else if ($urandom_range(0, 1) == 0) begin
         apb_write(offset, random_data(offset), ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF);
       end else begin
         apb_read(offset, data);
@@ -832,6 +1021,9 @@ module tb_control;
     if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
     if (soft_requests < 2) fail($sformatf("only %0d soft reset requests seen", soft_requests));
     if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
+    if (restart_clears < 5 || restart_kept < 2) begin
+      fail($sformatf("restart clears %0d and keeps %0d exercised", restart_clears, restart_kept));
+    end
     $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
              N_ANT, TRX_EN, accesses, slverrs, races, errors);
     if (errors != 0 || accesses == 0) begin

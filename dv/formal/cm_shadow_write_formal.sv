@@ -26,6 +26,7 @@ module cm_shadow_write_formal
   localparam logic [11:0] ADDR_SHADOW0 = 12'h014;
   localparam logic [11:0] ADDR_SHADOW1 = 12'h018;
   localparam logic [11:0] ADDR_COMMIT = 12'h01C;
+  localparam logic [11:0] ADDR_SHADOW2 = 12'h02C;
   localparam logic [11:0] ADDR_SYMTAB = 12'h100;
   localparam logic [11:0] ADDR_SYMTAB_END = 12'h150;  // 20 slots
 
@@ -41,6 +42,8 @@ module cm_shadow_write_formal
 
   // DESIGN UNDER PROOF
   logic          pready;
+  logic          pslverr;
+  logic          enable;
   cm_epoch_cfg_t shadow;
   sym_table_t    table_out;
   logic          request;
@@ -61,8 +64,8 @@ module cm_shadow_write_formal
       .apb_pprot           (apb_pprot),
       .apb_pready          (pready),
       .apb_prdata          (),
-      .apb_pslverr         (),
-      .ctl_all_enable      (),
+      .apb_pslverr         (pslverr),
+      .ctl_all_enable      (enable),
       .ctl_all_soft_reset  (),
       .ctl_ing_soft_request(),
       .ctl_all_static      (),
@@ -95,29 +98,60 @@ module cm_shadow_write_formal
   // PREVIOUS CYCLE
   logic                 write_d1;
   logic          [11:0] address_d1;
+  logic                 restart_write;
+  logic                 restart_write_d1;
+  logic                 restart_write_d2;
+  logic                 enable_d1;
+  logic                 enable_d2;
+  cm_epoch_cfg_t        restart_cleared;
   logic                 done_d1;
   cm_epoch_cfg_t        shadow_d1;
   sym_table_t           table_d1;
   logic                 request_d1;
 
+  assign restart_write = apb_psel && apb_penable && apb_pwrite && pready && !pslverr &&
+      (apb_paddr == ADDR_SHADOW2) && apb_pstrb[0] && apb_pwdata[1];
+
   always_ff @(posedge clk) begin
-    write_d1   <= apb_psel && apb_penable && apb_pwrite && pready;
-    address_d1 <= apb_paddr;
-    done_d1    <= tim_ctl_commit_done;
-    shadow_d1  <= shadow;
-    table_d1   <= table_out;
-    request_d1 <= request;
+    write_d1         <= apb_psel && apb_penable && apb_pwrite && pready;
+    address_d1       <= apb_paddr;
+    restart_write_d1 <= restart_write;
+    restart_write_d2 <= restart_write_d1;
+    enable_d1        <= enable;
+    enable_d2        <= enable_d1;
+    done_d1          <= tim_ctl_commit_done;
+    shadow_d1        <= shadow;
+    table_d1         <= table_out;
+    request_d1       <= request;
+  end
+
+  always_comb begin
+    restart_cleared = shadow_d1;
+    restart_cleared.restart = 1'b0;
   end
 
   // PROPERTIES
   // A value the timing unit samples in cycle B - 2 therefore holds every access up to B - 3 and
-  // none after it.
+  // none after it. Beside the writes, only a taken restart changes the shadow, and only its restart bit.
   always_comb begin
     if (!init) begin
       if (shadow != shadow_d1) begin
         a_shadow_after_write :
-        assert (write_d1 && ((address_d1 == ADDR_SHADOW0) || (address_d1 == ADDR_SHADOW1)));
+        assert ((write_d1 && ((address_d1 == ADDR_SHADOW0) || (address_d1 == ADDR_SHADOW1) ||
+                              (address_d1 == ADDR_SHADOW2))) || (done_d1 && (shadow == restart_cleared)));
       end
+      // a commit taken while enabled clears the restart bit, unless a 1 was written with its
+      // acknowledgement or in the cycle before
+      if (done_d1 && enable_d2 && !(write_d1 && (address_d1 == ADDR_SHADOW2)) && !restart_write_d2) begin
+        a_restart_cleared_by_take : assert (!shadow.restart);
+      end
+      if (shadow_d1.restart && !shadow.restart) begin
+        a_restart_falls_on_take :
+        assert ((done_d1 && enable_d2 && !restart_write_d2) || (write_d1 && (address_d1 == ADDR_SHADOW2)));
+      end
+      // lemmas for the induction: the harness history is the unit's own
+      a_enable_history : assert (u_control.enable_s1 == enable_d1);
+      a_restart_history : assert (u_control.restart_set_s1 == restart_write_d1);
       if (table_out != table_d1) begin
         a_table_after_write :
         assert (write_d1 && (address_d1 >= ADDR_SYMTAB) && (address_d1 < ADDR_SYMTAB_END));

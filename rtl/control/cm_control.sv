@@ -69,6 +69,7 @@ module cm_control
   localparam logic [9:0] ADDR_STATUS = 10'h008;
   localparam logic [9:0] ADDR_IRQ_ENABLE = 10'h009;
   localparam logic [9:0] ADDR_IRQ_STATUS = 10'h00A;
+  localparam logic [9:0] ADDR_SHADOW2 = 10'h00B;
   localparam logic [9:0] ADDR_POSITION = 10'h00C;
   localparam logic [9:0] ADDR_ABS_SLOT = 10'h00D;
   localparam logic [9:0] ADDR_COUNT_BASE = 10'h010;
@@ -78,27 +79,31 @@ module cm_control
   localparam logic [9:0] ADDR_RING_SIZE = 10'h025;
   localparam logic [9:0] ADDR_RING_WR_PTR = 10'h026;
   localparam logic [9:0] ADDR_RING_RD_PTR = 10'h027;
+  localparam logic [9:0] ADDR_COUNT_HIGH = 10'h028;  // counters of alarms 16 and up
   localparam logic [9:0] ADDR_SYMTAB_BASE = 10'h040;
 
-  localparam logic [31:0] ID_VALUE = 32'h434D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned COUNT_LOW_N = 16;
+  localparam int unsigned REFRESH_MAX = 256;
+  localparam logic [TRK_THR_W-1:0] ANGLE_THR_RESET = TRK_THR_W'(715);  // about 10 degrees
   localparam int unsigned SYMTAB_W = 2 * SYMBOLS_PER_SLOT;
   localparam int unsigned SOFT_HOLD_W = 2;
 
   // ---------------------------------------------------------------------------
   // APB DECODE
   // ---------------------------------------------------------------------------
-  logic        ready_q;
-  logic        access;
-  logic        write;
-  logic [ 9:0] word;
-  logic        aligned;
-  logic [31:0] byte_mask;
-  logic        is_count;
-  logic        is_symtab;
-  logic [ 3:0] count_index;
-  logic [ 4:0] symtab_index;
-  logic        unused_apb;
+  logic               ready_q;
+  logic               access;
+  logic               write;
+  logic [        9:0] word;
+  logic               aligned;
+  logic [       31:0] byte_mask;
+  logic               is_count;
+  logic               is_symtab;
+  logic [ALARM_N-1:0] count_select;
+  logic [        4:0] symtab_index;
+  logic               unused_apb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,10 +119,19 @@ module cm_control
   assign word = apb_paddr[11:2];
   assign aligned = (apb_paddr[1:0] == 2'b00);
   assign byte_mask = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
-  assign is_count = (word >= ADDR_COUNT_BASE) && (word < ADDR_COUNT_BASE + 10'(ALARM_N));
+
+  // The counters of alarms 0 to 15 fill the words up to CAL_INDEX, so the later ones start at 0x0A0
+  for (genvar alarm = 0; alarm < ALARM_N; alarm++) begin : g_count_select
+    if (alarm < COUNT_LOW_N) begin : g_low
+      assign count_select[alarm] = (word == ADDR_COUNT_BASE + 10'(alarm));
+    end else begin : g_high
+      assign count_select[alarm] = (word == ADDR_COUNT_HIGH + 10'(alarm - COUNT_LOW_N));
+    end
+  end
+
+  assign is_count = |count_select;
   assign is_symtab = (word >= ADDR_SYMTAB_BASE) &&
       (word < ADDR_SYMTAB_BASE + 10'(SLOTS_PER_FRAME_MAX));
-  assign count_index = 4'(word - ADDR_COUNT_BASE);
   assign symtab_index = 5'(word - ADDR_SYMTAB_BASE);
   assign unused_apb = ^apb_pprot;
 
@@ -141,6 +155,8 @@ module cm_control
   logic          [                   11:0]               pulse_window_q;
   cm_epoch_cfg_t                                         shadow_q;
   logic                                                  commit_req_q;
+  logic                                                  enable_s1;
+  logic                                                  restart_set_s1;
   logic          [            ALARM_N-1:0]               status_q;
   logic          [            ALARM_N-1:0]               irq_enable_q;
   logic                                                  irq_q;
@@ -161,6 +177,7 @@ module cm_control
   logic          [                   31:0]               static1_value;
   logic          [                   31:0]               shadow0_value;
   logic          [                   31:0]               shadow1_value;
+  logic          [                   31:0]               shadow2_value;
   logic          [                   31:0]               position_value;
   logic          [                   31:0]               cal_index_value;
 
@@ -172,6 +189,16 @@ module cm_control
     4'd0, shadow_q.k_forget, 4'd0, shadow_q.sweeps, 5'd0, shadow_q.n_subband, 3'd0, shadow_q.n_beam
   };
   assign shadow1_value = {13'd0, shadow_q.dl_shift, 5'd0, shadow_q.out_shift, 5'd0, shadow_q.d_delay};
+  assign shadow2_value = {
+    shadow_q.angle_thr,
+    3'd0,
+    shadow_q.refresh,
+    2'd0,
+    shadow_q.warm_sweeps,
+    2'd0,
+    shadow_q.restart,
+    shadow_q.track_en
+  };
   assign position_value = {
     tim_ctl_ul_valid, 5'd0, tim_ctl_ul_frame, 4'd0, tim_ctl_ul_symbol, 3'd0, tim_ctl_ul_slot
   };
@@ -192,6 +219,7 @@ module cm_control
       ADDR_STATIC1: register_image = static1_value;
       ADDR_SHADOW0: register_image = shadow0_value;
       ADDR_SHADOW1: register_image = shadow1_value;
+      ADDR_SHADOW2: register_image = shadow2_value;
       ADDR_COMMIT: register_image = 32'(commit_req_q);
       ADDR_STATUS: register_image = 32'(status_q);
       ADDR_IRQ_ENABLE: register_image = 32'(irq_enable_q);
@@ -205,7 +233,7 @@ module cm_control
       ADDR_RING_RD_PTR: register_image = 32'(ring_rd_ptr_q);
       default: begin
         for (int alarm = 0; alarm < ALARM_N; alarm++) begin
-          if (is_count && (count_index == 4'(alarm))) begin
+          if (count_select[alarm]) begin
             register_image = 32'(count_q[alarm]);
           end
         end
@@ -226,20 +254,23 @@ module cm_control
   logic               static0_bad;
   logic               shadow0_bad;
   logic               shadow1_bad;
+  logic               shadow2_bad;
   logic               rd_ptr_bad;
 
   assign merged = merge(register_image, apb_pwdata, byte_mask);
   assign clear_bits = apb_pwdata[ALARM_N-1:0] & byte_mask[ALARM_N-1:0];
 
   // Range checks on each field's own merged value, to keep the read mux out of the write enables
-  logic [ 8:0] n_prb_new;
-  logic        scs30_new;
-  logic [ 3:0] dl_advance_new;
-  logic [ 4:0] n_beam_new;
-  logic [ 2:0] n_subband_new;
-  logic [ 3:0] sweeps_new;
-  logic [ 2:0] d_delay_new;
-  logic [15:0] rd_ptr_new;
+  logic [              8:0] n_prb_new;
+  logic                     scs30_new;
+  logic [              3:0] dl_advance_new;
+  logic [              4:0] n_beam_new;
+  logic [              2:0] n_subband_new;
+  logic [              3:0] sweeps_new;
+  logic [              2:0] d_delay_new;
+  logic [              1:0] warm_sweeps_new;
+  logic [TRK_REFRESH_W-1:0] refresh_new;
+  logic [             15:0] rd_ptr_new;
 
   assign n_prb_new = (n_prb_q & ~byte_mask[8:0]) | (apb_pwdata[8:0] & byte_mask[8:0]);
   assign scs30_new = byte_mask[16] ? apb_pwdata[16] : scs30_q;
@@ -248,6 +279,8 @@ module cm_control
   assign n_subband_new = byte_mask[8] ? apb_pwdata[10:8] : shadow_q.n_subband;
   assign sweeps_new = byte_mask[16] ? apb_pwdata[19:16] : shadow_q.sweeps;
   assign d_delay_new = byte_mask[0] ? apb_pwdata[2:0] : shadow_q.d_delay;
+  assign warm_sweeps_new = byte_mask[0] ? apb_pwdata[5:4] : shadow_q.warm_sweeps;
+  assign refresh_new = (shadow_q.refresh & ~byte_mask[16:8]) | (apb_pwdata[16:8] & byte_mask[16:8]);
   assign rd_ptr_new = (ring_rd_ptr_q & ~byte_mask[15:0]) | (apb_pwdata[15:0] & byte_mask[15:0]);
 
   assign static0_bad = (n_prb_new < 9'(PRB_MIN)) || (n_prb_new > 9'(PRB_MAX)) ||
@@ -255,6 +288,8 @@ module cm_control
   assign shadow0_bad = (n_beam_new == 5'd0) || (n_beam_new > 5'(N_BEAM)) || (n_subband_new == 3'd0) ||
       (n_subband_new > 3'(SUBBAND_MAX)) || (sweeps_new < 4'd4) || (sweeps_new > 4'd10);
   assign shadow1_bad = (d_delay_new < 3'd2) || (d_delay_new > 3'd4);
+  assign shadow2_bad = (warm_sweeps_new == 2'd0) || (refresh_new == '0) ||
+      (refresh_new > TRK_REFRESH_W'(REFRESH_MAX));
   assign rd_ptr_bad = (rd_ptr_new >= ring_size_q);
 
   // ---------------------------------------------------------------------------
@@ -270,7 +305,7 @@ module cm_control
     mapped = 1'b1;
     unique case (word)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATIC0, ADDR_STATIC1, ADDR_SHADOW0, ADDR_SHADOW1,
-      ADDR_COMMIT, ADDR_STATUS, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_POSITION, ADDR_ABS_SLOT,
+      ADDR_SHADOW2, ADDR_COMMIT, ADDR_STATUS, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_POSITION, ADDR_ABS_SLOT,
       ADDR_CAL_INDEX, ADDR_CAL_DATA, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_WR_PTR,
       ADDR_RING_RD_PTR:
       mapped = 1'b1;
@@ -287,6 +322,7 @@ module cm_control
       ADDR_STATIC0:     range_bad = static0_bad;
       ADDR_SHADOW0:     range_bad = shadow0_bad;
       ADDR_SHADOW1:     range_bad = shadow1_bad;
+      ADDR_SHADOW2:     range_bad = shadow2_bad;
       ADDR_RING_RD_PTR: range_bad = rd_ptr_bad;
       default:          range_bad = 1'b0;
     endcase
@@ -302,6 +338,7 @@ module cm_control
   logic wr_static1;
   logic wr_shadow0;
   logic wr_shadow1;
+  logic wr_shadow2;
   logic wr_commit;
   logic wr_status;
   logic wr_irq_enable;
@@ -318,6 +355,7 @@ module cm_control
   assign wr_static1     = write_aligned && (word == ADDR_STATIC1) && !enable_q;
   assign wr_shadow0     = write_aligned && (word == ADDR_SHADOW0) && !shadow0_bad;
   assign wr_shadow1     = write_aligned && (word == ADDR_SHADOW1) && !shadow1_bad;
+  assign wr_shadow2     = write_aligned && (word == ADDR_SHADOW2) && !shadow2_bad;
   assign wr_commit      = write_aligned && (word == ADDR_COMMIT) && clear_bits[0];
   assign wr_status      = write_aligned && (word == ADDR_STATUS);
   assign wr_irq_enable  = write_aligned && (word == ADDR_IRQ_ENABLE);
@@ -423,6 +461,44 @@ module cm_control
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.track_en    <= 1'b0;
+      shadow_q.warm_sweeps <= 2'd1;
+      shadow_q.refresh     <= TRK_REFRESH_W'(REFRESH_MAX);
+      shadow_q.angle_thr   <= ANGLE_THR_RESET;
+    end else if (wr_shadow2) begin
+      shadow_q.track_en    <= merged[0];
+      shadow_q.warm_sweeps <= merged[5:4];
+      shadow_q.refresh     <= merged[16:8];
+      shadow_q.angle_thr   <= merged[31:20];
+    end
+  end
+
+  // RESTART is cleared by the commit that carries it, which the timing unit takes only while enabled and
+  // acknowledges one cycle later. A 1 written in that cycle or the one before missed the epoch, so it stays.
+  logic restart_take;
+  logic restart_write;
+
+  assign restart_take  = tim_ctl_commit_done && enable_s1;
+  assign restart_write = wr_shadow2 && byte_mask[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.restart <= 1'b0;
+      restart_set_s1   <= 1'b0;
+      enable_s1        <= 1'b0;
+    end else begin
+      restart_set_s1 <= restart_write && apb_pwdata[1];
+      enable_s1      <= enable_q;
+      if (restart_write) begin
+        shadow_q.restart <= apb_pwdata[1];
+      end else if (restart_take && !restart_set_s1) begin
+        shadow_q.restart <= 1'b0;
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) begin : g_symtab
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -488,7 +564,7 @@ module cm_control
   for (genvar alarm = 0; alarm < ALARM_N; alarm++) begin : g_count
     logic count_clear;
 
-    assign count_clear = wr_count && (count_index == 4'(alarm));
+    assign count_clear = wr_count && count_select[alarm];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

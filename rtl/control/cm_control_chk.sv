@@ -14,6 +14,10 @@ module cm_control_chk
     input logic               ctl_tim_commit_req,
     input logic               tim_ctl_commit_done,
     input logic               wr_commit,
+    input logic               restart_write,
+    input logic               restart_take,
+    input logic               restart_set_s1,
+    input cm_epoch_cfg_t      ctl_tim_epoch_cfg,
     input logic               irq,
     input logic [ALARM_N-1:0] alarm_in,
     input logic [ALARM_N-1:0] status_q,
@@ -56,6 +60,20 @@ module cm_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ctl_all_soft_reset
   ) |-> ctl_all_soft_reset [* 4]);
+
+  a_restart_clears_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart_take && !restart_write && !restart_set_s1 |=> !ctl_tim_epoch_cfg.restart);
+
+  a_restart_kept_without_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_tim_epoch_cfg.restart && !restart_take && !restart_write |=> ctl_tim_epoch_cfg.restart);
+
+  // SHADOW RANGES
+  a_shadow2_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_tim_epoch_cfg.warm_sweeps != '0 && ctl_tim_epoch_cfg.refresh != '0 &&
+        ctl_tim_epoch_cfg.refresh <= TRK_REFRESH_W'(256));
 
   a_commit_clears_on_done :
   assert property (@(posedge clk) disable iff (!rst_n)
