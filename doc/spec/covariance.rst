@@ -113,11 +113,23 @@ marks the average as restarted. The flag is cleared by:
 
 * hardware reset,
 * a soft reset that lands inside that subband's averaging pass,
-* every change of the static antenna count setting ``ant64`` (all subbands), so that a change from 32 to 64
-  antennas never averages stale or power-up contents into the new matrix.
+* every change of the static antenna count setting ``ant64`` in UL64 and TRX64 (all subbands), so that a change
+  from 32 to 64 antennas never averages stale or power-up contents into the new matrix. UL16 has one antenna
+  count and ignores the setting.
 
 The flag is cleared when the pass starts and set after its last write, unless a soft reset or an antenna count
-change happened in between.
+change happened in between. A change in the start cycle of a pass also makes that pass a replace.
+
+The second and third kind are announced to the job sequencer on ``cov_seq_avg_clear``, one bit per subband,
+in the cycle of the cause:
+
+* the bit of the running pass is high in the first cycle of a soft reset that comes after the cycle of the pass
+  start and before ``cov_seq_avg_done``,
+* every bit is high in each cycle in which ``ant64`` differs from its value in the previous cycle (UL64 and
+  TRX64 only).
+
+The clear at the start of each pass is not announced. The sequencer treats the stored eigenvectors of a subband
+whose bit it sees as invalid, so that subband's next job is cold.
 
 Soft reset
 ~~~~~~~~~~
@@ -185,6 +197,10 @@ Ports
      - out
      - 1, 1, 55
      - pass done pulse, AVG was invalid, trace of the new AVG
+   * - ``cov_seq_avg_clear``
+     - out
+     - 4
+     - AVG valid of subband ``s`` cleared by a soft reset or an antenna count change, one pulse per cause
    * - ``nrm_cov_rd_valid``, ``nrm_cov_rd_subband``, ``nrm_cov_rd_word``
      - in
      - 1, 2, 8

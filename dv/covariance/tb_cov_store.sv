@@ -44,6 +44,7 @@ module tb_cov_store;
   logic                                        seq_cov_avg_release;
   logic                                        cov_seq_avg_done;
   logic                                        cov_seq_avg_restart;
+  logic           [SUBBAND_MAX-1:0]            cov_seq_avg_clear;
   logic signed    [          54:0]             cov_seq_trace;
   logic                                        nrm_cov_rd_valid;
   logic           [ SUBBAND_W-1:0]             nrm_cov_rd_subband;
@@ -121,6 +122,45 @@ module tb_cov_store;
         $error("cov store raised an alarm other than no_bank");
         errors++;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AVG VALID CLEARS
+  // ---------------------------------------------------------------------------
+  // A pass is open from its start until its trace is handed over. The antenna count is the 64-antenna
+  // build's own setting, so only there does a change clear every subband.
+  bit          pass_open       [N_SUB];
+  logic        ant64_previous;
+  int unsigned clears_all;
+  int unsigned clears_single;
+  int unsigned ant64_changes;
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [SUBBAND_MAX-1:0] expected;
+    if (!rst_n) begin
+      foreach (pass_open[s]) pass_open[s] = 1'b0;
+      ant64_previous = 1'b1;
+    end else begin
+      expected = '0;
+      if (ctl_all_static.ant64 !== ant64_previous) begin
+        ant64_changes++;
+        if (N_ANT == 64) expected = '1;
+      end
+      for (int s = 0; s < N_SUB; s++) begin
+        if (ctl_all_soft_reset && pass_open[s] && !cov_seq_avg_done) expected[s] = 1'b1;
+      end
+      if (cov_seq_avg_clear !== expected) begin
+        $error("AVG valid clears %b, expected %b", cov_seq_avg_clear, expected);
+        errors++;
+      end
+      if (cov_seq_avg_clear == '1) clears_all++;
+      else if ($onehot(cov_seq_avg_clear)) clears_single++;
+      if (cov_seq_avg_done || ctl_all_soft_reset) begin
+        foreach (pass_open[s]) pass_open[s] = 1'b0;
+      end
+      if (seq_cov_avg_start && !ctl_all_soft_reset) pass_open[seq_cov_avg_subband] = 1'b1;
+      ant64_previous = ctl_all_static.ant64;
     end
   end
 
@@ -738,7 +778,7 @@ module tb_cov_store;
     ctl_all_static.ant64 = 1'b0;
     @(negedge clk);
     ctl_all_enable = 1'b1;
-    for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    if (N_ANT == 64) for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
     clear_slot(108);
     sounding(108, 1, 2, 1'b1);
     slot_start(109);
@@ -942,6 +982,25 @@ module tb_cov_store;
     slot_start(1);
     wait_guard_checked();
     run_jobs(0, 2, 4);
+
+    // A change in the start cycle of a pass turns that pass into a replace
+    $display("case antenna_count_change_at_start");
+    clear_slot(1);
+    sounding(1, 1, 2, 1'b1);
+    slot_start(2);
+    wait_guard_checked();
+    take_occasion(1, bank, cfg);
+    ctl_all_enable = 1'b0;
+    @(negedge clk);
+    ctl_all_static.ant64 = 1'b1;
+    if (N_ANT == 64) for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    start_pass(bank, 0, cfg.k_forget, 1'b0);
+    finish_pass(1, 0, cfg.k_forget);
+    check_avg(0);
+    ctl_all_enable = 1'b1;
+    start_pass(bank, 1, cfg.k_forget, 1'b1);
+    finish_pass(1, 1, cfg.k_forget);
+    check_avg(1);
     $display("late beats dropped %0d, expected %0d", model_late_drops, late_drops);
     checks++;
     if (model_late_drops != late_drops) begin
@@ -951,6 +1010,13 @@ module tb_cov_store;
 
     repeat (10) @(negedge clk);
     check_no_bank(1);
+    $display("AVG valid clears: %0d of every subband, %0d of one, %0d antenna count changes", clears_all,
+             clears_single, ant64_changes);
+    checks++;
+    if (ant64_changes != 2 || clears_all != ((N_ANT == 64) ? 2 : 0) || clears_single == 0) begin
+      $error("AVG valid clears not all seen");
+      errors++;
+    end
     if (errors != 0) $display("TEST FAILED tb_cov_store errors=%0d", errors);
     if (errors != 0) $fatal(1, "tb_cov_store FAILED: %0d errors in %0d checks", errors, checks);
     $display("tb_cov_store PASSED: %0d checks, N_ANT %0d", checks, N_ANT);

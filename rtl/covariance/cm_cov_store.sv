@@ -45,6 +45,7 @@ module cm_cov_store
     output logic                           cov_seq_avg_done,
     output logic                           cov_seq_avg_restart,
     output logic signed   [   TRACE_W-1:0] cov_seq_trace,
+    output logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
 
     // averaged matrix reads
     input  logic                             nrm_cov_rd_valid,
@@ -500,6 +501,7 @@ module cm_cov_store
   logic                                     pass_replace;
   logic                                     pass_clean;
   logic                                     pass_release_flag;
+  logic                                     pass_pending;  // started, trace not yet handed over
   logic        [     N_SUB-1:0]             avg_valid;
   logic                                     static_ant64_s1;
   logic                                     pass_last_issue;
@@ -514,7 +516,9 @@ module cm_cov_store
   assign pass_last_issue   = pass_issue && (32'(pass_word) == WORDS - 1);
   assign pass_release      = pass_last_issue && pass_release_flag;
   assign pass_release_bank = pass_bank;
-  assign ant64_change      = (ctl_all_static.ant64 != static_ant64_s1);
+
+  // UL16 has one antenna count whatever the setting, so it never sees a change
+  assign ant64_change      = (N_ANT == 64) && (ctl_all_static.ant64 != static_ant64_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,8 +530,9 @@ module cm_cov_store
       pass_replace        <= 1'b0;
       pass_clean          <= 1'b0;
       pass_release_flag   <= 1'b0;
+      pass_pending        <= 1'b0;
       avg_valid           <= '0;
-      static_ant64_s1     <= 1'b0;
+      static_ant64_s1     <= 1'b1;
       cov_seq_avg_done    <= 1'b0;
       cov_seq_avg_restart <= 1'b0;
       cov_seq_trace       <= '0;
@@ -538,6 +543,7 @@ module cm_cov_store
       if (ctl_all_soft_reset) begin
         pass_running <= 1'b0;
         pass_clean   <= 1'b0;
+        pass_pending <= 1'b0;
       end else begin
         if (seq_cov_avg_start && !pass_running) begin
           pass_running                   <= 1'b1;
@@ -545,8 +551,9 @@ module cm_cov_store
           pass_subband                   <= seq_cov_avg_subband;
           pass_word                      <= '0;
           pass_k                         <= seq_cov_avg_k;
-          pass_replace                   <= !avg_valid[seq_cov_avg_subband];
+          pass_replace                   <= !avg_valid[seq_cov_avg_subband] || ant64_change;
           pass_clean                     <= 1'b1;
+          pass_pending                   <= 1'b1;
           pass_release_flag              <= seq_cov_avg_release;
           avg_valid[seq_cov_avg_subband] <= 1'b0;
         end else if (pass_issue) begin
@@ -560,6 +567,7 @@ module cm_cov_store
           cov_seq_avg_restart     <= pass_replace;
           cov_seq_trace           <= avg_trace;
           avg_valid[pass_subband] <= pass_clean && !ant64_change;
+          pass_pending            <= 1'b0;
         end
       end
 
@@ -567,6 +575,15 @@ module cm_cov_store
         avg_valid  <= '0;
         pass_clean <= 1'b0;
       end
+    end
+  end
+
+  // Every cleared flag is announced in the cycle of its cause, so the sequencer drops the V of that subband
+  always_comb begin
+    cov_seq_avg_clear = '0;
+    for (int unsigned s = 0; s < N_SUB; s++) begin
+      cov_seq_avg_clear[s] = ant64_change ||
+          (ctl_all_soft_reset && pass_pending && (32'(pass_subband) == s));
     end
   end
 

@@ -42,7 +42,12 @@ module cm_cov_store_chk
     input logic                  open_valid,
     input logic [ABS_SLOT_W-1:0] open_slot,
     input logic [           1:0] guard_active,
-    input logic [           1:0] guard_expire
+    input logic [           1:0] guard_expire,
+
+    input logic                   ctl_all_soft_reset,
+    input logic                   ant64_change,
+    input logic                   pass_pending,
+    input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear
 );
 
   localparam int unsigned WATCH_W = $clog2(CLOSE_GUARD + 2);
@@ -192,6 +197,18 @@ module cm_cov_store_chk
 
   a_done_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) cov_seq_avg_done |-> !pass_issue);
+
+  // AVG VALID CLEARS
+  a_avg_clear_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_seq_avg_clear != '0 |-> ant64_change || (ctl_all_soft_reset && pass_pending));
+
+  a_avg_clear_all_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n) ant64_change |-> &cov_seq_avg_clear);
+
+  a_avg_clear_single_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ant64_change |-> $onehot0(cov_seq_avg_clear));
 
   // CLOSED SLOTS
   a_closed_slot_not_queued :
