@@ -26,6 +26,10 @@ module tb_subspace_sel;
   logic        [           3:0]              seq_sel_sweeps;
   logic                                      seq_sel_no_energy;
   logic                                      seq_sel_restart;
+  logic                                      seq_sel_warm;
+  logic                                      seq_sel_loss;
+  bit                                        expected_warm;  // job fields are taken with the start only
+  bit                                        expected_loss;
   logic                                      sel_seq_done;
   logic                                      jac_sel_done;
   logic        [     N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
@@ -225,6 +229,7 @@ module tb_subspace_sel;
     if (sel_ctl_rpt_header.subband != SUBBAND_W'(subband) || sel_ctl_rpt_header.abs_slot != seq_sel_abs_slot ||
         $signed(sel_ctl_rpt_header.exponent) != seq_sel_shift || sel_ctl_rpt_header.sweeps != seq_sel_sweeps ||
         sel_ctl_rpt_header.no_energy != seq_sel_no_energy || sel_ctl_rpt_header.avg_replaced != seq_sel_restart ||
+        sel_ctl_rpt_header.warm != expected_warm || sel_ctl_rpt_header.track_loss != expected_loss ||
         sel_ctl_rpt_header.position != '0 || sel_ctl_rpt_header.position_unknown || sel_ctl_rpt_header.reserved_top != '0 ||
         sel_ctl_rpt_header.reserved_sweeps != '0) begin
       $error("%s: report header wrong", label);
@@ -269,8 +274,14 @@ module tb_subspace_sel;
     seq_sel_sweeps    = 4'(4 + $urandom % 7);
     seq_sel_no_energy = !write;
     seq_sel_restart   = 1'($urandom);
+    seq_sel_warm      = (jobs_run % 3) != 0;  // cold, warm and warm with tracking loss in turn
+    seq_sel_loss      = (jobs_run % 3) == 2;
+    expected_warm     = seq_sel_warm;
+    expected_loss     = seq_sel_loss;
     @(negedge clk);
     seq_sel_start = 1'b0;
+    seq_sel_warm  = !expected_warm;
+    seq_sel_loss  = !expected_loss;
 
     writes = 0;
     finished = 1'b0;
@@ -402,6 +413,10 @@ module tb_subspace_sel;
     seq_sel_sweeps = '0;
     seq_sel_no_energy = 1'b0;
     seq_sel_restart = 1'b0;
+    seq_sel_warm = 1'b0;
+    seq_sel_loss = 1'b0;
+    expected_warm = 1'b0;
+    expected_loss = 1'b0;
     jac_sel_done = 1'b0;
     jac_sel_diag = '0;
     random_vectors();

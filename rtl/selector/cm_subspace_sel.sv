@@ -22,6 +22,8 @@ module cm_subspace_sel
     input  logic        [           3:0] seq_sel_sweeps,
     input  logic                         seq_sel_no_energy,
     input  logic                         seq_sel_restart,
+    input  logic                         seq_sel_warm,
+    input  logic                         seq_sel_loss,
     output logic                         sel_seq_done,
 
     // Jacobi and eigenvector arrays
@@ -138,6 +140,8 @@ module cm_subspace_sel
   logic        [           3:0] job_sweeps;
   logic                         job_no_energy;
   logic                         job_restart;
+  logic                         job_warm;
+  logic                         job_loss;
 
   assign last_beam = (32'(beam) == N_BEAM - 1);
   assign job_end   = running && last_beam && 32'(count) == PERIOD - 1;
@@ -198,6 +202,8 @@ module cm_subspace_sel
       job_sweeps        <= '0;
       job_no_energy     <= 1'b0;
       job_restart       <= 1'b0;
+      job_warm          <= 1'b0;
+      job_loss          <= 1'b0;
     end else if (seq_sel_start) begin
       job_n_beam        <= seq_sel_n_beam;
       job_write         <= seq_sel_write;
@@ -208,6 +214,8 @@ module cm_subspace_sel
       job_sweeps        <= seq_sel_sweeps;
       job_no_energy     <= seq_sel_no_energy;
       job_restart       <= seq_sel_restart;
+      job_warm          <= seq_sel_warm;
+      job_loss          <= seq_sel_loss;
     end
   end
 
@@ -224,6 +232,8 @@ module cm_subspace_sel
     header_next.exponent     = 8'(job_shift);
     header_next.no_energy    = job_no_energy;
     header_next.avg_replaced = job_restart;
+    header_next.warm         = job_warm;
+    header_next.track_loss   = job_loss;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
