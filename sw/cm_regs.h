@@ -15,9 +15,12 @@
 #define CM_STATUS           0x020u
 #define CM_IRQ_ENABLE       0x024u
 #define CM_IRQ_STATUS       0x028u
+#define CM_SHADOW2          0x02Cu
 #define CM_POSITION         0x030u
 #define CM_ABS_SLOT         0x034u
-#define CM_ALARM_COUNT(i)   (0x040u + 4u * (uint32_t)(i))
+/* Alarms 0 to 15 count at 0x040, later alarms from 0x0A0 */
+#define CM_ALARM_COUNT(i)   ((uint32_t)(i) < 16u ? 0x040u + 4u * (uint32_t)(i) \
+                                                 : 0x0A0u + 4u * ((uint32_t)(i) - 16u))
 #define CM_CAL_INDEX        0x080u
 #define CM_CAL_DATA         0x084u
 #define CM_RING_BASE        0x090u
@@ -26,7 +29,7 @@
 #define CM_RING_RD_PTR      0x09Cu
 #define CM_SYMTAB(slot)     (0x100u + 4u * (uint32_t)(slot))
 
-#define CM_ID_VALUE         0x434D0100u
+#define CM_ID_VALUE         0x434D0101u
 
 /* BUILD */
 #define CM_BUILD_N_ANT_MASK     0x000000FFu
@@ -71,6 +74,17 @@
 #define CM_SHADOW1_DL_SHIFT_MASK    0x00070000u
 #define CM_SHADOW1_DL_SHIFT_SHIFT   16
 
+/* SHADOW2 */
+#define CM_SHADOW2_TRACK_EN           0x00000001u
+#define CM_SHADOW2_RESTART            0x00000002u  /* cleared by the commit that carries it */
+#define CM_SHADOW2_WARM_SWEEPS_MASK   0x00000030u
+#define CM_SHADOW2_WARM_SWEEPS_SHIFT  4
+#define CM_SHADOW2_REFRESH_MASK       0x0001FF00u
+#define CM_SHADOW2_REFRESH_SHIFT      8
+#define CM_SHADOW2_ANGLE_THR_MASK     0xFFF00000u
+#define CM_SHADOW2_ANGLE_THR_SHIFT    20
+#define CM_SHADOW2_RESET              0x2CB10010u
+
 /* COMMIT */
 #define CM_COMMIT_REQUEST           0x00000001u
 
@@ -91,9 +105,10 @@
 #define CM_ALARM_DL_UNDERRUN    13
 #define CM_ALARM_DL_SCHED_DROP  14
 #define CM_ALARM_DL_EGRESS_DROP 15
-#define CM_ALARM_COUNT_N        16
+#define CM_ALARM_TRACK_LOSS     16
+#define CM_ALARM_COUNT_N        17
 #define CM_ALARM_BIT(alarm)     (1u << (alarm))
-#define CM_ALARM_ALL            0x0000FFFFu
+#define CM_ALARM_ALL            0x0001FFFFu
 #define CM_ALARM_COUNT_MASK     0x0000FFFFu
 
 /* POSITION */
@@ -143,6 +158,10 @@
 #define CM_REPORT_SWEEPS(header)    ((uint32_t)(((header) >> 36) & 0xFu))
 #define CM_REPORT_EXPONENT(header)  ((int8_t)(((header) >> 40) & 0xFFu))
 #define CM_REPORT_FLAGS(header)     ((uint32_t)(((header) >> 48) & 0xFFu))
-#define CM_REPORT_FLAG_NO_ENERGY    0x01u
+#define CM_REPORT_FLAG_NO_ENERGY        0x01u
+#define CM_REPORT_FLAG_AVG_REPLACED     0x02u
+#define CM_REPORT_FLAG_POSITION_UNKNOWN 0x04u
+#define CM_REPORT_FLAG_WARM             0x08u
+#define CM_REPORT_FLAG_TRACK_LOSS       0x10u
 
 #endif

@@ -37,7 +37,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x434D_0100 (``CM``, version 1.0)
+     - 0x434D_0101 (``CM``, version 1.1)
    * - 0x004
      - ``BUILD``
      - RO
@@ -69,15 +69,19 @@ Register map
    * - 0x020
      - ``STATUS``
      - W1C
-     - [15:0] sticky alarms
+     - [16:0] sticky alarms
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - [15:0] interrupt enable per alarm, reset 0
+     - [16:0] interrupt enable per alarm, reset 0
    * - 0x028
      - ``IRQ_STATUS``
      - RO
-     - [15:0] ``STATUS & IRQ_ENABLE``
+     - [16:0] ``STATUS & IRQ_ENABLE``
+   * - 0x02C
+     - ``SHADOW2``
+     - RW, shadow
+     - tracking enable, restart request, warm sweeps, refresh period, angle threshold
    * - 0x030
      - ``POSITION``
      - RO
@@ -114,6 +118,10 @@ Register map
      - ``RING_RD_PTR``
      - RW
      - [15:0] software read pointer, reset 0, must be below ``RING_SIZE``
+   * - 0x0A0
+     - ``ALARM_COUNT[16]``
+     - RO, clear on write
+     - [15:0] saturating count of alarm 16, reset 0
    * - 0x100 + 4s
      - ``SYMTAB[s]``
      - RW, shadow
@@ -191,7 +199,8 @@ build and used only by TRX64. ``ant64`` is ignored by UL16.
      - 64
      - tolerance window in cycles
 
-``SHADOW0`` and ``SHADOW1`` hold ``cm_epoch_cfg_t``. They are read back as written, not as committed.
+``SHADOW0``, ``SHADOW1`` and ``SHADOW2`` hold ``cm_epoch_cfg_t``. They are read back as written, not as
+committed. The ``SHADOW2`` fields control warm-started tracking and are used in every build.
 
 .. list-table::
    :header-rows: 1
@@ -236,12 +245,38 @@ build and used only by TRX64. ``ant64`` is ignored by UL16.
      - ``DL_SHIFT``
      - 0
      - 0 to 7, used by TRX64 only
+   * - ``SHADOW2``
+     - [0]
+     - ``TRACK_EN``
+     - 0
+     - warm jobs allowed
+   * - ``SHADOW2``
+     - [1]
+     - ``RESTART``
+     - 0
+     - restart request, cleared by the commit that carries it (see Commit)
+   * - ``SHADOW2``
+     - [5:4]
+     - ``WARM_SWEEPS``
+     - 1
+     - 1 to 3, sweeps of a warm job
+   * - ``SHADOW2``
+     - [16:8]
+     - ``REFRESH``
+     - 256
+     - 1 to 256, at most this many warm jobs of a subband follow a cold one
+   * - ``SHADOW2``
+     - [31:20]
+     - ``ANGLE_THR``
+     - 715
+     - tracking-loss threshold on the inner rotation angle in units of 2^-12 rad (715 is about 10 degrees)
 
 Alarms
 ~~~~~~
 
 Bit ``i`` of ``STATUS``, ``IRQ_ENABLE`` and ``IRQ_STATUS`` and counter ``ALARM_COUNT[i]`` belong to the alarm at
-bit ``i`` of ``cm_alarm_t``.
+bit ``i`` of ``cm_alarm_t``. The counters of alarms 0 to 15 are at 0x040 + 4i, and the counter of alarm 16 is at
+0x0A0.
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +317,13 @@ bit ``i`` of ``cm_alarm_t``.
      - ``dl_underrun``
      - 15
      - ``dl_egress_drop``
+   * - 16
+     - ``track_loss``
+     -
+     -
 
-Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. The interface specification lists the
+Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. Bit 16 is raised in every build by a
+warm job that loses track. The interface specification lists the
 condition behind each alarm.
 
 An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
@@ -296,14 +336,32 @@ Where an APB write meets a hardware update of the same bit in the same cycle, th
 * a write to ``ALARM_COUNT[i]`` in the cycle of a new pulse leaves the counter at 1,
 * a ``COMMIT`` write of 1 in the cycle in which the timing unit completes the previous request leaves
   ``REQUEST`` set, so the request is taken again at a later boundary,
+* a ``SHADOW2`` write of ``RESTART`` = 1 in the cycle in which the timing unit completes a commit that clears
+  ``RESTART`` leaves the bit set, and so does such a write one cycle earlier (see Commit),
 * a ``CTRL.SOFT_RESET`` write of 1 while a soft reset is in progress has no effect.
 
 Commit
 ~~~~~~
 
-Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1``, ``SYMTAB`` and, in
-TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit has taken the request. The section on timing
-gives the boundary and the cycles.
+Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1``, ``SHADOW2``, ``SYMTAB``
+and, in TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit
+has taken the request. The section on timing gives the boundary and the cycles.
+
+``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and
+it is cleared by the commit that carries it, so a later commit does not restart again. With ``B`` the boundary of
+a commit taken while ``CTRL.ENABLE`` is set (timing section, Configuration epochs):
+
+* a commit whose epoch has ``restart`` = 1 gives one pulse of ``tim_seq_restart`` in cycle ``B - 1``, beside
+  ``tim_ws_epoch_commit``,
+* the commit clears ``RESTART`` at the end of cycle ``B - 1``, so the bit reads 0 from cycle ``B`` like
+  ``COMMIT.REQUEST``,
+* a ``SHADOW2`` write of ``RESTART`` = 1 whose access phase is in cycle ``B - 2`` or ``B - 1`` is not part of
+  that epoch, so the bit is not cleared and goes with the next commit,
+* a ``SHADOW2`` write with ``apb_pstrb[0]`` low does not write ``RESTART`` and does not keep it from being
+  cleared.
+
+While ``CTRL.ENABLE`` is clear a commit request completes without a restart pulse and leaves ``RESTART`` as it
+is, so the restart is given by the first commit taken after the enable.
 
 Soft reset
 ~~~~~~~~~~
@@ -383,6 +441,10 @@ received), and W beats of a burst follow its address handshake.
      - the averaged matrix was invalid and was replaced by the accumulation
    * - [50]
      - frame and slot unknown, and read as 0
+   * - [51]
+     - the job was warm (started from the stored eigenvectors)
+   * - [52]
+     - the job lost track, so the next job of its subband is cold
    * - other bits
      - 0
 
@@ -411,7 +473,7 @@ therefore delays the next job but never drops, overwrites or tears a report.
      - record taken in this cycle
    * - ``sel_ctl_rpt_header``
      - 64
-     - header beat in the layout above, bits [31:16] and [50] ignored
+     - header beat in the layout above, bits [31:16] and [50] ignored, bits [52:51] from the job sequencer
    * - ``sel_ctl_rpt_eigen``
      - ``N_ANT`` x 32
      - sorted eigenvalues, element 0 the largest
