@@ -674,7 +674,12 @@ module tb_cov_store;
         k_forget: 4'd2,
         d_delay: 3'd2,
         out_shift: 3'd0,
-        dl_shift: 3'd0
+        dl_shift: 3'd0,
+        track_en: 1'b0,
+        warm_sweeps: 2'd1,
+        refresh: 9'd256,
+        angle_thr: 12'd715,
+        restart: 1'b0
     };
     tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
     tim_all_ul_epoch_next.first_slot = 16'd100;
