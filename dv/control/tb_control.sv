@@ -547,9 +547,9 @@ module tb_control;
   endtask
 
   // A SHADOW2 write, with the commit acknowledgement `lead` cycles after its setup phase (1 is its access phase)
-  task automatic write_restart_near_done(bit [31:0] data, int lead);
+  task automatic write_restart_near_done(bit [31:0] data, int lead, bit [3:0] strobe = 4'hF);
     fork
-      apb_write('h02C, data);
+      apb_write('h02C, data, strobe);
       begin
         if (lead == 0) commit_done = 1'b1;
         else begin
@@ -872,6 +872,12 @@ module tb_control;
       pulse_commit_done();
       expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the next commit");
     end
+    // a write that leaves byte lane 0 alone does not keep RESTART
+    for (int lead = 1; lead < 3; lead++) begin
+      apb_write('h02C, 32'h2CB1_0012);
+      write_restart_near_done(32'h2CB1_0012, lead, 4'b1110);
+      expect_read('h02C, 32'h2CB1_0010, $sformatf("RESTART beside an upper-lane write, lead %0d", lead));
+    end
     // a 0 in the acknowledgement cycle clears as well
     apb_write('h02C, 32'h2CB1_0012);
     write_restart_near_done(32'h2CB1_0010, 1);
@@ -975,7 +981,7 @@ module tb_control;
       if ($urandom_range(0, 7) == 0) begin
         automatic int lead = $urandom_range(0, 3);
         fork
-          apb_write(offset, random_data(offset), 4'hF);
+          apb_write(offset, random_data(offset), ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF);
           begin
             repeat (lead) @(negedge clk);
             commit_done = 1'b1;
