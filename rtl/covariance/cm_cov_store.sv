@@ -532,7 +532,7 @@ module cm_cov_store
       pass_release_flag   <= 1'b0;
       pass_pending        <= 1'b0;
       avg_valid           <= '0;
-      static_ant64_s1     <= 1'b1;
+      static_ant64_s1     <= 1'b1;  // reset value of STATIC0.ANT64, so a reset alone is no change
       cov_seq_avg_done    <= 1'b0;
       cov_seq_avg_restart <= 1'b0;
       cov_seq_trace       <= '0;
@@ -578,7 +578,7 @@ module cm_cov_store
     end
   end
 
-  // Every cleared flag is announced in the cycle of its cause, so the sequencer drops the V of that subband
+  // AVG valid clears for the sequencer, in the cycle of their cause
   always_comb begin
     cov_seq_avg_clear = '0;
     for (int unsigned s = 0; s < N_SUB; s++) begin
