@@ -625,10 +625,19 @@ module tb_cov_store;
   task automatic run_jobs(int unsigned slot, int unsigned expect_k, int unsigned expect_subbands);
     logic          bank;
     cm_epoch_cfg_t cfg;
+    cm_epoch_cfg_t epoch;
     take_occasion(slot, bank, cfg);
     if (cfg.k_forget != 4'(expect_k) || cfg.n_subband != 3'(expect_subbands)) begin
       $error("slot %0d: captured k %0d and subbands %0d, expected %0d and %0d", slot, cfg.k_forget, cfg.n_subband,
              expect_k, expect_subbands);
+      errors++;
+    end
+    // the current epoch alone has k = 2, and the tracking fields travel with the rest
+    epoch = (cfg.k_forget == tim_all_ul_epoch_cur.cfg.k_forget) ? tim_all_ul_epoch_cur.cfg :
+        tim_all_ul_epoch_next.cfg;
+    if ({cfg.track_en, cfg.warm_sweeps, cfg.refresh, cfg.angle_thr, cfg.restart} !==
+        {epoch.track_en, epoch.warm_sweeps, epoch.refresh, epoch.angle_thr, epoch.restart}) begin
+      $error("slot %0d: captured tracking fields differ from the epoch", slot);
       errors++;
     end
     for (int unsigned s = 0; s < expect_subbands; s++) begin
@@ -685,6 +694,11 @@ module tb_cov_store;
     tim_all_ul_epoch_next.first_slot = 16'd100;
     tim_all_ul_epoch_next.cfg.k_forget = 4'd4;
     tim_all_ul_epoch_next.cfg.n_subband = 3'd2;
+    tim_all_ul_epoch_next.cfg.track_en = 1'b1;
+    tim_all_ul_epoch_next.cfg.warm_sweeps = 2'd3;
+    tim_all_ul_epoch_next.cfg.refresh = 9'd17;
+    tim_all_ul_epoch_next.cfg.angle_thr = 12'hABC;
+    tim_all_ul_epoch_next.cfg.restart = 1'b1;
     tim_ws_ul_slot_start = 1'b0;
     tim_ws_ul_abs_slot = '0;
     tim_all_realign = 1'b0;
