@@ -323,8 +323,7 @@ bit ``i`` of ``cm_alarm_t``. The counters of alarms 0 to 15 are at 0x040 + 4i, a
      -
 
 Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. Bit 16 is raised in every build by a
-warm job that loses track. The interface specification lists the
-condition behind each alarm.
+warm job that loses track. The interface specification lists the condition behind each alarm.
 
 An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
 visible from cycle ``t + 1``. Counters saturate at 0xFFFF. ``irq`` is the OR of ``IRQ_STATUS`` delayed by one
