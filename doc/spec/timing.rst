@@ -206,9 +206,8 @@ commit that sets cur equal to next. They are never high together. The weight sto
 table on ``tim_ws_epoch_commit`` at the end of that cycle, so a ``CAL_DATA`` write follows the same cycle rule as
 the other shadow writes above. Only a boundary taken while the enable bit is set gives a pulse.
 
-A third pulse, ``tim_seq_restart``, is high in the same cycle as ``tim_ws_epoch_commit`` when the new epoch has
-``restart`` set (``SHADOW2.RESTART``). It follows the same enable rule, and it tells the job sequencer to clear
-every V valid flag of tracking (tracking section).
+A commit whose epoch has ``restart`` set also gives a pulse of ``tim_seq_restart`` to the job sequencer, which
+then clears every V valid flag of tracking (registers section, Commit, and tracking section).
 
 While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
 commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The

@@ -237,8 +237,8 @@ as it is.
 Tracking loss
 ~~~~~~~~~~~~~
 
-In every job each diagonal processor compares the inner angle of each pair with the threshold ``ANGLE_THR`` (12
-bits, units of 2^-12 rad, 715 being about 10 degrees). A pair trips when
+In every job each diagonal processor compares the inner angle of each pair with the threshold ``ANGLE_THR``
+(registers section, ``SHADOW2``). A pair trips when
 
 ``(b != 0) and (|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
 
