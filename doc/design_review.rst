@@ -446,9 +446,10 @@ no fault:
      - A pair is compared only when its diagonals differ by at least 3 dB (``|a - d| >= min(a, d)``), against
        ``ANGLE_THR`` in units of 2^-12 rad (715, about 10 degrees, at reset). Normal motion then peaks at 0.3 to
        3.6 degrees and a replaced channel at 20 to 35.
-     - Directed trip cases of the diagonal processor (``jacobi_diag_*``). No loss in the ``tb_track_chain``
-       tracking runs. The replaced-channel run of ``tb_track_chain`` and the top-level loss test, each flagged on
-       the first warm job with the next job cold. A repeated-eigenvalue warm test with no loss.
+     - Directed trip cases of the diagonal processor (``jacobi_diag_*``) at the gate and threshold edges. No loss
+       in the ``tb_track_chain`` tracking runs. The replaced-channel run of ``tb_track_chain`` and
+       ``sound_track_loss_ul16`` (also UL64 and TRX64), each flagged on the first warm job with the next job cold.
+       ``sound_track_repeated_ul16`` with no loss.
    * - W3
      - A warm job flags tracking loss, or a restart is committed while it runs, and V valid is cleared. Its own
        write-back then sets the flag again, so the next job runs warm from the lost ``V``. With no periodic
@@ -457,9 +458,9 @@ no fault:
      - One clear-pending bit for the running job, set by every clear event of its subband. The write-back sets V
        valid only when the job lost no track and the bit is clear. The decision is taken when the averaging pass
        ends, so an event during the pass gives a cold job.
-     - Top-level tests of a restart committed during a warm job and of a tracking loss, each followed by a job
-       that must be cold, against the model. The formal proof of the V valid rule on the sequencer and the same
-       properties in its checker.
+     - ``sound_track_restart_ul16`` and ``sound_track_loss_ul16`` (also UL64 and TRX64), each followed by jobs
+       that must be cold, against the model. The proof ``cm_vvalid`` of the V valid rule, and ``a_vvalid_rise``
+       and ``a_vvalid_clear`` in the sequencer's checker.
    * - W4
      - Disabled at 64 antennas, set to 32 and enabled. The first job ran warm from the top-left 32 x 32 block of a
        64 x 64 ``V`` (singular values 0.06 to 1.0), which gave a principal angle of 69 degrees and eigenvalues 1.6
@@ -468,8 +469,9 @@ no fault:
      - Every change of ``ANT64`` pulses ``cov_seq_avg_clear`` for every subband, which clears AVG valid and every
        V valid, so each subband's next job is cold. The V store always holds ``N x N`` matrices. W8 gives a case
        that this misses.
-     - The top-level antenna change test in warm mode, first job cold and bit-exact against the model. The
-       antenna change case of the covariance store's unit test.
+     - ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, first job after the change cold and
+       bit-exact against the model (``sound_track_ant_change_ul16`` shows UL16 ignoring ``ANT64``). The antenna
+       change case of ``covariance_ul64``.
    * - W5
      - With no refresh, the coefficient rounding (the cosine rounds to exactly 1 at small angles, so
        ``c^2 + |g|^2 > 1``) grows the column norms linearly: 1.7e-3 after 200 warm occasions and 0.1 dB of
@@ -477,8 +479,9 @@ no fault:
      - medium
      - ``REFRESH`` runs from 1 to 256 with no setting that never refreshes, counted as warm jobs since the last
        cold job. The tracking section states the unitarity bound over 256 warm jobs.
-     - The 256-occasion runs of ``tb_track_chain`` with the unitarity check on every stored ``V``. The top-level
-       refresh test, with ``REFRESH`` lowered below the count so that the next job is cold.
+     - The 256-occasion runs of ``tb_track_chain`` with the unitarity check on every stored ``V``.
+       ``sound_track_refresh_ul16`` and ``sound_track_refresh_ul64``, with ``REFRESH`` lowered below the count so
+       that the next job is cold.
    * - W6
      - The write-back is added to every job, cold ones included. The second transform phase over the upper
        triangle, with only the accumulators on or above the diagonal busy, takes ``N^2`` rather than about
@@ -487,8 +490,10 @@ no fault:
      - The deadline covers every mix of cold and warm jobs with their write-backs (selector section, Deadline with
        tracking). Phase 2 keeps every accumulator busy as ``N/8`` rows of 8 lanes and takes ``N(N+8)/2`` cycles,
        2,304 at 64 antennas.
-     - Cycle counts of a warm job in ``track_ul64`` and ``track_ul16``, the same for every matrix. Top-level
-       cycle counts of a warm job at one and three sweeps and of a cold job at 64 antennas.
+     - The warm job's cycles in ``track_ul64_*`` and ``track_ul16*``, the same for every matrix.
+       ``sound_track_cycles_ul64`` (a warm job at one and three sweeps and a cold job at 64 antennas) and
+       ``sound_track_deadline_ul64`` (cold and warm occasions in turn at ``D`` = 2 and 10 sweeps, no deadline
+       alarm).
    * - W7
      - UL64 with 32 antennas and tracking on. The cold job leaves ``V`` exactly block diagonal, so ``A0`` of the
        next warm job is exactly zero outside the top-left 32 x 32 block, and every warm sweep meets pairs of two
@@ -503,8 +508,9 @@ no fault:
        LSBs of zero with a non-zero ``b`` still passes the gate with an angle set by rounding (``a = 3``,
        ``d = 1``, ``b = 1`` gives ``t = 1,647,116``, 22.5 degrees), which only a matrix with no noise floor above a
        few LSBs gives. That case is left open, and the tracking section states it.
-     - Not covered by a test yet. A diagonal-processor case with ``a = d = 0`` and ``b = 0``, and a 32-antenna
-       warm test on UL64, cover it.
+     - Directed trip cases of ``jacobi_diag_*`` with ``a = d = 0`` and ``b = 0`` (no trip) and ``b`` not zero
+       (trip). ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, whose warm jobs run at 32
+       antennas before the change, and ``sound_track_no_energy_ul16``, each with no loss.
    * - W8
      - UL64 at 32 antennas with tracking on. The occasion of slot n has closed, and the block is disabled before
        the sequencer takes it. ``ANT64`` is set and the block enabled. The change clears AVG valid and every V
@@ -530,15 +536,14 @@ no fault:
      - Not covered by a test.
    * - W10
      - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at
-       (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of the 74-bit
-       accumulator, so the sum wraps and the entry comes out at -2^31 instead of 2^31 - 1. A testbench can load
-       such a ``V`` through the write-back and get such a ``T`` from a full-scale ``Rn``.
+       (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of a 74-bit
+       accumulator, so the sum wraps and the entry comes out at -2^31 instead of 2^31 - 1. The eigenvector array
+       never holds such a ``V``, but a testbench can load one through the write-back and get such a ``T`` from a
+       full-scale ``Rn``.
      - low
-     - Not fixed in the design, and harmless in operation, because the eigenvector array never holds such a ``V``
-       (an entry of a unitary matrix has a magnitude of at most 1, 2^30). The tracking section states the limit.
-       A 75-bit phase 2 accumulator would make the transform exact for every input.
-     - ``track_ul64_extreme_v`` loads exactly this ``V`` with every ``Rn`` entry at 2^31 - 1 and expects the exact
-       result, so it passes only with the wider accumulator.
+     - The accumulators have one bit more than ``TRK_ACC_W``, 75 bits, so the transform is exact for every input.
+     - ``track_ul64_extreme_v``, which loads exactly this ``V`` with every ``Rn`` entry at 2^31 - 1 and expects
+       the exact result.
    * - W11
      - A committed restart, or a soft reset, in the cycle of ``trk_seq_wb_done`` for subband s. The write-back
        sets V valid from the registered clear-pending bit, which the event has not yet set, while the event clears
@@ -546,8 +551,9 @@ no fault:
      - medium
      - A clear event wins over the write-back in the same cycle, and a clear event in the decision cycle makes the
        job cold (tracking section, V valid).
-     - The sequencer checker's assertion that V valid of s is clear in the cycle after a clear event of s, and
-       the formal proof of the V valid rule.
+     - ``a_vvalid_clear`` in the sequencer's checker (V valid of s clear in the cycle after a clear event of s),
+       ``a_vvalid_rise`` and the proof ``cm_vvalid``. ``sound_track_reset_wback_ul16`` places a soft reset near
+       the end of a write-back.
    * - W12
      - UL16, ``D`` = 4, sounding in four slots in a row as in ``sound_no_bank``, tracking on. Occasion 3 is skipped
        while the jobs of occasion 1 run and occasion 2 holds the other bank. The ``no_bank`` pulse clears every V
@@ -557,4 +563,5 @@ no fault:
      - low
      - Not fixed in the design. Proposed: the covariance store marks the first occasion it opens after a skip,
        and every job of a marked occasion is cold.
-     - Not covered by a test.
+     - ``sound_track_no_bank_ul16`` checks the rule as built (the jobs after the pulse cold). No test checks the
+       first job after the gap.

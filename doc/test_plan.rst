@@ -842,51 +842,55 @@ the scheduler, which takes the UL run-closing cycle and the drain stall from the
 predicted only in the tests that stall a port for long. The hold is checked as a window in which ``tready`` must be low, but a cycle
 of ``tready`` low outside it (a full DL ingress) is only counted and reported.
 
-Tracking tests
---------------
+Tracking unit and chain tests
+-----------------------------
 
-Tracking is verified at three levels, each against expected values that never come from the design.
+Below the top level, tracking is verified by unit benches and by a chain of the real job units, each against
+expected values that never come from the design. The top-level tracking tests are listed with the sounding tests.
 
 * ``tb_track`` (``dv/track``) drives ``cm_track`` alone, with the normalizer's beats in their order and a
   testbench array in place of the eigenvector array, with two cycles of read latency. The model
-  (``cm_track_model``) computes ``A0`` exactly as the tracking section gives it, and its own self-check compares it
+  (``cm_track_model``) computes ``A0`` exactly as the tracking section gives it, and ``track_model`` compares it
   with ``Vt^H Rn Vt`` in real arithmetic within the bound of the fixed-point study.
+* The Jacobi benches run warm jobs from a ``V`` loaded by rows, bit-exact against the Jacobi model, and the
+  diagonal processor bench checks every trip.
 * ``tb_track_chain`` (``dv/track_chain``) runs the real normalizer, transform, Jacobi array, eigenvector array and
   selector through chains of cold and warm jobs. Every job's weights are compared bit for bit with the Jacobi job
   model, and a NumPy script checks each job against ``numpy.linalg.eigh`` of its average and every stored ``V``
   against the unitarity bound.
-* The sounding testbench (``dv/top_sound``) runs warm occasions through the ports. The sounding model keeps the V
-  store, ``vvalid``, the counts and the clear-pending bit by the rules of the tracking section, and predicts every
-  report (with its ``warm`` and ``track_loss`` bits), every weight set and its go-live cycle, ``STATUS`` bit 16 and
-  the ``track_loss`` counter.
 
 .. list-table::
    :header-rows: 1
 
-   * - Bench
+   * - Test
      - Case
      - Checks
-   * - ``tb_track``
-     - random matrices on several named seeds, identity, permutation and random unitary ``V``, full-scale and zero
-       ``Rn``, 32 antennas on the 64-antenna build, four subbands interleaved, UL16
+   * - ``track_ul64_random_alder``, ``track_ul64_random_birch``, ``track_ul16``, ``track_ul16_random_cedar``
+     - random matrices and ``V``, UL64 and UL16
      - every ``A0`` beat (row, column group and value), exactly the beat count, one ``trk_jac_start`` with the warm
-       sweep count and ``trk_jac_warm``, the ``N`` eigenvector load rows, the same cycle count for every matrix
-   * - ``tb_track``
-     - cold jobs between warm ones
-     - the beats and start passed through in the same cycle and unchanged
-   * - ``tb_track``
-     - write-back of a known ``V``, then a warm job of that subband
-     - the warm job reads back what the write-back stored
-   * - ``tb_track``
+       sweep count and ``trk_jac_warm``, the ``N`` eigenvector load rows, the same cycle count for every matrix,
+       cold jobs passed through in the same cycle
+   * - ``track_ul64_directed``
+     - identity, permutation and random unitary ``V``, full-scale and zero ``Rn``
+     - as above
+   * - ``track_ul64_extreme_v``
+     - every ``V`` entry at (-2^31, -2^31) with ``Rn`` at both ends of the word
+     - the phase 2 sum of 2^73 exact (design review, W10)
+   * - ``track_ul64_active_32``
+     - 32 antennas on the 64-antenna build, ``Rn`` zero outside its top-left 32 x 32 block
+     - every ``A0`` beat as above
+   * - ``track_ul64_subbands``, ``track_ul16_random_state``
+     - four subbands interleaved, and the same from a random start state
+     - V store addressing, a write-back read back by the next warm job of its subband
+   * - ``track_ul64_soft_reset``
      - soft reset in phase 1, in phase 2 and in a write-back
      - no V store write after the reset, and the next job correct
-   * - diagonal processor bench
-     - pairs just above and below the 3 dB gate, angles just above and below the threshold, ``a = d``, ``b = 0``,
-       small negative diagonals
+   * - ``jacobi_diag_*``
+     - pairs at the 3 dB gate and at the threshold, ``a = d``, ``b = 0``, small negative diagonals
      - every trip against one computed in real arithmetic from the pair
-   * - eigenvector array bench
-     - a known ``V`` loaded by rows, a warm start and one step, then every row read back
-     - the step against the model, the row read against the loaded or rotated ``V``
+   * - ``jacobi_warm_ul16``, ``jacobi_warm_ul64``
+     - a warm start from a ``V`` loaded by rows, every row read back
+     - the warm sweeps and the loss flag against the model
    * - ``tb_track_chain``
      - one cold job, then warm jobs at one sweep and 0.5 degrees a move, and at three sweeps and 2 degrees, flat and
        sample-covariance floors, 64 antennas, ``L = 16``
@@ -895,33 +899,9 @@ Tracking is verified at three levels, each against expected values that never co
    * - ``tb_track_chain``
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
-   * - ``dv/top_sound``
-     - cold to warm, ``REFRESH`` reached, and ``REFRESH`` lowered below the count
-     - the warm and cold decisions, reports and weights against the model, warm weights live on the predicted
-       cycle
-   * - ``dv/top_sound``
-     - a restart committed during a warm job, a tracking loss from a replaced channel, a skipped occasion
-     - the clear events, the next job cold, the loss bit, ``STATUS`` bit 16 and the counter
-   * - ``dv/top_sound``
-     - ``ANT64`` changed in warm mode
-     - first job cold and bit-exact
-   * - ``dv/top_sound``
-     - a soft reset in a write-back, a hardware reset inside a warm job
-     - the next job of that subband cold, the others as the model says
-   * - ``dv/top_sound``
-     - a no-energy subband, repeated eigenvalues in warm mode
-     - ``V`` and V valid kept, the projector compared, no loss flagged
-   * - ``dv/top_sound``
-     - ``TRACK_EN`` written one cycle before a slot boundary
-     - the epoch rule decides which occasion is warm
-   * - ``dv/top_sound``
-     - warm jobs at one and three sweeps, a cold job, at 64 antennas
-     - job cycles against the tracking section, a warm job at one sweep within 16,000 cycles, and no ``deadline``
-       alarm for a mix of cold and warm jobs inside the deadline table
 
-Each top-level case runs on UL16 in CI, and the main ones also on UL64 and in the TRX64 uplink suite.
-
-The cover group ``cg_track`` is sampled by the sounding model at each decision and each clear event:
+The cover group ``cg_track`` is to be sampled by the sounding model at each decision and each clear event. It is
+not yet in the environment, so ``make coverage`` does not collect it.
 
 .. list-table::
    :header-rows: 1
