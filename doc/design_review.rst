@@ -435,9 +435,10 @@ no fault:
      - One sweep is the tracking mode, with its target stated for moves of up to 0.5 degrees. ``WARM_SWEEPS``
        runs from 1 to 3, and three sweeps carry the target at moves of up to 2 degrees (tracking section,
        Accuracy and unitarity).
-     - The 256-occasion runs of ``tb_track_chain`` at one sweep and 0.5 degrees and at three sweeps and 2 degrees,
-       each with a flat and a sample-covariance floor, every job bit-exact against the model and checked against
-       ``eigh``. The 8-occasion runs of the same bench in CI.
+     - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
+       ``track_chain_sweep3_sample_ul64`` (256 warm occasions, one sweep at 0.5 degrees and three at 2 degrees, every
+       job bit-exact against the model and checked against ``eigh``). ``track_chain_sweep1_ul64`` and
+       ``track_chain_sweep3_ul64`` with eight warm occasions in CI.
    * - W2
      - Tracking loss compared every ``|theta|`` with a threshold. Pairs of nearly equal diagonals (noise positions,
        repeated eigenvalues) rotate by 44 to 45 degrees in a normal warm sweep, so any threshold either fired on
@@ -447,7 +448,7 @@ no fault:
        ``ANGLE_THR`` in units of 2^-12 rad (715, about 10 degrees, at reset). Normal motion then peaks at 0.3 to
        3.6 degrees and a replaced channel at 20 to 35.
      - Directed trip cases of the diagonal processor (``jacobi_diag_*``) at the gate and threshold edges. No loss
-       in the ``tb_track_chain`` tracking runs. The replaced-channel run of ``tb_track_chain`` and
+       in the ``track_chain_*`` runs. ``track_chain_replaced_ul64`` and
        ``sound_track_loss_ul16`` (also UL64 and TRX64), each flagged on the first warm job with the next job cold.
        ``sound_track_repeated_ul16`` with no loss.
    * - W3
@@ -479,7 +480,8 @@ no fault:
      - medium
      - ``REFRESH`` runs from 1 to 256 with no setting that never refreshes, counted as warm jobs since the last
        cold job. The tracking section states the unitarity bound over 256 warm jobs.
-     - The 256-occasion runs of ``tb_track_chain`` with the unitarity check on every stored ``V``.
+     - The four 256-occasion ``track_chain_*`` runs and the ``track_study_*`` runs of the fixed-point study, with
+       the unitarity check on every stored ``V``.
        ``sound_track_refresh_ul16`` and ``sound_track_refresh_ul64``, with ``REFRESH`` lowered below the count so
        that the next job is cold.
    * - W6

@@ -891,14 +891,21 @@ expected values that never come from the design. The top-level tracking tests ar
    * - ``jacobi_warm_ul16``, ``jacobi_warm_ul64``
      - a warm start from a ``V`` loaded by rows, every row read back
      - the warm sweeps and the loss flag against the model
-   * - ``tb_track_chain``
-     - one cold job, then warm jobs at one sweep and 0.5 degrees a move, and at three sweeps and 2 degrees, flat and
-       sample-covariance floors, 64 antennas, ``L = 16``
-     - bit-exact weights, the accuracy targets, the unitarity bound and no tracking loss (8 occasions in CI, 256 in
-       the regression)
-   * - ``tb_track_chain``
+   * - ``track_chain_sweep1_ul64``, ``track_chain_sweep3_ul64``, ``track_chain_ul16``
+     - one cold job, then eight warm jobs at one sweep and 0.5 degrees a move, or at three sweeps and 2 degrees
+     - bit-exact weights, the accuracy targets, the unitarity bound and no tracking loss
+   * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64``,
+       ``track_chain_sweep3_sample_ul64``
+     - the same over 256 warm jobs at 64 antennas and ``L = 16``, with a flat and a sample-covariance floor
+       (regression only)
+     - as above, which measures the warm accuracy targets
+   * - ``track_chain_replaced_ul64``
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
+   * - ``track_study_sweep1_flat``, ``track_study_sweep1_sample``, ``track_study_sweep3_flat``,
+       ``track_study_sweep3_sample``
+     - the job model alone over 256 warm jobs (regression only)
+     - the ``A0`` error of the transform and the unitarity of every stored ``V``
 
 The cover group ``cg_track`` is to be sampled by the sounding model at each decision and each clear event. It is
 not yet in the environment, so ``make coverage`` does not collect it.
