@@ -26,10 +26,14 @@ module tb;
       .nrm_jac_load      (bus.nrm_jac_load),
       .nrm_jac_start     (bus.nrm_jac_start),
       .nrm_jac_sweeps    (bus.nrm_jac_sweeps),
+      .trk_jac_warm      (bus.trk_jac_warm),
+      .seq_jac_threshold (bus.seq_jac_threshold),
       .jac_busy          (bus.jac_busy),
       .jac_sel_done      (bus.jac_sel_done),
       .jac_sel_diag      (bus.jac_sel_diag),
+      .jac_seq_loss      (bus.jac_seq_loss),
       .jac_eig_start     (bus.jac_eig_start),
+      .jac_eig_warm      (bus.jac_eig_warm),
       .jac_eig_rot_valid (bus.jac_eig_rot_valid),
       .jac_eig_rot       (bus.jac_eig_rot),
       .eig_jac_step_done (bus.eig_jac_step_done)
@@ -43,11 +47,17 @@ module tb;
       .ctl_all_soft_reset(bus.ctl_all_soft_reset),
       .eig_ctl_quiet     (bus.eig_ctl_quiet),
       .jac_eig_start     (bus.jac_eig_start),
+      .jac_eig_warm      (bus.jac_eig_warm),
       .jac_eig_rot_valid (bus.jac_eig_rot_valid),
       .jac_eig_rot       (bus.jac_eig_rot),
       .eig_jac_step_done (bus.eig_jac_step_done),
       .sel_eig_rd_col    (bus.sel_eig_rd_col),
-      .eig_sel_col       (bus.eig_sel_col)
+      .eig_sel_col       (bus.eig_sel_col),
+      .trk_eig_load_valid(bus.trk_eig_load_valid),
+      .trk_eig_load_row  (bus.trk_eig_load_row),
+      .trk_eig_load_data (bus.trk_eig_load_data),
+      .trk_eig_rd_row    (bus.trk_eig_rd_row),
+      .eig_trk_row       (bus.eig_trk_row)
   );
 
   // TEST SEQUENCE
@@ -126,8 +136,36 @@ module tb;
     join_none
 
     env.start_while_disabled();
-    foreach (cases[c]) begin
-      foreach (sweep_list[s]) env.run_job(cases[c], sweep_list[s]);
+
+    // WARM JOBS
+    // Each case runs cold, and its V then starts warm jobs on the same average
+    // (no loss expected) and on the next case's average (a replaced channel).
+    if ($test$plusargs("warm")) begin
+      foreach (cases[c]) begin
+        logic [63:0] v[];
+        cm_jacobi_case same;
+        cm_jacobi_case replaced;
+        env.run_job(cases[c], 8);
+        env.v_words(v);
+        same = env.rotated_case({"warm_", cases[c].name}, cases[c], v);
+        replaced = env.rotated_case({"replaced_", cases[c].name}, cases[(c+1)%cases.size()], v);
+        env.run_warm_job(same, v, 1, ThresholdReset);
+        if (env.trip_certain || env.trip_in_band)
+          env.fail({same.name, ": a trip on the same average"});
+        env.run_warm_job(same, v, 3, ThresholdReset);
+        env.run_warm_job(replaced, v, 1, ThresholdReset);
+        if (!env.trip_certain) env.fail({replaced.name, ": no certain trip on a replaced average"});
+        env.run_warm_job(replaced, v, 2, 4095);
+      end
+      env.run_job(cases[0], sweep_list[0]);
+      $display("warm jobs %0d, loss flagged %0d", env.warm_jobs, env.loss_flagged);
+      if (env.warm_jobs != 4 * cases.size()) env.fail("warm jobs missing");
+      stress_count = 0;
+      cases = cases[0:0];
+    end else begin
+      foreach (cases[c]) begin
+        foreach (sweep_list[s]) env.run_job(cases[c], sweep_list[s]);
+      end
     end
 
     // A second job on the held entries, without a load

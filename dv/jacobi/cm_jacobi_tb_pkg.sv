@@ -11,6 +11,12 @@ package cm_jacobi_tb_pkg;
   localparam int DoneOffset = 14;
   localparam int FirstStrobe = 1 + DiagLatency + 5;
   localparam int ReadLatency = 2;
+  localparam int ThresholdReset = 715;  // tracking-loss threshold, units of 2^-12 rad
+  // An inner angle closer than this to the threshold is not judged in real
+  // arithmetic, a quarter of the threshold LSB
+  localparam real TripBand = 1.0 / 16384.0;
+  // Longer than the checker's idle window after the last eigenvector step
+  localparam int RowLoadGap = 80;
 
   // ---------------------------------------------------------------------------
   // TEST CASE
@@ -86,6 +92,12 @@ package cm_jacobi_tb_pkg;
     int step_dones;
     int rotation_mismatches;
     bit soft_reset_seen;
+    bit job_warm;
+    int job_threshold;
+    bit trip_certain;  // some gated pair of the job is over the threshold by more than the band
+    bit trip_in_band;  // some gated pair is within the band
+    int warm_jobs;
+    int loss_flagged;
 
     function new(virtual cm_jacobi_if #(N_ANT) vif);
       this.vif = vif;
@@ -114,6 +126,12 @@ package cm_jacobi_tb_pkg;
       vif.nrm_jac_start = 1'b0;
       vif.nrm_jac_sweeps = '0;
       vif.sel_eig_rd_col = '0;
+      vif.trk_jac_warm = 1'b0;
+      vif.seq_jac_threshold = TRK_THR_W'(ThresholdReset);
+      vif.trk_eig_load_valid = 1'b0;
+      vif.trk_eig_load_row = '0;
+      vif.trk_eig_load_data = '0;
+      vif.trk_eig_rd_row = '0;
     endtask
 
     task automatic reset();
@@ -237,6 +255,10 @@ package cm_jacobi_tb_pkg;
       strobes = 0;
       step_dones = 0;
       rotation_mismatches = 0;
+      job_warm = 1'b0;
+      job_threshold = ThresholdReset;
+      trip_certain = 1'b0;
+      trip_in_band = 1'b0;
     endfunction
 
     task automatic disturb_busy_array(int sweeps);
@@ -293,6 +315,10 @@ package cm_jacobi_tb_pkg;
                "jac_eig_start in cycle %0d, start was in cycle %0d", vif.cycle, start_cycle));
         if (job_open && vif.cycle == start_cycle + 1 && !vif.jac_eig_start)
           fail("jac_eig_start missing in the cycle after the start");
+        if (job_open && vif.cycle == start_cycle + 1 && vif.jac_eig_warm !== job_warm)
+          fail($sformatf(
+               "jac_eig_warm is %b with the start of a job of warm %b", vif.jac_eig_warm, job_warm
+               ));
 
         if (job_open && vif.cycle > start_cycle && done_cycle < 0 && !vif.jac_busy)
           fail($sformatf("jac_busy low in cycle %0d before done", vif.cycle - start_cycle));
@@ -337,6 +363,7 @@ package cm_jacobi_tb_pkg;
 
       step_in_sweep = strobes % (N_ANT - 1);
       if (step_in_sweep == 0) model.begin_sweep();
+      note_trips();
       model.compute_rotations();
       for (int k = 0; k < N_ANT / 2; k++) begin
         cm_jac_rot_t seen = vif.jac_eig_rot[k];
@@ -372,6 +399,23 @@ package cm_jacobi_tb_pkg;
       model.apply_step(step_in_sweep);
       if (step_in_sweep == N_ANT - 2) model.check_sweep(strobes / (N_ANT - 1));
       strobes++;
+    endfunction
+
+    // Tracking trips of the step's pairs, from the model's entries in real
+    // arithmetic: gate |a - d| >= min(a, d), angle 0.5 atan(2|b| / |a - d|)
+    function void note_trips();
+      real limit = real'(job_threshold) / 4096.0;
+      for (int k = 0; k < N_ANT / 2; k++) begin
+        real a = real'(model.a_re[2*k][2*k]);
+        real d = real'(model.a_re[2*k+1][2*k+1]);
+        real b_re = real'(model.a_re[2*k][2*k+1]);
+        real b_im = real'(model.a_im[2*k][2*k+1]);
+        real spread = (a > d) ? a - d : d - a;
+        real theta = 0.5 * $atan2(2.0 * $sqrt(b_re * b_re + b_im * b_im), spread);
+        if (spread < ((a < d) ? a : d) || (b_re == 0.0 && b_im == 0.0)) continue;
+        if (theta - limit < TripBand && limit - theta < TripBand) trip_in_band = 1'b1;
+        else if (theta > limit) trip_certain = 1'b1;
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -419,9 +463,16 @@ package cm_jacobi_tb_pkg;
 
     task automatic check_results(cm_jacobi_case job, int sweeps, bit dump_ok);
       logic [63:0] v_seen[];
+      logic [63:0] v_rows[];
       int order[];
       int diag_bad = 0;
       int v_bad = 0;
+      int row_bad = 0;
+
+      if (!job_warm && vif.jac_seq_loss !== 1'b0)
+        fail($sformatf("%s S=%0d: loss flag %b after a cold job", job.name, sweeps, vif.jac_seq_loss
+             ));
+      if (job_warm) check_loss(job, sweeps);
 
       foreach (model.errors[i]) fail($sformatf("%s: %s", job.name, model.errors[i]));
       if (rotation_mismatches != 0)
@@ -443,17 +494,24 @@ package cm_jacobi_tb_pkg;
         end
       end
 
-      // Column reads in a random order, one a cycle, data two cycles later
+      // Column reads in a random order, one a cycle, data two cycles later. The
+      // rows are read at the same time, in order.
       v_seen = new[N_ANT * N_ANT];
+      v_rows = new[N_ANT * N_ANT];
       order  = new[N_ANT];
       foreach (order[i]) order[i] = i;
       order.shuffle();
       for (int slot = 0; slot < N_ANT + ReadLatency; slot++) begin
-        if (slot < N_ANT) vif.sel_eig_rd_col = 6'(order[slot]);
+        if (slot < N_ANT) begin
+          vif.sel_eig_rd_col = 6'(order[slot]);
+          vif.trk_eig_rd_row = 6'(slot);
+        end
         tick();
         if (slot >= ReadLatency - 1 && slot - (ReadLatency - 1) < N_ANT) begin
           int read_col = order[slot-(ReadLatency-1)];
+          int read_row = slot - (ReadLatency - 1);
           for (int r = 0; r < N_ANT; r++) v_seen[r*N_ANT+read_col] = vif.eig_sel_col[r];
+          for (int c = 0; c < N_ANT; c++) v_rows[read_row*N_ANT+c] = vif.eig_trk_row[c];
         end
       end
 
@@ -487,9 +545,27 @@ package cm_jacobi_tb_pkg;
       if (diag_bad + v_bad != 0)
         fail($sformatf(
              "%s S=%0d: %0d diagonal and %0d V words differ", job.name, sweeps, diag_bad, v_bad));
+      foreach (v_rows[i]) begin
+        if (v_rows[i] !== model.v_word(i / N_ANT, i % N_ANT)) row_bad++;
+      end
+      if (row_bad != 0)
+        fail($sformatf("%s S=%0d: %0d V words differ in the row read", job.name, sweeps, row_bad));
 
       if (dump_fd != 0 && dump_ok) dump(job, sweeps, v_seen);
     endtask
+
+    // Loss flag of a warm job against the trips noted from the model. A job whose
+    // only candidate trips lie in the band is not judged.
+    function void check_loss(cm_jacobi_case job, int sweeps);
+      bit judged = trip_certain || !trip_in_band;
+      $display("%s S=%0d warm, threshold %0d: loss flag %b, expected %s", job.name, sweeps,
+               job_threshold, vif.jac_seq_loss, !judged ? "not judged" : trip_certain ? "1" : "0");
+      if (judged && vif.jac_seq_loss !== trip_certain)
+        fail($sformatf(
+             "%s S=%0d: loss flag %b, expected %b", job.name, sweeps, vif.jac_seq_loss, trip_certain
+             ));
+      if (vif.jac_seq_loss === 1'b1) loss_flagged++;
+    endfunction
 
     // Dump what the arrays presented, for the accuracy check
     function void dump(cm_jacobi_case job, int sweeps, logic [63:0] v_seen[]);
@@ -554,6 +630,155 @@ package cm_jacobi_tb_pkg;
       vif.ctl_all_soft_reset = 1'b0;
       repeat (200) tick();
       if (vif.jac_busy || done_cycle >= 0) fail("the dropped job came back after the soft reset");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // WARM JOBS
+    // -------------------------------------------------------------------------
+    // The model's current V as Q2.30 words, row-major
+    function void v_words(output logic [63:0] words[]);
+      words = new[N_ANT * N_ANT];
+      foreach (words[i]) words[i] = model.v_word(i / N_ANT, i % N_ANT);
+    endfunction
+
+    // V^H A V of a case in float64, rounded to the load word, Hermitian with a
+    // real diagonal, as the tracking transform delivers it
+    function cm_jacobi_case rotated_case(string name, cm_jacobi_case job, logic [63:0] v[]);
+      cm_jacobi_case result = new(name, N_ANT, job.dominant);
+      real a_re[N_ANT][N_ANT], a_im[N_ANT][N_ANT];
+      real v_re[N_ANT][N_ANT], v_im[N_ANT][N_ANT];
+      real t_re[N_ANT][N_ANT], t_im[N_ANT][N_ANT];
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          a_re[r][c] = real'($signed(job.words[r*N_ANT+c][63:32])) / 2.0 ** 31;
+          a_im[r][c] = real'($signed(job.words[r*N_ANT+c][31:0])) / 2.0 ** 31;
+          v_re[r][c] = real'($signed(v[r*N_ANT+c][63:32])) / 2.0 ** 30;
+          v_im[r][c] = real'($signed(v[r*N_ANT+c][31:0])) / 2.0 ** 30;
+        end
+      end
+      // T = A V
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int j = 0; j < N_ANT; j++) begin
+          t_re[r][j] = 0.0;
+          t_im[r][j] = 0.0;
+          for (int c = 0; c < N_ANT; c++) begin
+            t_re[r][j] += a_re[r][c] * v_re[c][j] - a_im[r][c] * v_im[c][j];
+            t_im[r][j] += a_re[r][c] * v_im[c][j] + a_im[r][c] * v_re[c][j];
+          end
+        end
+      end
+      // A0 = V^H T, upper triangle mirrored
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int j = i; j < N_ANT; j++) begin
+          real sum_re = 0.0, sum_im = 0.0;
+          logic [31:0] re, im, neg_im;
+          for (int r = 0; r < N_ANT; r++) begin
+            sum_re += v_re[r][i] * t_re[r][j] + v_im[r][i] * t_im[r][j];
+            sum_im += v_re[r][i] * t_im[r][j] - v_im[r][i] * t_re[r][j];
+          end
+          re = to_word(sum_re);
+          im = (i == j) ? 32'd0 : to_word(sum_im);
+          neg_im = (im == 32'h8000_0000) ? 32'h7fff_ffff : -im;
+          result.words[i*N_ANT+j] = {re, im};
+          result.words[j*N_ANT+i] = {re, neg_im};
+        end
+      end
+      return result;
+    endfunction
+
+    static function logic [31:0] to_word(real value);
+      real scaled = $floor(value * 2.0 ** 31 + 0.5);
+      if (scaled > 2147483647.0) return 32'h7fff_ffff;
+      if (scaled < -2147483648.0) return 32'h8000_0000;
+      return 32'($rtoi(scaled));
+    endfunction
+
+    // Rows of V in a random order, a decoy row first that the rows overwrite. At
+    // 16 antennas a row beyond the matrix must not alias into it.
+    task automatic load_rows(logic [63:0] v[]);
+      int order[] = new[N_ANT];
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      drive_row(order[0], '1);
+      foreach (order[i]) begin
+        cm_jac_cpx_t [N_ANT-1:0] data;
+        for (int c = 0; c < N_ANT; c++) data[c] = v[order[i]*N_ANT+c];
+        drive_row(order[i], data);
+      end
+      if (N_ANT == 16) drive_row(16 + $urandom_range(47), '1);
+    endtask
+
+    task automatic drive_row(int row, cm_jac_cpx_t [N_ANT-1:0] data);
+      vif.trk_eig_load_valid = 1'b1;
+      vif.trk_eig_load_row   = 6'(row);
+      vif.trk_eig_load_data  = data;
+      tick();
+      vif.trk_eig_load_valid = 1'b0;
+      vif.trk_eig_load_data  = '0;
+      if ($urandom_range(3) == 0) repeat ($urandom_range(1, 3)) tick();
+    endtask
+
+    // Every row read back before the start, last row first, against the words loaded
+    task automatic check_rows(string name, logic [63:0] v[]);
+      int bad = 0;
+      for (int slot = 0; slot < N_ANT + ReadLatency; slot++) begin
+        if (slot < N_ANT) vif.trk_eig_rd_row = 6'(N_ANT - 1 - slot);
+        tick();
+        if (slot >= ReadLatency - 1 && slot - (ReadLatency - 1) < N_ANT) begin
+          int read_row = N_ANT - 1 - (slot - (ReadLatency - 1));
+          for (int c = 0; c < N_ANT; c++) begin
+            if (vif.eig_trk_row[c] !== v[read_row*N_ANT+c]) begin
+              bad++;
+              if (bad <= 4)
+                fail($sformatf(
+                     "%s: row %0d column %0d read back %016x, loaded %016x",
+                     name,
+                     read_row,
+                     c,
+                     vif.eig_trk_row[c],
+                     v[read_row*N_ANT+c]
+                     ));
+            end
+          end
+        end
+      end
+      vif.trk_eig_rd_row = '0;
+      if (bad != 0) fail($sformatf("%s: %0d words of the loaded V read back wrong", name, bad));
+    endtask
+
+    // Warm job: A0 beats and the rows of V, then a warm start. The model starts
+    // from the same V, so every rotation and the final V are checked to the bit.
+    task automatic run_warm_job(cm_jacobi_case job, logic [63:0] v[], int sweeps, int threshold);
+      model.load(job.words);
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          model.v_re[r][c] = cm_jacobi_fixed::sign_extend(longint'(v[r*N_ANT+c][63:32]), 32);
+          model.v_im[r][c] = cm_jacobi_fixed::sign_extend(longint'(v[r*N_ANT+c][31:0]), 32);
+        end
+      end
+      model.bounds_apply = 1'b0;
+      begin_job(sweeps);
+      job_warm = 1'b1;
+      job_threshold = threshold;
+
+      repeat (RowLoadGap) tick();
+      load(job);
+      load_rows(v);
+      check_rows(job.name, v);
+
+      vif.nrm_jac_start = 1'b1;
+      vif.nrm_jac_sweeps = 4'(sweeps);
+      vif.trk_jac_warm = 1'b1;
+      vif.seq_jac_threshold = TRK_THR_W'(threshold);
+      start_cycle = vif.cycle;
+      job_open = 1'b1;
+      tick();
+      idle_inputs();
+      wait_done(sweeps);
+      check_counts(job, sweeps);
+      check_results(job, sweeps, 1'b0);
+      jobs_checked++;
+      warm_jobs++;
     endtask
 
     // Hardware reset in the middle of a job, then the outputs at rest

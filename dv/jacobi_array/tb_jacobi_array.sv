@@ -38,6 +38,9 @@ module tb_jacobi_array;
   cm_jac_rot_t  [N/2-1:0]              rot;
   logic                                step_done;
   cm_jac_cpx_t  [  N-1:0]              col;
+  logic                                loss;
+  logic                                eig_warm;
+  cm_jac_cpx_t  [  N-1:0]              row_unused;
 
   always #5 clk = ~clk;
 
@@ -53,10 +56,14 @@ module tb_jacobi_array;
       .nrm_jac_load      (load_beat),
       .nrm_jac_start     (start),
       .nrm_jac_sweeps    (sweeps),
+      .trk_jac_warm      (1'b0),
+      .seq_jac_threshold (TRK_THR_W'(715)),
       .jac_busy          (busy),
       .jac_sel_done      (done),
       .jac_sel_diag      (diag),
+      .jac_seq_loss      (loss),
       .jac_eig_start     (eig_start),
+      .jac_eig_warm      (eig_warm),
       .jac_eig_rot_valid (rot_valid),
       .jac_eig_rot       (rot),
       .eig_jac_step_done (step_done)
@@ -70,11 +77,17 @@ module tb_jacobi_array;
       .ctl_all_soft_reset(soft_reset),
       .eig_ctl_quiet     (eig_quiet),
       .jac_eig_start     (eig_start),
+      .jac_eig_warm      (eig_warm),
       .jac_eig_rot_valid (rot_valid),
       .jac_eig_rot       (rot),
       .eig_jac_step_done (step_done),
       .sel_eig_rd_col    (rd_col),
-      .eig_sel_col       (col)
+      .eig_sel_col       (col),
+      .trk_eig_load_valid(1'b0),
+      .trk_eig_load_row  ('0),
+      .trk_eig_load_data ('0),
+      .trk_eig_rd_row    ('0),
+      .eig_trk_row       (row_unused)
   );
 
   // ---------------------------------------------------------------------------
@@ -217,6 +230,10 @@ module tb_jacobi_array;
       errors++;
     end
     @(negedge clk);
+    if (loss !== 1'b0 || eig_warm !== 1'b0) begin
+      $error("cold job: loss flag %b, warm flag %b", loss, eig_warm);
+      errors++;
+    end
     if (rot_strobes != job_sweeps * (N - 1)) begin
       $error("%0d rotation strobes, expected %0d", rot_strobes, job_sweeps * (N - 1));
       errors++;

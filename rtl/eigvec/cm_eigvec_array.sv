@@ -10,12 +10,19 @@ module cm_eigvec_array
     output logic                      eig_ctl_quiet,
     // from the Jacobi array
     input  logic                      jac_eig_start,
+    input  logic                      jac_eig_warm,
     input  logic                      jac_eig_rot_valid,
     input  cm_jac_rot_t [N_ANT/2-1:0] jac_eig_rot,
     output logic                      eig_jac_step_done,
     // column read
     input  logic        [        5:0] sel_eig_rd_col,
-    output cm_jac_cpx_t [  N_ANT-1:0] eig_sel_col
+    output cm_jac_cpx_t [  N_ANT-1:0] eig_sel_col,
+    // row load and row read
+    input  logic                      trk_eig_load_valid,
+    input  logic        [        5:0] trk_eig_load_row,
+    input  cm_jac_cpx_t [  N_ANT-1:0] trk_eig_load_data,
+    input  logic        [        5:0] trk_eig_rd_row,
+    output cm_jac_cpx_t [  N_ANT-1:0] eig_trk_row
 );
 
   localparam int unsigned B = JAC_BLOCK;
@@ -74,32 +81,66 @@ module cm_eigvec_array
   assign eig_ctl_quiet     = quiet_q;
 
   // ---------------------------------------------------------------------------
+  // ROW LOAD REGISTER
+  // ---------------------------------------------------------------------------
+  // A row fans out to every block row, so it is registered here rather than
+  // taken straight from the transform's RAM.
+  logic                    load_valid_q;
+  logic        [      5:0] load_row_q;
+  cm_jac_cpx_t [N_ANT-1:0] load_data_q;
+  logic                    identity_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_valid_q <= 1'b0;
+    else load_valid_q <= trk_eig_load_valid && !ctl_all_soft_reset;
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_eig_load_valid) begin
+      load_row_q  <= trk_eig_load_row;
+      load_data_q <= trk_eig_load_data;
+    end
+  end
+
+  assign identity_load = jac_eig_start && !jac_eig_warm;
+
+  // ---------------------------------------------------------------------------
   // PROCESSORS
   // ---------------------------------------------------------------------------
   cm_jac_cpx_t [  P-1:0][P-1:0][B*B-1:0] proc_entry;
   cm_jac_cpx_t [  P-1:0][P-1:0][B*B-1:0] proc_xchg;
   cm_jac_cpx_t [  P-1:0][P-1:0][  B-1:0] proc_rd_s1;
+  cm_jac_cpx_t [  P-1:0][P-1:0][  B-1:0] proc_rd_row_s1;
   logic        [P_W-1:0]                 rd_block_s1;
+  logic        [P_W-1:0]                 rd_row_block_s1;
+  logic        [  P-1:0]                 load_block;
 
   for (genvar i = 0; i < P; i++) begin : g_prow
+    assign load_block[i] = load_valid_q && (load_row_q[5:3] == 3'(i));
+
     for (genvar j = 0; j < P; j++) begin : g_pcol
       cm_eigvec_proc #(
           .ROW_BLOCK(i),
           .COL_BLOCK(j)
       ) u_proc (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .arr_proc_flush    (ctl_all_soft_reset),
-          .arr_proc_start    (jac_eig_start),
-          .arr_proc_rot_latch(jac_eig_rot_valid),
-          .arr_proc_rot      (jac_eig_rot[4*j+:4]),
-          .arr_proc_upd_valid(upd_valid),
-          .arr_proc_upd_slot (count_q[4:0]),
-          .arr_proc_exchange (exchange),
-          .arr_proc_xchg     (proc_xchg[i][j]),
-          .arr_proc_rd_col   (sel_eig_rd_col[2:0]),
-          .proc_arr_entry    (proc_entry[i][j]),
-          .proc_arr_rd_s1    (proc_rd_s1[i][j])
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .arr_proc_flush     (ctl_all_soft_reset),
+          .arr_proc_start     (identity_load),
+          .arr_proc_rot_latch (jac_eig_rot_valid),
+          .arr_proc_rot       (jac_eig_rot[4*j+:4]),
+          .arr_proc_upd_valid (upd_valid),
+          .arr_proc_upd_slot  (count_q[4:0]),
+          .arr_proc_exchange  (exchange),
+          .arr_proc_xchg      (proc_xchg[i][j]),
+          .arr_proc_load_valid(load_block[i]),
+          .arr_proc_load_row  (load_row_q[2:0]),
+          .arr_proc_load_data (load_data_q[B*j+:B]),
+          .arr_proc_rd_col    (sel_eig_rd_col[2:0]),
+          .arr_proc_rd_row    (trk_eig_rd_row[2:0]),
+          .proc_arr_entry     (proc_entry[i][j]),
+          .proc_arr_rd_s1     (proc_rd_s1[i][j]),
+          .proc_arr_rd_row_s1 (proc_rd_row_s1[i][j])
       );
 
       // COLUMN EXCHANGE
@@ -119,16 +160,27 @@ module cm_eigvec_array
     end
   end
 
-  if (P > 1) begin : g_rd_block
-    always_ff @(posedge clk) rd_block_s1 <= sel_eig_rd_col[3+:P_W];
-  end else begin : g_rd_single
-    assign rd_block_s1 = '0;
+  // ROW READ, SECOND STAGE
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < P; j++) begin
+      for (int c = 0; c < B; c++) eig_trk_row[B*j+c] <= proc_rd_row_s1[rd_row_block_s1][j][c];
+    end
   end
 
-  // Column bits above the matrix size are ignored.
+  if (P > 1) begin : g_rd_block
+    always_ff @(posedge clk) begin
+      rd_block_s1     <= sel_eig_rd_col[3+:P_W];
+      rd_row_block_s1 <= trk_eig_rd_row[3+:P_W];
+    end
+  end else begin : g_rd_single
+    assign rd_block_s1     = '0;
+    assign rd_row_block_s1 = '0;
+  end
+
+  // Column and row bits above the matrix size are ignored.
   if (P < 8) begin : g_rd_unused
     logic unused_rd_col;
-    assign unused_rd_col = ^sel_eig_rd_col[5:3+P_W];
+    assign unused_rd_col = ^{sel_eig_rd_col[5:3+P_W], trk_eig_rd_row[5:3+P_W]};
   end
 
 endmodule

@@ -15,9 +15,14 @@ module cm_eigvec_proc
     input logic [4:0] arr_proc_upd_slot,  // {row, column pair}
     input logic arr_proc_exchange,
     input cm_jac_cpx_t [JAC_BLOCK*JAC_BLOCK-1:0] arr_proc_xchg,
+    input logic arr_proc_load_valid,  // row load into this block row
+    input logic [2:0] arr_proc_load_row,
+    input cm_jac_cpx_t [JAC_BLOCK-1:0] arr_proc_load_data,
     input logic [2:0] arr_proc_rd_col,
+    input logic [2:0] arr_proc_rd_row,
     output cm_jac_cpx_t [JAC_BLOCK*JAC_BLOCK-1:0] proc_arr_entry,
-    output cm_jac_cpx_t [JAC_BLOCK-1:0] proc_arr_rd_s1  // column read, one cycle later
+    output cm_jac_cpx_t [JAC_BLOCK-1:0] proc_arr_rd_s1,  // column read, one cycle later
+    output cm_jac_cpx_t [JAC_BLOCK-1:0] proc_arr_rd_row_s1  // row read, one cycle later
 );
 
   localparam int unsigned B = JAC_BLOCK;
@@ -61,13 +66,16 @@ module cm_eigvec_proc
       localparam cm_jac_cpx_t INIT = '{re: ON_DIAG ? V_ONE : '0, im: '0};
       cm_jac_cpx_t value_q;
       logic        upd_we;
+      logic        load_we;
 
-      assign upd_we = wb_valid && (wb_slot == {3'(r), 2'(c / 2)});
+      assign upd_we  = wb_valid && (wb_slot == {3'(r), 2'(c / 2)});
+      assign load_we = arr_proc_load_valid && (arr_proc_load_row == 3'(r));
 
       always_ff @(posedge clk) begin
         if (arr_proc_start) value_q <= INIT;
         else if (arr_proc_exchange) value_q <= arr_proc_xchg[B*r+c];
         else if (upd_we) value_q <= (c % 2 == 0) ? wb_y0 : wb_y1;
+        else if (load_we) value_q <= arr_proc_load_data[c];
       end
 
       assign entry[r][c] = value_q;
@@ -75,9 +83,13 @@ module cm_eigvec_proc
     end
   end
 
-  // COLUMN READ
+  // COLUMN AND ROW READ
   always_ff @(posedge clk) begin
     for (int r = 0; r < B; r++) proc_arr_rd_s1[r] <= entry[r][arr_proc_rd_col];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < B; c++) proc_arr_rd_row_s1[c] <= entry[arr_proc_rd_row][c];
   end
 
 endmodule

@@ -10,7 +10,11 @@ module cm_jacobi_array_chk #(
     input logic               nrm_jac_load_valid,
     input logic               nrm_jac_start,
     input logic [        3:0] nrm_jac_sweeps,
+    input logic               trk_jac_warm,
     input logic               start_accept,
+    input logic               running,
+    input logic               warm_q,
+    input logic               loss_q,
     input logic               busy_q,
     input logic               tail_q,
     input logic               done_q,
@@ -34,8 +38,13 @@ module cm_jacobi_array_chk #(
 
   sweep_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |-> (nrm_jac_sweeps >= 4'd4 && nrm_jac_sweeps <= 4'd10))
+      start_accept && !trk_jac_warm |-> (nrm_jac_sweeps >= 4'd4 && nrm_jac_sweeps <= 4'd10))
   else $error("sweep count %0d outside 4 to 10", nrm_jac_sweeps);
+
+  warm_sweep_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept && trk_jac_warm |-> (nrm_jac_sweeps >= 4'd1 && nrm_jac_sweeps <= 4'd3))
+  else $error("warm sweep count %0d outside 1 to 3", nrm_jac_sweeps);
 
   load_idle :
   assert property (@(posedge clk) disable iff (!rst_n) nrm_jac_load_valid |-> !busy_q)
@@ -63,6 +72,25 @@ module cm_jacobi_array_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rot_capture |-> &diag_rot_valid)
   else $error("rotation capture without a diagonal processor result");
 
+  // TRACKING LOSS
+  loss_cleared_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> !loss_q)
+  else $error("loss flag not cleared by the start");
+
+  loss_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) !warm_q |-> !loss_q)
+  else $error("loss flag set in a cold job");
+
+  loss_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_accept && !running |=> $stable(
+      loss_q
+  ))
+  else $error("loss flag changed outside a running job");
+
+  loss_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_q && !start_accept |=> loss_q)
+  else $error("loss flag dropped before the next start");
+
   eig_step_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) eig_jac_step_done |-> busy_q)
   else $error("eigenvector step finished outside a job");
@@ -80,7 +108,11 @@ bind cm_jacobi_array cm_jacobi_array_chk #(
     .nrm_jac_load_valid(nrm_jac_load_valid),
     .nrm_jac_start     (nrm_jac_start),
     .nrm_jac_sweeps    (nrm_jac_sweeps),
+    .trk_jac_warm      (trk_jac_warm),
     .start_accept      (start_accept),
+    .running           (running),
+    .warm_q            (warm_q),
+    .loss_q            (loss_q),
     .busy_q            (busy_q),
     .tail_q            (tail_q),
     .done_q            (done_q),

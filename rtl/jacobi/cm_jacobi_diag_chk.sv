@@ -7,7 +7,8 @@ module cm_jacobi_diag_chk #(
     input logic                 jac_diag_pair_valid_s0,
     input cm_pkg::cm_jac_pair_t jac_diag_pair_s0,
     input logic                 diag_jac_rot_valid,
-    input cm_pkg::cm_jac_rot_t  diag_jac_rot
+    input cm_pkg::cm_jac_rot_t  diag_jac_rot,
+    input logic                 diag_jac_trip
 );
 
   import cm_pkg::*;
@@ -18,10 +19,6 @@ module cm_jacobi_diag_chk #(
   localparam logic signed [JAC_C_W-1:0] COS_MIN = JAC_C_W'(2936013);  // 0.7, below cos(pi/4)
   localparam longint NORM_ONE = 64'sd1 << (2 * JAC_C_FRAC);
   localparam longint NORM_TOLERANCE = 64'sd1 << (2 * JAC_C_FRAC - 20);
-
-  // diagonal entries only matter through the bit-exact model
-  logic chk_unused;
-  assign chk_unused = ^{jac_diag_pair_s0.a, jac_diag_pair_s0.d};
 
   longint norm_square;
   assign norm_square = longint'(diag_jac_rot.c) * diag_jac_rot.c
@@ -35,19 +32,32 @@ module cm_jacobi_diag_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(diag_jac_rot_valid));
 
   // histories of the inputs, reset like the pipeline
-  logic [DIAG_LATENCY-1:0] valid_history;
-  logic [DIAG_LATENCY-1:0] zero_history;
-  logic                    pair_b_zero;
+  logic   [DIAG_LATENCY-1:0] valid_history;
+  logic   [DIAG_LATENCY-1:0] zero_history;
+  logic   [DIAG_LATENCY-1:0] gate_history;
+  logic                      pair_b_zero;
+  logic                      pair_gate;
 
+  // 3 dB gate in plain 64-bit arithmetic, min(a, d) taken literally
+  longint                    pair_a;
+  longint                    pair_d;
+  longint                    pair_spread;
+
+  assign pair_a = longint'(jac_diag_pair_s0.a);
+  assign pair_d = longint'(jac_diag_pair_s0.d);
+  assign pair_spread = (pair_a > pair_d) ? pair_a - pair_d : pair_d - pair_a;
+  assign pair_gate = pair_spread >= ((pair_a < pair_d) ? pair_a : pair_d);
   assign pair_b_zero = jac_diag_pair_s0.b.re == '0 && jac_diag_pair_s0.b.im == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_history <= '0;
       zero_history  <= '0;
+      gate_history  <= '0;
     end else begin
       valid_history <= {valid_history[DIAG_LATENCY-2:0], jac_diag_pair_valid_s0};
       zero_history  <= {zero_history[DIAG_LATENCY-2:0], jac_diag_pair_valid_s0 && pair_b_zero};
+      gate_history  <= {gate_history[DIAG_LATENCY-2:0], jac_diag_pair_valid_s0 && pair_gate};
     end
   end
 
@@ -82,6 +92,24 @@ module cm_jacobi_diag_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) zero_history[DIAG_LATENCY-1] |-> diag_jac_rot.c == ONE_C
       && diag_jac_rot.g_re == '0 && diag_jac_rot.g_im == '0);
 
+  // ---------------------------------------------------------------------------
+  // TRACKING TRIP
+  // ---------------------------------------------------------------------------
+  a_trip_known :
+  assert property (@(posedge clk) disable iff (!rst_n) diag_jac_rot_valid |-> !$isunknown(
+      diag_jac_trip
+  ));
+
+  a_trip_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      diag_jac_rot_valid && diag_jac_trip |-> gate_history[DIAG_LATENCY-1])
+  else $error("trip on a pair inside the 3 dB gate");
+
+  a_trip_zero_offdiagonal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_history[DIAG_LATENCY-1] |-> !diag_jac_trip)
+  else $error("trip on a pair with b zero");
+
 endmodule
 
 bind cm_jacobi_diag cm_jacobi_diag_chk #(
@@ -92,5 +120,6 @@ bind cm_jacobi_diag cm_jacobi_diag_chk #(
     .jac_diag_pair_valid_s0(jac_diag_pair_valid_s0),
     .jac_diag_pair_s0      (jac_diag_pair_s0),
     .diag_jac_rot_valid    (diag_jac_rot_valid),
-    .diag_jac_rot          (diag_jac_rot)
+    .diag_jac_rot          (diag_jac_rot),
+    .diag_jac_trip         (diag_jac_trip)
 );
