@@ -141,6 +141,7 @@ module tb;
     // Each case runs cold, and its V then starts warm jobs on the same average
     // (no loss expected) and on the next case's average (a replaced channel).
     if ($test$plusargs("warm")) begin
+      if (cases.size() < 2) $fatal(1, "warm jobs need two cases, one to replace the other");
       foreach (cases[c]) begin
         logic [63:0] v[];
         cm_jacobi_case same;

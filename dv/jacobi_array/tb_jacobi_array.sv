@@ -38,9 +38,14 @@ module tb_jacobi_array;
   cm_jac_rot_t  [N/2-1:0]              rot;
   logic                                step_done;
   cm_jac_cpx_t  [  N-1:0]              col;
+  logic                                warm = 1'b0;
   logic                                loss;
   logic                                eig_warm;
-  cm_jac_cpx_t  [  N-1:0]              row_unused;
+  logic                                row_load_valid = 1'b0;
+  logic         [    5:0]              row_load_row = '0;
+  cm_jac_cpx_t  [  N-1:0]              row_load_data = '0;
+  logic         [    5:0]              rd_row = '0;
+  cm_jac_cpx_t  [  N-1:0]              row;
 
   always #5 clk = ~clk;
 
@@ -56,7 +61,7 @@ module tb_jacobi_array;
       .nrm_jac_load      (load_beat),
       .nrm_jac_start     (start),
       .nrm_jac_sweeps    (sweeps),
-      .trk_jac_warm      (1'b0),
+      .trk_jac_warm      (warm),
       .seq_jac_threshold (TRK_THR_W'(715)),
       .jac_busy          (busy),
       .jac_sel_done      (done),
@@ -83,11 +88,11 @@ module tb_jacobi_array;
       .eig_jac_step_done (step_done),
       .sel_eig_rd_col    (rd_col),
       .eig_sel_col       (col),
-      .trk_eig_load_valid(1'b0),
-      .trk_eig_load_row  ('0),
-      .trk_eig_load_data ('0),
-      .trk_eig_rd_row    ('0),
-      .eig_trk_row       (row_unused)
+      .trk_eig_load_valid(row_load_valid),
+      .trk_eig_load_row  (row_load_row),
+      .trk_eig_load_data (row_load_data),
+      .trk_eig_rd_row    (rd_row),
+      .eig_trk_row       (row)
   );
 
   // ---------------------------------------------------------------------------
@@ -209,17 +214,20 @@ module tb_jacobi_array;
     load_valid = 1'b0;
   endtask
 
-  task automatic run_job(input int unsigned job_sweeps, output longint job_cycles);
+  task automatic run_job(input int unsigned job_sweeps, output longint job_cycles,
+                         input bit job_warm = 1'b0);
     longint      start_cycle;
     int unsigned expected_cycles;
     start  = 1'b1;
     sweeps = 4'(job_sweeps);
+    warm   = job_warm;
     @(posedge clk);
     start_cycle = cycle;
     rot_strobes = 0;
     last_rot_cycle = -1;
     @(negedge clk);
     start = 1'b0;
+    warm  = 1'b0;
     while (!done) @(posedge clk);
     job_cycles = cycle - start_cycle;
     expected_cycles = job_sweeps * (N - 1) * STEP_CYCLES + 14;
@@ -230,8 +238,8 @@ module tb_jacobi_array;
       errors++;
     end
     @(negedge clk);
-    if (loss !== 1'b0 || eig_warm !== 1'b0) begin
-      $error("cold job: loss flag %b, warm flag %b", loss, eig_warm);
+    if (eig_warm !== job_warm || (!job_warm && loss !== 1'b0)) begin
+      $error("job of warm %b: loss flag %b, warm flag %b", job_warm, loss, eig_warm);
       errors++;
     end
     if (rot_strobes != job_sweeps * (N - 1)) begin
@@ -256,6 +264,60 @@ module tb_jacobi_array;
         v_re[r][c] = $itor($signed(v_fix[r][c].re)) / V_SCALE;
         v_im[r][c] = $itor($signed(v_fix[r][c].im)) / V_SCALE;
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WARM START
+  // ---------------------------------------------------------------------------
+  // a_fix becomes V^H A V, rounded to the load word, while the float copy keeps A
+  task automatic rotate_into_basis();
+    real t_re[N][N];
+    real t_im[N][N];
+    for (int r = 0; r < N; r++) begin
+      for (int j = 0; j < N; j++) begin
+        t_re[r][j] = 0.0;
+        t_im[r][j] = 0.0;
+        for (int c = 0; c < N; c++) begin
+          t_re[r][j] += a_re[r][c] * v_re[c][j] - a_im[r][c] * v_im[c][j];
+          t_im[r][j] += a_re[r][c] * v_im[c][j] + a_im[r][c] * v_re[c][j];
+        end
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      for (int j = i; j < N; j++) begin
+        real sum_re = 0.0;
+        real sum_im = 0.0;
+        for (int r = 0; r < N; r++) begin
+          sum_re += v_re[r][i] * t_re[r][j] + v_im[r][i] * t_im[r][j];
+          sum_im += v_re[r][i] * t_im[r][j] - v_im[r][i] * t_re[r][j];
+        end
+        a_fix[i][j].re = $rtoi($floor(sum_re * A_SCALE + 0.5));
+        a_fix[i][j].im = (i == j) ? '0 : $rtoi($floor(sum_im * A_SCALE + 0.5));
+      end
+    end
+  endtask
+
+  task automatic load_rows(input cm_jac_cpx_t v_words[N][N]);
+    for (int r = 0; r < N; r++) begin
+      @(negedge clk);
+      row_load_valid = 1'b1;
+      row_load_row   = 6'(r);
+      for (int c = 0; c < N; c++) row_load_data[c] = v_words[r][c];
+    end
+    @(negedge clk);
+    row_load_valid = 1'b0;
+  endtask
+
+  // Rows in order, each shown two edges after its address
+  task automatic read_rows(input cm_jac_cpx_t v_words[N][N], output int mismatches);
+    mismatches = 0;
+    for (int r = 0; r < N + 2; r++) begin
+      @(negedge clk);
+      if (r >= 2) begin
+        for (int c = 0; c < N; c++) if (row[c] !== v_words[r-2][c]) mismatches++;
+      end
+      rd_row = 6'(r);
     end
   endtask
 
@@ -482,11 +544,37 @@ module tb_jacobi_array;
       errors++;
     end
 
+    // WARM SWEEP ON A CONVERGED V
+    // The V of a long job goes back in by rows, and one warm sweep on V^H A V must
+    // leave the original A diagonal in the final V, with no loss flagged.
+    make_matrix(32'h5eed_0004, N / 4);
+    load_matrix();
+    run_job(LONG_SWEEPS, job_cycles);
+    read_results();
+    check_results("before warm", LONG_SWEEPS, LONG_OFF_LIMIT, off_long);
+    rotate_into_basis();
+    for (int r = 0; r < N; r++) for (int c = 0; c < N; c++) v_first[r][c] = v_fix[r][c];
+    repeat (80) @(negedge clk);
+    load_rows(v_first);
+    read_rows(v_first, mismatches);
+    if (mismatches != 0) begin
+      $error("%0d words of the loaded V read back wrong", mismatches);
+      errors++;
+    end
+    load_matrix();
+    run_job(1, job_cycles, 1'b1);
+    if (loss !== 1'b0) begin
+      $error("tracking loss on the converged V");
+      errors++;
+    end
+    read_results();
+    check_results("warm", LONG_SWEEPS + 1, LONG_OFF_LIMIT, off_long);
+
     if (errors != 0) begin
       $display("TEST FAILED jacobi_array errors=%0d", errors);
       $fatal(1, "FAIL: %0d errors", errors);
     end
-    $display("TEST PASSED jacobi_array checks=6");
+    $display("TEST PASSED jacobi_array checks=8");
     $finish;
   end
 
