@@ -81,6 +81,17 @@ jacobi_core_ul64_SEED := 1
 jacobi_core_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +stress=2 +dump=$(BUILD)/test/jacobi_core_ul64.dump
 jacobi_core_ul64_POST := python3 dv/scripts/check_eigen.py $(BUILD)/test/jacobi_core_ul64.dump
 
+# WARM JACOBI JOBS (rows of V loaded and read back, warm start, loss flag, bit-exact against the model)
+TESTS += jacobi_warm_ul16 jacobi_warm_ul64
+jacobi_warm_ul16_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_warm_ul16_TOP := tb
+jacobi_warm_ul16_SEED := 1
+jacobi_warm_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +warm +only=jacobi_n16_gate
+jacobi_warm_ul64_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_warm_ul64_TOP := tb
+jacobi_warm_ul64_SEED := 1
+jacobi_warm_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +warm +only=jacobi_n64_lowrank
+
 # COVARIANCE STORE, NORMALIZER, SELECTOR, JOB CHAIN
 TESTS += covariance_ul64 covariance_ul16 covariance_random_state
 covariance_ul64_FILES := dv/covariance/tb_cov_store.f
