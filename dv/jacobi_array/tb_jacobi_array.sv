@@ -309,6 +309,29 @@ module tb_jacobi_array;
     row_load_valid = 1'b0;
   endtask
 
+  // Trips of the first step, which pairs the loaded entries (2k, 2k+1), judged in
+  // real arithmetic. An angle within a quarter of the threshold LSB is not judged.
+  task automatic first_step_trips(input int unsigned threshold, output int certain,
+                                  output int in_band);
+    real limit;
+    limit   = real'(threshold) / 4096.0;
+    certain = 0;
+    in_band = 0;
+    for (int k = 0; k < N / 2; k++) begin
+      real a, d, b_re, b_im, spread, theta;
+      a = $itor($signed(a_fix[2*k][2*k].re));
+      d = $itor($signed(a_fix[2*k+1][2*k+1].re));
+      b_re = $itor($signed(a_fix[2*k][2*k+1].re));
+      b_im = $itor($signed(a_fix[2*k][2*k+1].im));
+      spread = (a > d) ? a - d : d - a;
+      theta = 0.5 * $atan2(2.0 * $sqrt(b_re * b_re + b_im * b_im), spread);
+      if (spread >= ((a < d) ? a : d) && (b_re != 0.0 || b_im != 0.0)) begin
+        if (fabs(theta - limit) < 1.0 / 16384.0) in_band++;
+        else if (theta > limit) certain++;
+      end
+    end
+  endtask
+
   // Rows in order, each shown two edges after its address
   task automatic read_rows(input cm_jac_cpx_t v_words[N][N], output int mismatches);
     mismatches = 0;
@@ -421,9 +444,11 @@ module tb_jacobi_array;
     longint             job_cycles;
     real                off_short;
     real                off_long;
-    cm_jac_cpx_t        v_first    [N] [N];
-    logic        [31:0] d_first    [N];
+    cm_jac_cpx_t        v_first       [N] [N];
+    logic        [31:0] d_first       [N];
     int                 mismatches;
+    int                 trips_certain;
+    int                 trips_in_band;
 
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -570,11 +595,35 @@ module tb_jacobi_array;
     read_results();
     check_results("warm", LONG_SWEEPS + 1, LONG_OFF_LIMIT, off_long);
 
+    // WARM SWEEP ON A REPLACED CHANNEL
+    // An unrelated matrix in the basis of the V just left must flag tracking loss,
+    // and the next cold job must clear the flag.
+    for (int r = 0; r < N; r++) for (int c = 0; c < N; c++) v_first[r][c] = v_fix[r][c];
+    make_matrix(32'h5eed_0005, N / 4);
+    rotate_into_basis();
+    first_step_trips(715, trips_certain, trips_in_band);
+    $display("replaced channel: %0d pairs of the first step trip, %0d within the band",
+             trips_certain, trips_in_band);
+    if (trips_certain == 0) begin
+      $error("replaced channel: no pair of the first step clears the threshold");
+      errors++;
+    end
+    repeat (80) @(negedge clk);
+    load_rows(v_first);
+    load_matrix();
+    run_job(1, job_cycles, 1'b1);
+    if (loss !== 1'b1) begin
+      $error("no tracking loss on a replaced channel");
+      errors++;
+    end
+    load_matrix();
+    run_job(4, job_cycles);
+
     if (errors != 0) begin
       $display("TEST FAILED jacobi_array errors=%0d", errors);
       $fatal(1, "FAIL: %0d errors", errors);
     end
-    $display("TEST PASSED jacobi_array checks=8");
+    $display("TEST PASSED jacobi_array checks=10");
     $finish;
   end
 
