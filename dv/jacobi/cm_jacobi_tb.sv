@@ -161,6 +161,8 @@ module tb;
       env.run_job(cases[0], sweep_list[0]);
       $display("warm jobs %0d, loss flagged %0d", env.warm_jobs, env.loss_flagged);
       if (env.warm_jobs != 4 * cases.size()) env.fail("warm jobs missing");
+      if (env.loss_flagged != cases.size())
+        env.fail("loss not flagged once for every replaced average");
       stress_count = 0;
       cases = cases[0:0];
     end else begin
