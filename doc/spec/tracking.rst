@@ -57,8 +57,8 @@ only rounding noise. Each sum runs over ``r`` or ``c`` from 0 to ``N - 1``. Ever
 2^-64) and each of its parts is summed exactly. A phase 1 sum stays within 2^72, which the 74 bits of
 ``TRK_ACC_W`` hold. A phase 2 sum reaches 2^73 when every term is 2^67, which needs both parts of ``V[r][i]`` at
 -2^31 in every row and ``T`` saturated low, so the accumulators have 75 bits and every sum is exact for any input
-(design review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not renormalize,
-so ``A0`` keeps the exponent of ``Rn``.
+(design review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not
+renormalize, so ``A0`` keeps the exponent of ``Rn``.
 
 The unit has ``N`` complex multiply-accumulators.
 
