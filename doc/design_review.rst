@@ -31,7 +31,8 @@ Warm-started tracking was reviewed as a change of the architecture by a reviewer
 review worked cases through the plan with a floating-point model of the ordering (inner angle only, every pair
 once in 63 steps) and found W1 to W6. While we wrote the tracking section of the specification, we worked further
 cases through its rules and found W7 to W12. The angles of W7 were shown on a scratch testbench of the present
-diagonal processor that is not part of the project, and the other rows come from the rules alone. Four cases gave
+diagonal processor that is not part of the project, and the reference model of the top-level tests gave the same
+trips. The other rows come from the rules alone. Four cases gave
 no fault:
 
 * A committed restart and a tracking loss in one warm job both clear V valid of the subband. The loss raises one
@@ -503,7 +504,9 @@ no fault:
        started from (0, 0), adds every ``alpha_i``, so ``t = 3,655,921`` (49.9 degrees), above every
        ``ANGLE_THR`` up to 3,570. With the trip taken on ``t`` alone, every warm job flags tracking loss and raises
        the alarm, and the next job is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and
-       clears a V valid flag that a no-energy job should leave.
+       clears a V valid flag that a no-energy job should leave. The reference model, built to that rule, flagged
+       496 trips in each warm job of ``sound_track_ant_change_ul64`` at 32 antennas and 78 in each of
+       ``sound_track_repeated_ul16``, whose channel has 13 zero eigenvalues.
      - high
      - A pair with ``b = 0`` never trips, because the processor applies the identity to it and its angle counts as
        zero. The processor already carries the ``b = 0`` flag to its last stage. A pair of diagonals within a few
@@ -512,7 +515,8 @@ no fault:
        few LSBs gives. That case is left open, and the tracking section states it.
      - Directed trip cases of ``jacobi_diag_*`` with ``a = d = 0`` and ``b = 0`` (no trip) and ``b`` not zero
        (trip). ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, whose warm jobs run at 32
-       antennas before the change, and ``sound_track_no_energy_ul16``, each with no loss.
+       antennas before the change, ``sound_track_repeated_ul16`` and ``sound_track_no_energy_ul16``, each with no
+       loss.
    * - W8
      - UL64 at 32 antennas with tracking on. The occasion of slot n has closed, and the block is disabled before
        the sequencer takes it. ``ANT64`` is set and the block enabled. The change clears AVG valid and every V
