@@ -15,6 +15,7 @@ rtl/jacobi/cm_jacobi_array_chk.sv
 rtl/jacobi/cm_jacobi_diag_chk.sv
 rtl/mac/cm_mac_array_chk.sv
 rtl/normalizer/cm_normalizer_chk.sv
+rtl/track/cm_track_chk.sv
 rtl/selector/cm_subspace_sel_chk.sv
 rtl/sequencer/cm_job_seq_chk.sv
 rtl/timing/cm_timing_chk.sv

@@ -29,6 +29,9 @@ rtl/covariance/cm_cov_store.sv
 rtl/covariance/cm_cov_store_avg.sv
 rtl/sequencer/cm_job_seq.sv
 rtl/normalizer/cm_normalizer.sv
+rtl/track/cm_track_mul.sv
+rtl/track/cm_track_mac.sv
+rtl/track/cm_track.sv
 rtl/jacobi/cm_jacobi_array.sv
 rtl/jacobi/cm_jacobi_diag.sv
 rtl/jacobi/cm_jacobi_proc.sv
