@@ -1,4 +1,4 @@
-// Tracking transform: loads Vt^H Rn Vt into the Jacobi array in a warm job and keeps the V store.
+// Tracking transform, which loads Vt^H Rn Vt into the Jacobi array in a warm job and keeps the V store.
 module cm_track
   import cm_pkg::*;
 #(
@@ -161,8 +161,8 @@ module cm_track
           if (phase_closing) state <= TRK_GAP;
         end
 
-        // The last row of T is written several cycles after its last read,
-        // and the T buffer has one port.
+        // Phase 2 waits for the last row of T to be written, because the T
+        // buffer has one port.
         TRK_GAP: begin
           chunk <= '0;
           group <= '0;
@@ -380,7 +380,7 @@ module cm_track
   pass_tag_t               tag_s6;
   pass_tag_t               tag_s7;
   pass_tag_t               tag_s8;
-  trk_t_cpx_t  [N_ANT-1:0] res_s8;
+  trk_t_cpx_t  [N_ANT-1:0] result_s8;
 
   // Lower-triangle reads conjugate B, phase 2 conjugates A
   assign conj_b_s2 = !tag_s2.phase2 && !upper_s2;
@@ -412,24 +412,24 @@ module cm_track
     end
 
     cm_track_mac u_mac (
-        .clk          (clk),
-        .opnd_en_s2   (valid_pipe[1]),
-        .a_s2         (a_s2),
-        .b_re_s2      (b_re_s2),
-        .b_im_s2      (b_im_s2),
-        .neg_ii_s2    (neg_ii_s2),
-        .neg_ri_s2    (neg_ri_s2),
-        .neg_ir_s2    (neg_ir_s2),
-        .mul_en_s3    (valid_pipe[2]),
-        .acc_en_s4    (valid_pipe[3]),
-        .acc_first_s4 (first_pipe[4]),
-        .acc_phase2_s4(tag_s4.phase2),
-        .low_en_s5    (low_en_s5),
-        .high_en_s6   (end_pipe[1]),
-        .sat_en_s7    (end_pipe[2]),
-        .sat_phase2_s7(tag_s7.phase2),
-        .res_re_s8    (res_s8[j].re),
-        .res_im_s8    (res_s8[j].im)
+        .clk               (clk),
+        .operand_en_s2     (valid_pipe[1]),
+        .a_s2              (a_s2),
+        .b_re_s2           (b_re_s2),
+        .b_im_s2           (b_im_s2),
+        .neg_ii_s2         (neg_ii_s2),
+        .neg_ri_s2         (neg_ri_s2),
+        .neg_ir_s2         (neg_ir_s2),
+        .mul_en_s3         (valid_pipe[2]),
+        .acc_en_s4         (valid_pipe[3]),
+        .acc_first_s4      (first_pipe[4]),
+        .acc_phase2_s4     (tag_s4.phase2),
+        .low_en_s5         (low_en_s5),
+        .high_en_s6        (end_pipe[1]),
+        .saturate_en_s7    (end_pipe[2]),
+        .saturate_phase2_s7(tag_s7.phase2),
+        .result_re_s8      (result_s8[j].re),
+        .result_im_s8      (result_s8[j].im)
     );
   end
 
@@ -457,7 +457,7 @@ module cm_track
   assign t_en         = t_write_s8 || (state == TRK_PHASE2);
   assign t_we         = t_write_s8;
   assign t_addr       = t_write_s8 ? tag_s8.row : inner;
-  assign t_wdata      = res_s8;
+  assign t_wdata      = result_s8;
 
   // ---------------------------------------------------------------------------
   // A0 BEATS
@@ -517,7 +517,7 @@ module cm_track
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         trk_t_cpx_t entry;
         logic [ROW_W:0] column;
-        entry  = res_s8[32'(emit_row)*LANES+lane];
+        entry  = result_s8[32'(emit_row)*LANES+lane];
         column = {emit_group, 3'b000} + (ROW_W + 1)'(lane);
         own_load.entry[lane].re <= (column < {1'b0, row}) ? '0 : JAC_A_W'(entry.re);
         own_load.entry[lane].im <= (column <= {1'b0, row}) ? '0 : JAC_A_W'(entry.im);

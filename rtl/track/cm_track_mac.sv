@@ -7,13 +7,13 @@ module cm_track_mac
 ) (
     input  logic                  clk,
     // OPERAND STAGE
-    input  logic                  opnd_en_s2,
+    input  logic                  operand_en_s2,
     input  cm_jac_cpx_t           a_s2,
     input  logic signed [B_W-1:0] b_re_s2,
     input  logic signed [B_W-1:0] b_im_s2,
-    input  logic                  neg_ii_s2,      // minus a_im * b_im in the real part
-    input  logic                  neg_ri_s2,      // minus a_re * b_im in the imaginary part
-    input  logic                  neg_ir_s2,      // minus a_im * b_re in the imaginary part
+    input  logic                  neg_ii_s2,           // minus a_im * b_im in the real part
+    input  logic                  neg_ri_s2,           // minus a_re * b_im in the imaginary part
+    input  logic                  neg_ir_s2,           // minus a_im * b_re in the imaginary part
     // MULTIPLY AND ACCUMULATE
     input  logic                  mul_en_s3,
     input  logic                  acc_en_s4,
@@ -22,10 +22,10 @@ module cm_track_mac
     // RESOLVE, ROUND AND SATURATE
     input  logic                  low_en_s5,
     input  logic                  high_en_s6,
-    input  logic                  sat_en_s7,
-    input  logic                  sat_phase2_s7,
-    output logic signed [B_W-1:0] res_re_s8,
-    output logic signed [B_W-1:0] res_im_s8
+    input  logic                  saturate_en_s7,
+    input  logic                  saturate_phase2_s7,
+    output logic signed [B_W-1:0] result_re_s8,
+    output logic signed [B_W-1:0] result_im_s8
 );
 
   localparam int unsigned ACC_W = TRK_ACC_W;
@@ -53,7 +53,7 @@ module cm_track_mac
   logic signed [B_W-1:0] b_im_s3;
 
   always_ff @(posedge clk) begin
-    if (opnd_en_s2) begin
+    if (operand_en_s2) begin
       logic signed [A_W-1:0] a_re;
       logic signed [A_W-1:0] a_im;
       a_re = A_W'(a_s2.re);
@@ -242,9 +242,9 @@ module cm_track_mac
   endfunction
 
   always_ff @(posedge clk) begin
-    if (sat_en_s7) begin
-      res_re_s8 <= saturate(total_re_s7, sat_phase2_s7);
-      res_im_s8 <= saturate(total_im_s7, sat_phase2_s7);
+    if (saturate_en_s7) begin
+      result_re_s8 <= saturate(total_re_s7, saturate_phase2_s7);
+      result_im_s8 <= saturate(total_im_s7, saturate_phase2_s7);
     end
   end
 
