@@ -37,6 +37,7 @@ module cm_track
   localparam int unsigned P = N_ANT / JAC_BLOCK;
   localparam int unsigned BEATS = LANES * P * (P + 1) / 2;
   localparam int unsigned PASS_ROWS = N_ANT / LANES;  // accumulator rows in phase 2
+  localparam int unsigned PASS_ROW_W = $clog2(PASS_ROWS);
   localparam int unsigned CHUNKS = LANES;  // row chunks of PASS_ROWS rows
   localparam int unsigned ROW_W = 6;
   localparam int unsigned GROUP_W = 3;
@@ -463,7 +464,7 @@ module cm_track
   // A0 BEATS
   // ---------------------------------------------------------------------------
   logic                          emit;
-  logic         [ROW_ADDR_W-1:0] emit_row;  // row within the pass
+  logic         [PASS_ROW_W-1:0] emit_row;  // row within the pass
   logic         [   CHUNK_W-1:0] emit_chunk;
   logic         [   GROUP_W-1:0] emit_group;
   logic                          emit_closing;
@@ -473,7 +474,7 @@ module cm_track
   logic                          start_pending;
   logic                          own_start;
 
-  assign emit_last    = emit_row == ROW_ADDR_W'(PASS_ROWS - 1);
+  assign emit_last    = emit_row == PASS_ROW_W'(PASS_ROWS - 1);
   assign beat_closing = emit && emit_last && emit_closing;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -503,7 +504,7 @@ module cm_track
       emit_group   <= tag_s8.group;
       emit_closing <= tag_s8.closing;
     end else if (emit) begin
-      emit_row <= emit_row + ROW_ADDR_W'(1);
+      emit_row <= emit_row + PASS_ROW_W'(1);
     end
   end
 
@@ -517,7 +518,7 @@ module cm_track
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         trk_t_cpx_t entry;
         logic [ROW_W:0] column;
-        entry  = result_s8[32'(emit_row)*LANES+lane];
+        entry  = result_s8[{emit_row, LANE_W'(lane)}];
         column = {emit_group, 3'b000} + (ROW_W + 1)'(lane);
         own_load.entry[lane].re <= (column < {1'b0, row}) ? '0 : JAC_A_W'(entry.re);
         own_load.entry[lane].im <= (column <= {1'b0, row}) ? '0 : JAC_A_W'(entry.im);
