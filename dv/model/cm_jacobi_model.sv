@@ -435,6 +435,7 @@ package cm_jacobi_model_pkg;
 
   `include "cm_jacobi_average.sv"
   `include "cm_jacobi_normalize.sv"
+  `include "cm_track_model.sv"
   `include "cm_jacobi_select.sv"
   `include "cm_jacobi_job.sv"
 
