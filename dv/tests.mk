@@ -104,6 +104,54 @@ normalizer_ul16_TOP := tb_normalizer
 normalizer_ul16_SEED := 2
 normalizer_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
 
+# TRACKING TRANSFORM (model against real arithmetic, unit bit-exact against the model)
+TESTS += track_model track_ul64_random_alder track_ul64_random_birch track_ul64_directed track_ul64_active_32 \
+  track_ul64_subbands track_ul64_soft_reset track_ul64_extreme_v track_ul16 track_ul16_random_cedar \
+  track_ul16_random_state
+track_model_FILES := dv/track/tb_track_model.f
+track_model_TOP := tb_track_model
+track_model_SEED := 1
+track_ul64_random_alder_FILES := dv/track/tb_track.f
+track_ul64_random_alder_TOP := tb_track
+track_ul64_random_alder_SEED := 11
+track_ul64_random_alder_ARGS := +case=random +random=4
+track_ul64_random_birch_FILES := dv/track/tb_track.f
+track_ul64_random_birch_TOP := tb_track
+track_ul64_random_birch_SEED := 12
+track_ul64_random_birch_ARGS := +case=random +random=4
+track_ul64_directed_FILES := dv/track/tb_track.f
+track_ul64_directed_TOP := tb_track
+track_ul64_directed_SEED := 13
+track_ul64_directed_ARGS := +case=directed
+track_ul64_active_32_FILES := dv/track/tb_track.f
+track_ul64_active_32_TOP := tb_track
+track_ul64_active_32_SEED := 14
+track_ul64_active_32_ARGS := +case=active_32
+track_ul64_subbands_FILES := dv/track/tb_track.f
+track_ul64_subbands_TOP := tb_track
+track_ul64_subbands_SEED := 15
+track_ul64_subbands_ARGS := +case=subbands
+track_ul64_soft_reset_FILES := dv/track/tb_track.f
+track_ul64_soft_reset_TOP := tb_track
+track_ul64_soft_reset_SEED := 16
+track_ul64_soft_reset_ARGS := +case=soft_reset
+track_ul64_extreme_v_FILES := dv/track/tb_track.f
+track_ul64_extreme_v_TOP := tb_track
+track_ul64_extreme_v_SEED := 17
+track_ul64_extreme_v_ARGS := +case=extreme_v
+track_ul16_FILES := dv/track/tb_track.f
+track_ul16_TOP := tb_track
+track_ul16_SEED := 18
+track_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+track_ul16_random_cedar_FILES := dv/track/tb_track.f
+track_ul16_random_cedar_TOP := tb_track
+track_ul16_random_cedar_SEED := 19
+track_ul16_random_cedar_ARGS := $(call SIM_PARAM,N_ANT=16) +case=random +random=24
+track_ul16_random_state_FILES := dv/track/tb_track.f
+track_ul16_random_state_TOP := tb_track
+track_ul16_random_state_SEED := 20
+track_ul16_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) +case=subbands $(call SIM_RANDOM_INIT,cm_track,20)
+
 TESTS += selector_ul64 selector_ul16
 selector_ul64_FILES := dv/selector/tb_subspace_sel.f
 selector_ul64_TOP := tb_subspace_sel
