@@ -198,14 +198,14 @@ class cm_track_model;
 
   // Hermitian Rn of rank about n/4 with its trace near 0.4, as normalizer words
   static function void random_covariance(int n, output logic [63:0] words[]);
-    int rank;
-    real g_re[][];
-    real g_im[][];
+    int  rank;
+    real g_re  [][];
+    real g_im  [][];
     real trace;
     real scale;
-    rank = (n / 4 > 0) ? n / 4 : 1;
-    g_re = new[n];
-    g_im = new[n];
+    rank  = (n / 4 > 0) ? n / 4 : 1;
+    g_re  = new[n];
+    g_im  = new[n];
     trace = 0.0;
     foreach (g_re[r]) begin
       g_re[r] = new[rank];
@@ -243,11 +243,11 @@ class cm_track_model;
   // ---------------------------------------------------------------------------
   // SELF-CHECK AGAINST REAL ARITHMETIC
   // ---------------------------------------------------------------------------
-  // Every part of A0 must lie within 2^-32 + 2^-35 * sum_r (|Re V[r][i]| + |Im V[r][i]|) of V^H Rn V in
-  // reals: half an LSB for the final rounding and half a T LSB through column i of V. The tolerance is
-  // 2^-40 on top, for the real sums. Inputs are chosen so that nothing saturates.
+  // Every part of A0 must lie within 2^-32 + 2^-35 * sum_r (|Re V[r][i]| + |Im V[r][i]|) of
+  // V^H Rn V in reals: half an LSB for the final rounding and half a T LSB through column i of V.
+  // The tolerance is 2^-40 on top, for the real sums. Inputs are chosen so that nothing saturates.
   static function int check_against_real(int n, logic [63:0] rn_words[], longint v_re[][],
-                                          longint v_im[][], ref real worst_ratio);
+                                         longint v_im[][], ref real worst_ratio);
     logic [63:0] a0_words[];
     real t_re[][];
     real t_im[][];
@@ -315,8 +315,7 @@ class cm_track_model;
         got_re = real'(part(a0_words[i*n+j][63:32])) / (2.0 ** 31);
         got_im = real'(part(a0_words[i*n+j][31:0])) / (2.0 ** 31);
         if (magnitude(want_re) >= 1.0 || magnitude(want_im) >= 1.0) begin
-          $display("track model: A0[%0d][%0d] = %f %f is out of range, the check needs other inputs",
-                   i, j, want_re, want_im);
+          $display("track model: A0[%0d][%0d] = %f %f is out of range", i, j, want_re, want_im);
           errors++;
           continue;
         end

@@ -19,29 +19,29 @@ module tb_track;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                 clk;
-  logic                 rst_n;
-  logic                 ctl_all_soft_reset;
-  logic                 trk_ctl_quiet;
-  logic                 seq_trk_warm;
-  logic [SUBBAND_W-1:0] seq_trk_subband;
-  logic [          1:0] seq_trk_sweeps;
-  logic                 nrm_trk_load_valid;
-  cm_jac_load_t         nrm_trk_load;
-  logic                 nrm_trk_start;
-  logic [          3:0] nrm_trk_sweeps;
-  logic                 trk_jac_load_valid;
-  cm_jac_load_t         trk_jac_load;
-  logic                 trk_jac_start;
-  logic [          3:0] trk_jac_sweeps;
-  logic                 trk_jac_warm;
-  logic                 trk_eig_load_valid;
-  logic [          5:0] trk_eig_load_row;
-  row_t                 trk_eig_load_data;
-  logic                 seq_trk_wb_start;
-  logic [          5:0] trk_eig_rd_row;
-  row_t                 eig_trk_row;
-  logic                 trk_seq_wb_done;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         ctl_all_soft_reset;
+  logic                         trk_ctl_quiet;
+  logic                         seq_trk_warm;
+  logic         [SUBBAND_W-1:0] seq_trk_subband;
+  logic         [          1:0] seq_trk_sweeps;
+  logic                         nrm_trk_load_valid;
+  cm_jac_load_t                 nrm_trk_load;
+  logic                         nrm_trk_start;
+  logic         [          3:0] nrm_trk_sweeps;
+  logic                         trk_jac_load_valid;
+  cm_jac_load_t                 trk_jac_load;
+  logic                         trk_jac_start;
+  logic         [          3:0] trk_jac_sweeps;
+  logic                         trk_jac_warm;
+  logic                         trk_eig_load_valid;
+  logic         [          5:0] trk_eig_load_row;
+  row_t                         trk_eig_load_data;
+  logic                         seq_trk_wb_start;
+  logic         [          5:0] trk_eig_rd_row;
+  row_t                         eig_trk_row;
+  logic                         trk_seq_wb_done;
 
   cm_track #(
       .N_ANT(N_ANT)
@@ -124,15 +124,23 @@ module tb_track;
   int            reset_cycle;
   int            passed_beats;
   int            passed_starts;
-  beat_record_t  beat_log       [$];
-  start_record_t start_log      [$];
-  eig_record_t   eig_log        [$];
-  read_record_t  read_log       [$];
-  int            done_log       [$];
+  beat_record_t  beat_log                                                       [$];
+  start_record_t start_log                                                      [$];
+  eig_record_t   eig_log                                                        [$];
+  read_record_t  read_log                                                       [$];
+  int            done_log                                                       [$];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if ($isunknown({trk_jac_load_valid, trk_jac_start, trk_eig_load_valid, trk_seq_wb_done, trk_ctl_quiet})) begin
+      if ($isunknown(
+              {
+                trk_jac_load_valid,
+                trk_jac_start,
+                trk_eig_load_valid,
+                trk_seq_wb_done,
+                trk_ctl_quiet
+              }
+          )) begin
         $error("cycle %0d: unknown control output", cycle);
         errors++;
       end
@@ -140,7 +148,8 @@ module tb_track;
       if (reset_window && cycle > reset_cycle) begin
         if (trk_jac_load_valid || trk_jac_start || trk_eig_load_valid || trk_seq_wb_done) begin
           $error("cycle %0d: output %0b%0b%0b%0b after the soft reset of cycle %0d", cycle,
-                 trk_jac_load_valid, trk_jac_start, trk_eig_load_valid, trk_seq_wb_done, reset_cycle);
+                 trk_jac_load_valid, trk_jac_start, trk_eig_load_valid, trk_seq_wb_done,
+                 reset_cycle);
           errors++;
         end
       end else if (warm_mode) begin
@@ -149,7 +158,8 @@ module tb_track;
           start_log.push_back('{cycle: 32'(cycle), sweeps: trk_jac_sweeps, warm: trk_jac_warm});
         end
         if (trk_eig_load_valid) begin
-          eig_log.push_back('{cycle: 32'(cycle), row: trk_eig_load_row, data: trk_eig_load_data});
+          eig_log.push_back('{cycle: 32'(cycle), row: trk_eig_load_row, data: trk_eig_load_data
+                            });
         end
       end else begin
         // Cold: the normalizer's signals in the same cycle
@@ -192,26 +202,26 @@ module tb_track;
   // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
-  longint stored_re   [SUBBAND_MAX][N_ANT][N_ANT];  // what the V store must hold
-  longint stored_im   [SUBBAND_MAX][N_ANT][N_ANT];
-  bit     stored_valid[SUBBAND_MAX];
-  longint work_re     [N_ANT][N_ANT];  // V of the next write-back
-  longint work_im     [N_ANT][N_ANT];
+  longint stored_re[SUBBAND_MAX][N_ANT][N_ANT];  // what the V store must hold
+  longint stored_im[SUBBAND_MAX][N_ANT][N_ANT];
+  bit stored_valid[SUBBAND_MAX];
+  longint work_re[N_ANT][N_ANT];  // V of the next write-back
+  longint work_im[N_ANT][N_ANT];
 
   // Rows an interrupted write-back may have stored
-  int     partial_subband;
-  longint partial_re  [N_ANT][N_ANT];
-  longint partial_im  [N_ANT][N_ANT];
-  bit     partial_row [N_ANT];
+  int partial_subband;
+  longint partial_re[N_ANT][N_ANT];
+  longint partial_im[N_ANT][N_ANT];
+  bit partial_row[N_ANT];
 
   // Timing of the first complete warm job and write-back, which every later one must repeat
-  int     job_cycles;
-  int     eig_offset;
-  int     beat_offset;
-  int     wb_cycles;
-  int     warm_jobs;
-  int     cold_jobs;
-  int     write_backs;
+  int job_cycles;
+  int eig_offset;
+  int beat_offset;
+  int wb_cycles;
+  int warm_jobs;
+  int cold_jobs;
+  int write_backs;
 
   function automatic row_t random_row();
     row_t row;
@@ -231,8 +241,8 @@ module tb_track;
     return value >>> (64 - bits);
   endfunction
 
-  function automatic void set_entry(ref logic [63:0] words[], input int r, input int c, input longint re,
-                                    input longint im);
+  function automatic void set_entry(ref logic [63:0] words[], input int r, input int c,
+                                    input longint re, input longint im);
     longint mirror_im;
     if (r == c) im = 0;
     mirror_im = (im == -(64'sd1 <<< 31)) ? (64'sd1 <<< 31) - 1 : -im;
@@ -255,7 +265,8 @@ module tb_track;
   function automatic void rn_random(int bits, output logic [63:0] words[]);
     words = new[N_ANT * N_ANT];
     for (int r = 0; r < N_ANT; r++) begin
-      for (int c = r; c < N_ANT; c++) set_entry(words, r, c, random_signed(bits), random_signed(bits));
+      for (int c = r; c < N_ANT; c++)
+      set_entry(words, r, c, random_signed(bits), random_signed(bits));
     end
   endfunction
 
@@ -286,7 +297,8 @@ module tb_track;
     rn_constant(0, 0, words);
     for (int r = 0; r < n; r++) begin
       for (int c = r; c < n; c++) begin
-        set_entry(words, r, c, longint'(signed'(block_words[r*n+c][63:32])), longint'(signed'(block_words[r*n+c][31:0])));
+        set_entry(words, r, c, longint'(signed'(block_words[r*n+c][63:32])),
+                  longint'(signed'(block_words[r*n+c][31:0])));
       end
     end
   endfunction
@@ -421,7 +433,7 @@ module tb_track;
     cold_jobs++;
   endtask
 
-  // Write-back of work_re and work_im, abandoned by a soft reset reset_offset cycles after the start
+  // Write-back of work_re and work_im, cut by a soft reset reset_offset cycles after its start
   task automatic write_back(int subband, string label, int reset_offset = -1);
     int first;
     int offset;
@@ -473,7 +485,8 @@ module tb_track;
     end
     if (write_backs == 0) wb_cycles = done_log[0] - first;
     else if (done_log[0] - first != wb_cycles) begin
-      $error("%s: write-back took %0d cycles, the first one %0d", label, done_log[0] - first, wb_cycles);
+      $error("%s: write-back took %0d cycles, the first one %0d", label, done_log[0] - first,
+             wb_cycles);
       errors++;
     end
     stored_re[subband] = work_re;
@@ -510,14 +523,16 @@ module tb_track;
       seen[row] = 1'b1;
       checks++;
       if (row_equal(eig_log[k].data, stored_re[subband][row], stored_im[subband][row])) continue;
-      if (partial_subband == subband && partial_row[row] &&
-          row_equal(eig_log[k].data, partial_re[row], partial_im[row])) begin
+      if (partial_subband == subband && partial_row[row] && row_equal(
+              eig_log[k].data, partial_re[row], partial_im[row]
+          )) begin
         stored_re[subband][row] = partial_re[row];
         stored_im[subband][row] = partial_im[row];
         partial_count++;
         continue;
       end
-      $error("%s: eigenvector row %0d differs from the stored V of subband %0d", label, row, subband);
+      $error("%s: eigenvector row %0d differs from the stored V of subband %0d", label, row,
+             subband);
       errors++;
     end
     if (partial_subband == subband) begin
@@ -593,8 +608,8 @@ module tb_track;
       return;
     end
     if (beat_log.size() > 0 && beat_log[$].cycle >= start_log[0].cycle) begin
-      $error("%s: load beat in cycle %0d, at or after the start in cycle %0d", label, beat_log[$].cycle,
-             start_log[0].cycle);
+      $error("%s: load beat in cycle %0d, at or after the start in cycle %0d", label,
+             beat_log[$].cycle, start_log[0].cycle);
       errors++;
     end
     if (eig_log.size() > 0 && beat_log.size() > 0 && eig_log[$].cycle >= beat_log[0].cycle) begin
@@ -603,9 +618,9 @@ module tb_track;
     end
   endfunction
 
-  // One warm job of subband on rn, abandoned by a soft reset reset_offset cycles after its first Rn beat
-  task automatic run_warm(int subband, int sweeps, logic [63:0] rn[], string label, int reset_offset = -1,
-                          output logic [63:0] a0[]);
+  // Warm job of subband on rn, cut by a soft reset reset_offset cycles after its first Rn beat
+  task automatic run_warm(int subband, int sweeps, logic [63:0] rn[], string label,
+                          int reset_offset = -1, output logic [63:0] a0[]);
     cm_track_model::load_beat_t beat_list[$];
     int first;
     int offset;
@@ -664,8 +679,8 @@ module tb_track;
       int cycles;
       int row_at;
       int beat_at;
-      cycles = int'(start_log[0].cycle) - first;
-      row_at = (eig_log.size() > 0) ? int'(eig_log[0].cycle) - first : -1;
+      cycles  = int'(start_log[0].cycle) - first;
+      row_at  = (eig_log.size() > 0) ? int'(eig_log[0].cycle) - first : -1;
       beat_at = (beat_log.size() > 0) ? int'(beat_log[0].cycle) - first : -1;
       if (start_log[0].sweeps !== 4'(sweeps) || start_log[0].warm !== 1'b1) begin
         $error("%s: start with sweeps %0d warm %0b, expected %0d 1", label, start_log[0].sweeps,
@@ -675,14 +690,14 @@ module tb_track;
 
       // Every warm job repeats the timing of the first
       if (warm_jobs == 0) begin
-        job_cycles = cycles;
-        eig_offset = row_at;
+        job_cycles  = cycles;
+        eig_offset  = row_at;
         beat_offset = beat_at;
-        $display("warm job: first eigenvector row %0d, first A0 beat %0d, start %0d cycles after the first Rn beat",
+        $display("warm job: from the first Rn beat, row %0d, A0 beat %0d, start %0d cycles",
                  eig_offset, beat_offset, job_cycles);
       end else if (cycles != job_cycles || row_at != eig_offset || beat_at != beat_offset) begin
-        $error("%s: first row %0d, first beat %0d, start %0d cycles after the first Rn beat, the first job %0d %0d %0d",
-               label, row_at, beat_at, cycles, eig_offset, beat_offset, job_cycles);
+        $error("%s: row %0d, A0 beat %0d, start %0d cycles, the first job %0d %0d %0d", label,
+               row_at, beat_at, cycles, eig_offset, beat_offset, job_cycles);
         errors++;
       end
     end
@@ -715,7 +730,7 @@ module tb_track;
       string label;
       subband = $urandom % SUBBAND_MAX;
       flavour = $urandom % 3;
-      label = $sformatf("random job %0d flavour %0d", job, flavour);
+      label   = $sformatf("random job %0d flavour %0d", job, flavour);
       if (!stored_valid[subband] || $urandom % 3 != 0) begin
         if (flavour == 1) v_random(31 - $urandom % 4);
         else v_unitary(N_ANT);
@@ -802,7 +817,8 @@ module tb_track;
       for (int i = 0; i < N_ANT; i++) begin
         for (int j = i; j < N_ANT; j++) begin
           if ((i >= 32 || j >= 32) && a0[i*N_ANT+j] !== '0) begin
-            $error("%s: model A0[%0d][%0d] is %h outside the active block", label, i, j, a0[i*N_ANT+j]);
+            $error("%s: model A0[%0d][%0d] is %h outside the active block", label, i, j,
+                   a0[i*N_ANT+j]);
             errors++;
           end
         end
@@ -824,7 +840,8 @@ module tb_track;
     end
     foreach (job_order[k]) begin
       cm_track_model::random_covariance(N_ANT, rn);
-      run_warm(job_order[k], 1 + k % 3, rn, $sformatf("subband %0d job %0d", job_order[k], k), -1, a0);
+      run_warm(job_order[k], 1 + k % 3, rn, $sformatf("subband %0d job %0d", job_order[k], k), -1,
+               a0);
       if (k == 3) begin
         v_random(30);
         write_back(2, "subband 2 rewritten");
@@ -853,11 +870,11 @@ module tb_track;
     point[2] = eig_offset + N_ANT * N_ANT / 2;
     point[3] = beat_offset + (job_cycles - beat_offset) / 2;
     point[4] = job_cycles - 1;
-    name[0] = "Rn beats";
-    name[1] = "eigenvector rows";
-    name[2] = "phase 1";
-    name[3] = "phase 2";
-    name[4] = "before the start";
+    name[0]  = "Rn beats";
+    name[1]  = "eigenvector rows";
+    name[2]  = "phase 1";
+    name[3]  = "phase 2";
+    name[4]  = "before the start";
     foreach (point[k]) begin
       cm_track_model::random_covariance(N_ANT, rn);
       run_warm(1, 1, rn, {"reset in ", name[k]}, point[k], a0);
@@ -865,7 +882,8 @@ module tb_track;
       run_warm(1, 1 + k % 3, rn, {"after the reset in ", name[k]}, -1, a0);
     end
 
-    // Write-back cut in the middle: each row holds the old or the new V, new only where read before the reset
+    // Write-back cut in the middle: each row holds the old or the new V, and the new one only
+    // where its read came two cycles before the reset
     v_unitary(N_ANT);
     write_back(1, "reset in the write-back", N_ANT / 2);
     cm_track_model::random_covariance(N_ANT, rn);
@@ -879,8 +897,8 @@ module tb_track;
     run_cold(rn, "cold after the resets");
   endtask
 
-  // V at -2 - 2j and Rn at 2^31 - 1: T saturates low in both parts and the exact A0 sums reach 2^73 at 64
-  // antennas, which must still round to the largest word.
+  // V at -2 - 2j and Rn at 2^31 - 1 saturate T low in both parts. The exact A0 sums then reach
+  // 2^73 at 64 antennas, which must still round to the largest word.
   task automatic case_extreme_v();
     logic [63:0] rn[];
     logic [63:0] a0[];
@@ -936,8 +954,8 @@ module tb_track;
     if (case_name == "extreme_v" || case_name == "all") case_extreme_v();
     idle(8);
 
-    $display("tb_track: %0d warm jobs, %0d cold jobs, %0d write-backs of %0d cycles, N_ANT %0d", warm_jobs,
-             cold_jobs, write_backs, wb_cycles, N_ANT);
+    $display("tb_track: %0d warm jobs, %0d cold jobs, %0d write-backs of %0d cycles, N_ANT %0d",
+             warm_jobs, cold_jobs, write_backs, wb_cycles, N_ANT);
     if (warm_jobs == 0 || cold_jobs == 0 || write_backs == 0 || checks == 0) begin
       $fatal(1, "tb_track checked nothing");
     end

@@ -24,7 +24,7 @@ module tb_track_model;
     end
   endfunction
 
-  // Entry (r, c) of Rn rebuilt from the upper triangle, with the lower im negated exactly and saturated
+  // Entry (r, c) of Rn from the upper triangle, the lower im negated and saturated
   function automatic logic [63:0] rn_entry(int n, logic [63:0] words[], int r, int c);
     longint im;
     if (c >= r) return (c == r) ? {words[r*n+c][63:32], 32'd0} : words[r*n+c];
@@ -33,7 +33,8 @@ module tb_track_model;
     return {words[c*n+r][63:32], 32'(im)};
   endfunction
 
-  function automatic void compare_upper(int n, logic [63:0] got[], logic [63:0] want[], string label);
+  function automatic void compare_upper(int n, logic [63:0] got[], logic [63:0] want[],
+                                        string label);
     int mismatches;
     mismatches = 0;
     for (int i = 0; i < n; i++) begin
