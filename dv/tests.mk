@@ -114,11 +114,11 @@ track_model_SEED := 1
 track_ul64_random_alder_FILES := dv/track/tb_track.f
 track_ul64_random_alder_TOP := tb_track
 track_ul64_random_alder_SEED := 11
-track_ul64_random_alder_ARGS := +case=random +random=4
+track_ul64_random_alder_ARGS := +case=random +random=8
 track_ul64_random_birch_FILES := dv/track/tb_track.f
 track_ul64_random_birch_TOP := tb_track
 track_ul64_random_birch_SEED := 12
-track_ul64_random_birch_ARGS := +case=random +random=4
+track_ul64_random_birch_ARGS := +case=random +random=8
 track_ul64_directed_FILES := dv/track/tb_track.f
 track_ul64_directed_TOP := tb_track
 track_ul64_directed_SEED := 13
@@ -146,7 +146,7 @@ track_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
 track_ul16_random_cedar_FILES := dv/track/tb_track.f
 track_ul16_random_cedar_TOP := tb_track
 track_ul16_random_cedar_SEED := 19
-track_ul16_random_cedar_ARGS := $(call SIM_PARAM,N_ANT=16) +case=random +random=24
+track_ul16_random_cedar_ARGS := $(call SIM_PARAM,N_ANT=16) +case=random +random=40
 track_ul16_random_state_FILES := dv/track/tb_track.f
 track_ul16_random_state_TOP := tb_track
 track_ul16_random_state_SEED := 20
