@@ -225,11 +225,12 @@ Activation deadline
 No per-job figure binds. The limit is the activation deadline of ``D`` = 2 with four subbands at 64 antennas and 30
 kHz. An occasion in slot ``n`` closes 2,048 cycles after the UL boundary into slot ``n + 1``, whatever its last
 sounding symbol (covariance section), and its four jobs then run back to back. The set completes 162,931 cycles
-after the close at 10 sweeps (``sound_sweeps10_ul64``), which is ``4 C_job`` and 163 cycles. We take the same 163
-cycles at the other sweep counts. The UL boundary into slot ``n + 2`` comes 184,320 cycles after the UL boundary
+after the close at 10 sweeps in the design before tracking (``sound_sweeps10_ul64``), which is ``4 C_job`` and 163
+cycles. We take the same 163 cycles at the other sweep counts. With tracking, each job but the last adds its
+write-back (below), and the figures here include those of four cold jobs. The UL boundary into slot ``n + 2`` comes 184,320 cycles after the UL boundary
 into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before that.
 
-* UL: the set completes by 164,979 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
+* UL: the set completes by 165,186 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
   UL at every sweep count.
 * DL in TRX64: ``D`` = 2 holds for ``DL_ADVANCE`` up to the value in the table below, which also gives the margin
   before the DL boundary at that value. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every ``DL_ADVANCE``. Fewer subbands
@@ -243,33 +244,33 @@ into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before th
      - Largest ``DL_ADVANCE`` at 30 kHz
      - Margin
    * - 4
-     - 69,723
+     - 69,930
      - 8
-     - 9,381
+     - 9,174
    * - 5
-     - 85,599
+     - 85,806
      - 7
-     - 6,657
+     - 6,450
    * - 6
-     - 101,475
+     - 101,682
      - 6
-     - 3,933
+     - 3,726
    * - 7
-     - 117,351
+     - 117,558
      - 5
-     - 1,209
+     - 1,002
    * - 8
-     - 133,227
+     - 133,434
      - 3
-     - 11,637
+     - 11,430
    * - 9
-     - 149,103
+     - 149,310
      - 2
-     - 8,913
+     - 8,706
    * - 10
-     - 164,979
+     - 165,186
      - 1
-     - 6,189
+     - 5,982
 
 Outside the table the set completes after the DL boundary into slot ``n + 2``. It raises ``deadline``, goes live
 for UL at ``n + 2`` and for DL at ``n + 3`` (weights section). With sounding every other slot every set does the
@@ -282,17 +283,19 @@ slot, and may go outside it only with sounding every other slot or less often, a
 Deadline with tracking
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The table above is the deadline of four cold jobs without their write-backs. Tracking lengthens a set in two ways.
-Every job with energy adds its write-back ``C_wb``, because the sequencer starts the next job only after it. The
-set is complete with the last weight write of its last job, before that job's write-back, so three write-backs
-lie in its path. A warm job replaces ``C_jac(S)`` with ``C_trk + C_jac(S_w)``. With the same 163 cycles of
-hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs completes
+Tracking lengthens a set in two ways. Every job with energy adds its write-back ``C_wb``, because the sequencer
+starts the next job only after it. The set is complete with the last weight write of its last job, before that
+job's write-back, so three write-backs lie in its path. A warm job replaces ``C_jac(S)`` with
+``C_trk + C_jac(S_w)``. With the same 163 cycles of hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs
+completes
 
 ``F(k) = 2,048 + 163 + k C_warm + (4 - k) C_cold - C_wb``
 
-cycles after the UL boundary into ``n + 1``, with ``C_cold`` and ``C_warm`` from the tracking section. For four
-cold jobs at 10 sweeps this is ``2,211 + 4 (988 + 39,704) + 3 C_wb = 164,979 + 3 C_wb``. The write-back of the
-last job delays the first job of the next occasion by ``C_wb`` when that occasion is already waiting.
+cycles after the UL boundary into ``n + 1``, with ``C_cold``, ``C_warm`` and ``C_wb`` from the tracking section
+(Cycle counts). For four cold jobs at 10 sweeps this is
+``2,211 + 4 x 40,761 - 69 = 165,186``, which is the last row of the table above, and for four warm jobs of one
+sweep ``2,211 + 4 x 11,466 - 69 = 48,006``. The write-back of the last job delays the first job of the next
+occasion by ``C_wb`` when that occasion is already waiting.
 
 Each subband decides on its own, so every ``k`` from 0 to 4 can occur. All four jobs are cold after a restart or
 with aligned refresh counts, and all four are warm in steady tracking. ``F`` is linear in ``k``, so the worst mix
@@ -300,11 +303,34 @@ is four jobs of the longer kind. From the two job formulas
 
 ``C_warm - C_cold = C_trk - (S - S_w) (N - 1) STEP``
 
-so four warm jobs are the worst mix when ``C_trk`` is longer than ``S - S_w`` sweeps of the Jacobi array, and four
-cold jobs otherwise.
+so a warm job is the longer one only when ``S - S_w`` sweeps (3,969 cycles each) take less than ``C_trk``. With
+``S`` from 4 to 10 and ``S_w`` from 1 to 3 that is the case only for ``S = 4`` with ``S_w = 3``. Four warm jobs
+complete at:
 
-For four cold jobs every row of the table above moves later by ``3 C_wb``. Every largest ``DL_ADVANCE`` stays as it
-is while ``3 C_wb`` fits the smallest margin (1,209 cycles at 7 sweeps), that is for ``C_wb`` up to 403 cycles.
+.. list-table::
+   :header-rows: 1
+
+   * - Warm sweeps
+     - Set complete after the UL boundary into ``n + 1``
+     - Largest ``DL_ADVANCE`` at 30 kHz
+     - Margin
+   * - 1
+     - 48,006
+     - 10
+     - 4,794
+   * - 2
+     - 63,882
+     - 9
+     - 2,070
+   * - 3
+     - 79,758
+     - 7
+     - 12,498
+
+The worst mix is therefore four cold jobs, whose row of the table above holds, except at 4 cold sweeps with 3 warm
+sweeps. There the four warm jobs are worst and complete at 79,758 cycles, so the largest ``DL_ADVANCE`` falls from
+8 to 7. Every mix completes before the UL boundary into ``n + 2``. A job that waits for its weight bank or for the
+report writer is longer by the wait, as before.
 
 Soft reset
 ~~~~~~~~~~

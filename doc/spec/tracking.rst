@@ -301,8 +301,8 @@ those of the selector section (Job cycle count) and:
 
 * ``C_trk``, from ``nrm_trk_start`` to ``trk_jac_start``, ``N^2 + N(N+8)/2 + L_trk`` cycles in a warm job, where
   ``L_trk`` is the transform's fixed pipeline latency,
-* ``C_wb``, from the last weight write to the last V store write, ``N + L_wb`` cycles with ``L_wb`` the write-back's
-  fixed latency.
+* ``C_wb``, from the last weight write to the last V store write, ``N + 5`` cycles. Two cycles pass from the last
+  weight write to ``seq_trk_wb_start``, and ``trk_seq_wb_done`` comes ``N + 4`` cycles after that.
 
 With ``S`` the cold and ``S_w`` the warm sweep count:
 
@@ -311,6 +311,33 @@ With ``S`` the cold and ``S_w`` the warm sweep count:
 
 ``C_jac`` grows by one sweep's cycles for each sweep, and a no-energy job has no ``C_wb``. Neither count depends
 on the matrix. A warm job at 64 antennas and one sweep must take at most 16,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 64 antennas
+     - 16 antennas
+   * - ``C_trk`` (``L_trk``)
+     - 6,426 (26)
+     - 468 (20)
+   * - ``C_wb``
+     - 69
+     - 21
+   * - ``C_warm``, one sweep
+     - 11,466
+     - 1,620
+   * - ``C_warm``, three sweeps
+     - 19,404
+     - 3,510
+   * - ``C_cold``, 8 sweeps
+     - 32,823
+     - 7,767
+
+``C_trk`` and the write-back were measured in ``track_ul64_directed`` and ``track_ul16``, which gave 6,714 and 492
+cycles from the first normalizer beat to ``trk_jac_start`` (the 288 and 24 beats come first) and a write-back of
+68 and 20 cycles from ``seq_trk_wb_start`` to ``trk_seq_wb_done``, the same in every job. The job counts follow
+from the formulas.
 
 Accuracy and unitarity
 ~~~~~~~~~~~~~~~~~~~~~~
