@@ -27,7 +27,7 @@ package cm_pkg;
   // Tracking transform: T = Rn Vt in Q2.34, exact sums of products at 2^-64
   localparam int unsigned TRK_T_W = 36;
   localparam int unsigned TRK_T_FRAC = 34;
-  localparam int unsigned TRK_ACC_W = 74;
+  localparam int unsigned TRK_ACC_W = 75;
   localparam int unsigned TRK_ACC_FRAC = 64;
   localparam int unsigned TRK_THR_W = 12;  // angle threshold, units of 2^-12 rad
   localparam int unsigned TRK_REFRESH_W = 9;  // refresh period 1 to 256

@@ -28,9 +28,9 @@ module cm_track_mac
     output logic signed [B_W-1:0] result_im_s8
 );
 
-  // One bit above TRK_ACC_W. With every V entry at -2 - 2j and T saturated low,
-  // a phase-2 sum of 64 terms reaches +2^73, which 74 signed bits cannot hold.
-  localparam int unsigned ACC_W = TRK_ACC_W + 1;
+  // With every V entry at -2 - 2j and T saturated low, a phase-2 sum of 64
+  // terms reaches +2^73, so the sum needs 75 signed bits.
+  localparam int unsigned ACC_W = TRK_ACC_W;
   localparam int unsigned LOW_W = ACC_W / 2;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
   localparam int unsigned A0_W = JAC_A_W;
