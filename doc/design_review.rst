@@ -547,7 +547,7 @@ no fault:
        never holds such a ``V``, but a testbench can load one through the write-back and get such a ``T`` from a
        full-scale ``Rn``.
      - low
-     - The accumulators have one bit more than ``TRK_ACC_W``, 75 bits, so the transform is exact for every input.
+     - ``TRK_ACC_W`` is 75 bits, so the transform is exact for every input.
      - ``track_ul64_extreme_v``, which loads exactly this ``V`` with every ``Rn`` entry at 2^31 - 1 and expects
        the exact result.
    * - W11

@@ -54,10 +54,10 @@ so ``T`` has 36 bits with its LSB at 2^-34 (``TRK_T_W``, ``TRK_T_FRAC``).
 
 which is Q1.31 again. The imaginary part of a diagonal entry is forced to 0, because for a Hermitian ``Rn`` it is
 only rounding noise. Each sum runs over ``r`` or ``c`` from 0 to ``N - 1``. Every complex product is exact (LSB
-2^-64) and each of its parts is summed exactly. A phase 1 sum stays within 2^72, which the 74 bits of
-``TRK_ACC_W`` hold. A phase 2 sum reaches 2^73 when every term is 2^67, which needs both parts of ``V[r][i]`` at
--2^31 in every row and ``T`` saturated low, so the accumulators have 75 bits and every sum is exact for any input
-(design review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not
+2^-64) and each of its parts is summed exactly in a 75-bit signed accumulator (``TRK_ACC_W``). A phase 1 sum
+stays within 2^72. A phase 2 sum reaches 2^73 when every term is 2^67, which needs both parts of ``V[r][i]`` at
+-2^31 in every row and ``T`` saturated low, so 75 bits are needed for every sum to be exact for any input (design
+review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not
 renormalize, so ``A0`` keeps the exponent of ``Rn``.
 
 The unit has ``N`` complex multiply-accumulators.
