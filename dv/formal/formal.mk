@@ -6,6 +6,7 @@ FORMAL_PROOFS := \
   cm_shadow_write: \
   cm_mac_sched:order \
   cm_mac_sched:progress \
+  cm_vvalid: \
   cm_weight_store:ul \
   cm_weight_store:trx \
   cm_weight_store:trx_bounds

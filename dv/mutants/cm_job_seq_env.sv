@@ -10,19 +10,24 @@ module cm_job_seq_env
     input logic soft_reset_request,
 
     // covariance store
-    input  logic                           cov_seq_occ_valid,
-    output logic                           seq_cov_occ_take,
-    input  logic                           cov_seq_occ_bank,
-    input  logic          [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
-    input  cm_epoch_cfg_t                  cov_seq_occ_cfg,
-    output logic                           seq_cov_avg_start,
-    output logic                           seq_cov_avg_bank,
-    output logic          [ SUBBAND_W-1:0] seq_cov_avg_subband,
-    output logic          [           3:0] seq_cov_avg_k,
-    output logic                           seq_cov_avg_release,
-    input  logic                           cov_seq_avg_done,
-    input  logic                           cov_seq_avg_restart,
-    input  logic signed   [   TRACE_W-1:0] cov_seq_trace,
+    input  logic                            cov_seq_occ_valid,
+    output logic                            seq_cov_occ_take,
+    input  logic                            cov_seq_occ_bank,
+    input  logic          [ ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
+    input  cm_epoch_cfg_t                   cov_seq_occ_cfg,
+    output logic                            seq_cov_avg_start,
+    output logic                            seq_cov_avg_bank,
+    output logic          [  SUBBAND_W-1:0] seq_cov_avg_subband,
+    output logic          [            3:0] seq_cov_avg_k,
+    output logic                            seq_cov_avg_release,
+    input  logic                            cov_seq_avg_done,
+    input  logic                            cov_seq_avg_restart,
+    input  logic signed   [    TRACE_W-1:0] cov_seq_trace,
+    input  logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
+    input  logic                            cov_seq_no_bank,
+
+    // timing
+    input logic tim_seq_restart,
 
     // normalizer
     output logic                        seq_nrm_start,
@@ -34,7 +39,16 @@ module cm_job_seq_env
     input  logic                        nrm_seq_no_energy,
 
     // Jacobi array
-    input logic jac_seq_done,
+    input  logic                 jac_seq_done,
+    input  logic                 jac_seq_loss,
+    output logic [TRK_THR_W-1:0] seq_jac_threshold,
+
+    // tracking transform
+    output logic                 seq_trk_warm,
+    output logic [SUBBAND_W-1:0] seq_trk_subband,
+    output logic [          1:0] seq_trk_sweeps,
+    output logic                 seq_trk_wb_start,
+    input  logic                 trk_seq_wb_done,
 
     // weight store
     output logic                   seq_ws_job_valid,
@@ -59,8 +73,12 @@ module cm_job_seq_env
     output logic        [           3:0] seq_sel_sweeps,
     output logic                         seq_sel_no_energy,
     output logic                         seq_sel_restart,
+    output logic                         seq_sel_warm,
+    output logic                         seq_sel_loss,
     input  logic                         sel_seq_done,
 
+    // control
+    output logic seq_ctl_track_loss,
     output logic seq_ctl_quiet
 );
 

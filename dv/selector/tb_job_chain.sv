@@ -92,6 +92,16 @@ module tb_job_chain;
   logic seq_sel_restart;
   logic sel_seq_done;
   logic seq_ctl_quiet;
+  logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
+  logic [TRK_THR_W-1:0] seq_jac_threshold;
+  logic seq_trk_warm;
+  logic [SUBBAND_W-1:0] seq_trk_subband;
+  logic [1:0] seq_trk_sweeps;
+  logic seq_trk_wb_start;
+  logic trk_seq_wb_done;
+  logic seq_sel_warm;
+  logic seq_sel_loss;
+  logic seq_ctl_track_loss;
   logic [5:0] sel_eig_rd_col;
   cm_jac_cpx_t [N_ANT-1:0] eig_sel_col;
   logic sel_ws_wr_valid;
@@ -116,8 +126,13 @@ module tb_job_chain;
 
   cm_job_seq u_seq (
       .*,
-      .jac_seq_done(jac_sel_done)
+      .cov_seq_no_bank(cov_ctl_alarm.no_bank),
+      .tim_seq_restart(1'b0),
+      .jac_seq_done   (jac_sel_done),
+      .jac_seq_loss   (1'b0)
   );
+
+  assign cov_seq_avg_clear = '0;
 
   cm_subspace_sel #(
       .N_ANT (N_ANT),
@@ -139,11 +154,13 @@ module tb_job_chain;
   // ---------------------------------------------------------------------------
   // STAND-IN JACOBI AND EIGENVECTOR ARRAYS
   // ---------------------------------------------------------------------------
-  // The loaded matrix is kept, the diagonal is handed back unchanged and V stays the identity
+  // The loaded matrix is kept, the diagonal is handed back unchanged and V stays the identity. A V
+  // write-back takes N_ANT + 2 cycles.
   logic [JAC_A_W-1:0] loaded_re     [N_ANT][N_ANT];
   logic [JAC_A_W-1:0] loaded_im     [N_ANT][N_ANT];
   int                 beats_seen;
   int                 jac_countdown;
+  int                 wb_countdown;
   logic [        5:0] column_s1;
 
   always @(posedge clk) begin
@@ -167,6 +184,13 @@ module tb_job_chain;
         jac_sel_done <= 1'b1;
         for (int p = 0; p < N_ANT; p++) jac_sel_diag[p] <= loaded_re[p][p];
       end
+    end
+    trk_seq_wb_done <= 1'b0;
+    if (ctl_all_soft_reset) wb_countdown <= 0;
+    else if (seq_trk_wb_start) wb_countdown <= N_ANT + 2;
+    else if (wb_countdown > 0) begin
+      wb_countdown <= wb_countdown - 1;
+      trk_seq_wb_done <= (wb_countdown == 1);
     end
     column_s1 <= sel_eig_rd_col;
     for (int r = 0; r < N_ANT; r++) begin
@@ -380,7 +404,12 @@ module tb_job_chain;
         k_forget: 4'd2,
         d_delay: 3'd2,
         out_shift: 3'd0,
-        dl_shift: 3'd0
+        dl_shift: 3'd0,
+        track_en: 1'b0,
+        warm_sweeps: 2'd1,
+        refresh: 9'd256,
+        angle_thr: 12'd715,
+        restart: 1'b0
     };
     tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
     tim_all_ul_epoch_next.first_slot = 16'd12;

@@ -11,19 +11,24 @@ module cm_job_seq
     input logic ctl_all_soft_reset,
 
     // covariance store
-    input  logic                           cov_seq_occ_valid,
-    output logic                           seq_cov_occ_take,
-    input  logic                           cov_seq_occ_bank,
-    input  logic          [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
-    input  cm_epoch_cfg_t                  cov_seq_occ_cfg,
-    output logic                           seq_cov_avg_start,
-    output logic                           seq_cov_avg_bank,
-    output logic          [ SUBBAND_W-1:0] seq_cov_avg_subband,
-    output logic          [           3:0] seq_cov_avg_k,
-    output logic                           seq_cov_avg_release,
-    input  logic                           cov_seq_avg_done,
-    input  logic                           cov_seq_avg_restart,
-    input  logic signed   [   TRACE_W-1:0] cov_seq_trace,
+    input  logic                            cov_seq_occ_valid,
+    output logic                            seq_cov_occ_take,
+    input  logic                            cov_seq_occ_bank,
+    input  logic          [ ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
+    input  cm_epoch_cfg_t                   cov_seq_occ_cfg,
+    output logic                            seq_cov_avg_start,
+    output logic                            seq_cov_avg_bank,
+    output logic          [  SUBBAND_W-1:0] seq_cov_avg_subband,
+    output logic          [            3:0] seq_cov_avg_k,
+    output logic                            seq_cov_avg_release,
+    input  logic                            cov_seq_avg_done,
+    input  logic                            cov_seq_avg_restart,
+    input  logic signed   [    TRACE_W-1:0] cov_seq_trace,
+    input  logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
+    input  logic                            cov_seq_no_bank,
+
+    // timing
+    input logic tim_seq_restart,
 
     // normalizer
     output logic                        seq_nrm_start,
@@ -35,7 +40,16 @@ module cm_job_seq
     input  logic                        nrm_seq_no_energy,
 
     // Jacobi array
-    input logic jac_seq_done,
+    input  logic                 jac_seq_done,
+    input  logic                 jac_seq_loss,
+    output logic [TRK_THR_W-1:0] seq_jac_threshold,
+
+    // tracking transform
+    output logic                 seq_trk_warm,
+    output logic [SUBBAND_W-1:0] seq_trk_subband,
+    output logic [          1:0] seq_trk_sweeps,
+    output logic                 seq_trk_wb_start,
+    input  logic                 trk_seq_wb_done,
 
     // weight store
     output logic                   seq_ws_job_valid,
@@ -60,8 +74,12 @@ module cm_job_seq
     output logic        [           3:0] seq_sel_sweeps,
     output logic                         seq_sel_no_energy,
     output logic                         seq_sel_restart,
+    output logic                         seq_sel_warm,
+    output logic                         seq_sel_loss,
     input  logic                         sel_seq_done,
 
+    // control
+    output logic seq_ctl_track_loss,
     output logic seq_ctl_quiet
 );
 
@@ -72,7 +90,8 @@ module cm_job_seq
     SEQ_LOAD   = 3'd3,
     SEQ_DECOMP = 3'd4,
     SEQ_BANK   = 3'd5,
-    SEQ_SELECT = 3'd6
+    SEQ_SELECT = 3'd6,
+    SEQ_WBACK  = 3'd7
   } seq_state_e;
 
   seq_state_e                     state;
@@ -85,6 +104,8 @@ module cm_job_seq
   logic                           job_no_energy;
   logic signed   [           6:0] job_shift;
   logic                           soft_reset_s1;
+  logic                           job_warm;
+  logic                           job_loss;
   logic                           unused_cfg;
 
   assign unused_cfg = ^{occ_cfg.n_subband, occ_cfg.out_shift};
@@ -127,6 +148,7 @@ module cm_job_seq
       seq_sel_start     <= 1'b0;
       seq_sel_bank      <= 1'b0;
       seq_sel_write     <= 1'b0;
+      seq_trk_wb_start  <= 1'b0;
     end else begin
       seq_cov_occ_take  <= 1'b0;
       seq_cov_avg_start <= 1'b0;
@@ -134,6 +156,7 @@ module cm_job_seq
       seq_ws_job_valid  <= 1'b0;
       seq_ws_set_valid  <= 1'b0;
       seq_sel_start     <= 1'b0;
+      seq_trk_wb_start  <= 1'b0;
 
       if (ctl_all_soft_reset) begin
         state <= SEQ_IDLE;
@@ -190,13 +213,17 @@ module cm_job_seq
             end
           end
 
+          // The set record goes out before the write-back, so the activation keeps its cold-job timing
           SEQ_SELECT: begin
             if (sel_seq_done) begin
               seq_ws_set_mask[subband] <= 1'b1;
               seq_ws_set_keep[subband] <= job_no_energy;
-              if (subband == occ_last_subband) begin
-                seq_ws_set_valid <= 1'b1;
-                state            <= SEQ_IDLE;
+              if (subband == occ_last_subband) seq_ws_set_valid <= 1'b1;
+              if (!job_no_energy) begin
+                seq_trk_wb_start <= 1'b1;
+                state            <= SEQ_WBACK;
+              end else if (subband == occ_last_subband) begin
+                state <= SEQ_IDLE;
               end else begin
                 subband <= subband + 1'b1;
                 state   <= SEQ_START;
@@ -204,8 +231,79 @@ module cm_job_seq
             end
           end
 
-          default: state <= SEQ_IDLE;
+          SEQ_WBACK: begin
+            if (trk_seq_wb_done) begin
+              if (subband == occ_last_subband) begin
+                state <= SEQ_IDLE;
+              end else begin
+                subband <= subband + 1'b1;
+                state   <= SEQ_START;
+              end
+            end
+          end
         endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // V VALID RULE
+  // ---------------------------------------------------------------------------
+  localparam logic [TRK_REFRESH_W-1:0] COUNT_MAX = TRK_REFRESH_W'(256);
+
+  logic [SUBBAND_MAX-1:0]                    vvalid;
+  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] count;
+  logic                                      clear_pending;
+  logic [SUBBAND_MAX-1:0]                    vvalid_clear;
+  logic                                      decision;
+  logic                                      warm_now;
+  logic                                      loss_now;
+  logic                                      wb_end;
+
+  // The decision is taken as the averaging pass ends, so every clear event of the pass gives a cold job
+  assign decision = (state == SEQ_AVG) && cov_seq_avg_done && !ctl_all_soft_reset;
+  assign loss_now = (state == SEQ_DECOMP) && jac_seq_done && job_warm && jac_seq_loss && !ctl_all_soft_reset;
+  assign wb_end = (state == SEQ_WBACK) && trk_seq_wb_done && !ctl_all_soft_reset;
+
+  always_comb begin
+    for (int s = 0; s < SUBBAND_MAX; s++) begin
+      vvalid_clear[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart;
+      if (subband == SUBBAND_W'(s)) begin
+        vvalid_clear[s] = vvalid_clear[s] || loss_now || (ctl_all_soft_reset && (state == SEQ_WBACK));
+      end
+    end
+  end
+
+  // A clear event in the decision cycle already makes the job cold
+  assign warm_now = occ_cfg.track_en && vvalid[subband] && !vvalid_clear[subband] && !cov_seq_avg_restart &&
+      (count[subband] < occ_cfg.refresh);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vvalid             <= '0;
+      count              <= '0;
+      clear_pending      <= 1'b0;
+      job_warm           <= 1'b0;
+      job_loss           <= 1'b0;
+      seq_ctl_track_loss <= 1'b0;
+    end else begin
+      seq_ctl_track_loss <= loss_now;
+
+      for (int s = 0; s < SUBBAND_MAX; s++) begin
+        if (vvalid_clear[s]) vvalid[s] <= 1'b0;
+        else if (wb_end && (subband == SUBBAND_W'(s))) vvalid[s] <= !job_loss && !clear_pending;
+      end
+
+      // Clear pending covers the running job from its decision to the end of its write-back
+      if (decision) begin
+        job_warm      <= warm_now;
+        job_loss      <= 1'b0;
+        clear_pending <= 1'b0;
+        if (!warm_now) count[subband] <= '0;
+        else if (count[subband] != COUNT_MAX) count[subband] <= count[subband] + 1'b1;
+      end else begin
+        if (loss_now) job_loss <= 1'b1;
+        if (vvalid_clear[subband]) clear_pending <= 1'b1;
       end
     end
   end
@@ -228,5 +326,11 @@ module cm_job_seq
   assign seq_sel_sweeps      = occ_cfg.sweeps;
   assign seq_sel_no_energy   = job_no_energy;
   assign seq_sel_restart     = job_restart;
+  assign seq_sel_warm        = job_warm;
+  assign seq_sel_loss        = job_loss;
+  assign seq_jac_threshold   = occ_cfg.angle_thr;
+  assign seq_trk_warm        = job_warm && ((state == SEQ_LOAD) || (state == SEQ_DECOMP));
+  assign seq_trk_subband     = subband;
+  assign seq_trk_sweeps      = occ_cfg.warm_sweeps;
 
 endmodule

@@ -85,6 +85,7 @@ module cm_top
     SRC_WEIGHTS,
     SRC_EGRESS,
     SRC_COVARIANCE,
+    SRC_SEQUENCER,
     SRC_REPORT,
     SRC_DL_INGRESS,
     SRC_DL_EGRESS,
@@ -222,6 +223,9 @@ module cm_top
   logic cov_seq_avg_done;
   logic cov_seq_avg_restart;
   logic signed [TRACE_W-1:0] cov_seq_trace;
+  logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
+  logic cov_seq_no_bank;
+  logic tim_seq_restart;
   logic nrm_cov_rd_valid;
   logic [SUBBAND_W-1:0] nrm_cov_rd_subband;
   logic [7:0] nrm_cov_rd_word;
@@ -240,6 +244,13 @@ module cm_top
   logic [3:0] nrm_jac_sweeps;
 
   logic jac_busy;
+  logic jac_seq_loss;
+  logic [TRK_THR_W-1:0] seq_jac_threshold;
+  logic seq_trk_warm;
+  logic [SUBBAND_W-1:0] seq_trk_subband;
+  logic [1:0] seq_trk_sweeps;
+  logic seq_trk_wb_start;
+  logic trk_seq_wb_done;
   logic jac_sel_done;
   logic [N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
   logic jac_eig_start;
@@ -270,7 +281,10 @@ module cm_top
   logic [3:0] seq_sel_sweeps;
   logic seq_sel_no_energy;
   logic seq_sel_restart;
+  logic seq_sel_warm;
+  logic seq_sel_loss;
   logic sel_seq_done;
+  logic seq_ctl_track_loss;
 
   logic sel_ws_wr_valid;
   logic [SUBBAND_W-1:0] sel_ws_wr_subband;
@@ -603,6 +617,9 @@ module cm_top
       .cov_seq_avg_done    (cov_seq_avg_done),
       .cov_seq_avg_restart (cov_seq_avg_restart),
       .cov_seq_trace       (cov_seq_trace),
+      .cov_seq_avg_clear   (cov_seq_avg_clear),
+      .cov_seq_no_bank     (cov_seq_no_bank),
+      .tim_seq_restart     (tim_seq_restart),
       .seq_nrm_start       (seq_nrm_start),
       .seq_nrm_subband     (seq_nrm_subband),
       .seq_nrm_trace       (seq_nrm_trace),
@@ -611,6 +628,13 @@ module cm_top
       .nrm_seq_shift       (nrm_seq_shift),
       .nrm_seq_no_energy   (nrm_seq_no_energy),
       .jac_seq_done        (jac_sel_done),
+      .jac_seq_loss        (jac_seq_loss),
+      .seq_jac_threshold   (seq_jac_threshold),
+      .seq_trk_warm        (seq_trk_warm),
+      .seq_trk_subband     (seq_trk_subband),
+      .seq_trk_sweeps      (seq_trk_sweeps),
+      .seq_trk_wb_start    (seq_trk_wb_start),
+      .trk_seq_wb_done     (trk_seq_wb_done),
       .seq_ws_job_valid    (seq_ws_job_valid),
       .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
       .seq_ws_job_d_delay  (seq_ws_job_d_delay),
@@ -631,9 +655,30 @@ module cm_top
       .seq_sel_sweeps      (seq_sel_sweeps),
       .seq_sel_no_energy   (seq_sel_no_energy),
       .seq_sel_restart     (seq_sel_restart),
+      .seq_sel_warm        (seq_sel_warm),
+      .seq_sel_loss        (seq_sel_loss),
       .sel_seq_done        (sel_seq_done),
+      .seq_ctl_track_loss  (seq_ctl_track_loss),
       .seq_ctl_quiet       (all_ctl_quiet[QUIET_SEQUENCER])
   );
+
+  always_comb begin
+    all_ctl_alarm[SRC_SEQUENCER]            = '0;
+    all_ctl_alarm[SRC_SEQUENCER].track_loss = seq_ctl_track_loss;
+  end
+
+  assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
+
+  // No V store yet: the clear sources and the loss flag are idle and a write-back ends in its first cycle
+  logic unused_track;
+
+  assign cov_seq_avg_clear = '0;
+  assign tim_seq_restart = 1'b0;
+  assign jac_seq_loss = 1'b0;
+  assign trk_seq_wb_done = seq_trk_wb_start;
+  assign unused_track = ^{
+      seq_jac_threshold, seq_trk_warm, seq_trk_subband, seq_trk_sweeps, seq_sel_warm, seq_sel_loss
+  };
 
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER

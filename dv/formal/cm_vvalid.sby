@@ -1,0 +1,18 @@
+[options]
+mode prove
+timeout 400
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top cm_vvalid_formal cm_pkg.sv cm_job_seq.sv cm_vvalid_formal.sv
+prep -top cm_vvalid_formal
+flatten
+async2sync
+opt_clean
+
+[files]
+rtl/common/cm_pkg.sv
+rtl/sequencer/cm_job_seq.sv
+dv/formal/cm_vvalid_formal.sv
