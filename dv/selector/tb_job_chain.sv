@@ -132,8 +132,6 @@ module tb_job_chain;
       .jac_seq_loss   (1'b0)
   );
 
-  assign cov_seq_avg_clear = '0;
-
   cm_subspace_sel #(
       .N_ANT (N_ANT),
       .N_BEAM(N_BEAM)

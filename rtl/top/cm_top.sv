@@ -387,6 +387,7 @@ module cm_top
       .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
       .tim_ws_epoch_commit  (tim_ws_epoch_commit),
       .tim_ws_epoch_retire  (tim_ws_epoch_retire),
+      .tim_seq_restart      (tim_seq_restart),
       .tim_ctl_ul_valid     (tim_ctl_ul_valid),
       .tim_ctl_ul_slot      (tim_ctl_ul_slot),
       .tim_ctl_ul_symbol    (tim_ctl_ul_symbol),
@@ -588,6 +589,7 @@ module cm_top
       .cov_seq_avg_done        (cov_seq_avg_done),
       .cov_seq_avg_restart     (cov_seq_avg_restart),
       .cov_seq_trace           (cov_seq_trace),
+      .cov_seq_avg_clear       (cov_seq_avg_clear),
       .nrm_cov_rd_valid        (nrm_cov_rd_valid),
       .nrm_cov_rd_subband      (nrm_cov_rd_subband),
       .nrm_cov_rd_word         (nrm_cov_rd_word),
@@ -669,16 +671,12 @@ module cm_top
 
   assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
 
-  // No V store yet: the clear sources and the loss flag are idle and a write-back ends in its first cycle
+  // No V store yet: the loss flag is idle and a write-back ends in its first cycle
   logic unused_track;
 
-  assign cov_seq_avg_clear = '0;
-  assign tim_seq_restart = 1'b0;
   assign jac_seq_loss = 1'b0;
   assign trk_seq_wb_done = seq_trk_wb_start;
-  assign unused_track = ^{
-      seq_jac_threshold, seq_trk_warm, seq_trk_subband, seq_trk_sweeps, seq_sel_warm, seq_sel_loss
-  };
+  assign unused_track = ^{seq_jac_threshold, seq_trk_warm, seq_trk_subband, seq_trk_sweeps};
 
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER
@@ -766,6 +764,8 @@ module cm_top
       .seq_sel_sweeps            (seq_sel_sweeps),
       .seq_sel_no_energy         (seq_sel_no_energy),
       .seq_sel_restart           (seq_sel_restart),
+      .seq_sel_warm              (seq_sel_warm),
+      .seq_sel_loss              (seq_sel_loss),
       .sel_seq_done              (sel_seq_done),
       .jac_sel_done              (jac_sel_done),
       .jac_sel_diag              (jac_sel_diag),
