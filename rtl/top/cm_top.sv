@@ -254,6 +254,7 @@ module cm_top
   logic jac_sel_done;
   logic [N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
   logic jac_eig_start;
+  logic jac_eig_warm;
   logic jac_eig_rot_valid;
   cm_jac_rot_t [N_ANT/2-1:0] jac_eig_rot;
   logic eig_jac_step_done;
@@ -671,12 +672,12 @@ module cm_top
 
   assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
 
-  // No V store yet: the loss flag is idle and a write-back ends in its first cycle
+  // No V store yet: every job is loaded cold and a write-back ends in its first cycle
   logic unused_track;
+  cm_jac_cpx_t [N_ANT-1:0] eig_trk_row;
 
-  assign jac_seq_loss = 1'b0;
   assign trk_seq_wb_done = seq_trk_wb_start;
-  assign unused_track = ^{seq_jac_threshold, seq_trk_warm, seq_trk_subband, seq_trk_sweeps};
+  assign unused_track = ^{seq_trk_warm, seq_trk_subband, seq_trk_sweeps, eig_trk_row};
 
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER
@@ -720,10 +721,14 @@ module cm_top
       .nrm_jac_load      (nrm_jac_load),
       .nrm_jac_start     (nrm_jac_start),
       .nrm_jac_sweeps    (nrm_jac_sweeps),
+      .trk_jac_warm      (1'b0),
+      .seq_jac_threshold (seq_jac_threshold),
       .jac_busy          (jac_busy),
       .jac_sel_done      (jac_sel_done),
       .jac_sel_diag      (jac_sel_diag),
+      .jac_seq_loss      (jac_seq_loss),
       .jac_eig_start     (jac_eig_start),
+      .jac_eig_warm      (jac_eig_warm),
       .jac_eig_rot_valid (jac_eig_rot_valid),
       .jac_eig_rot       (jac_eig_rot),
       .eig_jac_step_done (eig_jac_step_done)
@@ -737,11 +742,17 @@ module cm_top
       .ctl_all_soft_reset(ctl_all_soft_reset),
       .eig_ctl_quiet     (all_ctl_quiet[QUIET_EIGVEC]),
       .jac_eig_start     (jac_eig_start),
+      .jac_eig_warm      (jac_eig_warm),
       .jac_eig_rot_valid (jac_eig_rot_valid),
       .jac_eig_rot       (jac_eig_rot),
       .eig_jac_step_done (eig_jac_step_done),
       .sel_eig_rd_col    (sel_eig_rd_col),
-      .eig_sel_col       (eig_sel_col)
+      .eig_sel_col       (eig_sel_col),
+      .trk_eig_load_valid(1'b0),
+      .trk_eig_load_row  ('0),
+      .trk_eig_load_data ('0),
+      .trk_eig_rd_row    ('0),
+      .eig_trk_row       (eig_trk_row)
   );
 
   // ---------------------------------------------------------------------------
