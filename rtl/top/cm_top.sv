@@ -101,6 +101,7 @@ module cm_top
     QUIET_COVARIANCE,
     QUIET_SEQUENCER,
     QUIET_NORMALIZER,
+    QUIET_TRACK,
     QUIET_JACOBI,
     QUIET_EIGVEC,
     QUIET_SELECTOR,
@@ -238,10 +239,20 @@ module cm_top
   logic nrm_seq_done;
   logic signed [6:0] nrm_seq_shift;
   logic nrm_seq_no_energy;
-  logic nrm_jac_load_valid;
-  cm_jac_load_t nrm_jac_load;
-  logic nrm_jac_start;
-  logic [3:0] nrm_jac_sweeps;
+  logic nrm_trk_load_valid;
+  cm_jac_load_t nrm_trk_load;
+  logic nrm_trk_start;
+  logic [3:0] nrm_trk_sweeps;
+  logic trk_jac_load_valid;
+  cm_jac_load_t trk_jac_load;
+  logic trk_jac_start;
+  logic [3:0] trk_jac_sweeps;
+  logic trk_jac_warm;
+  logic trk_eig_load_valid;
+  logic [5:0] trk_eig_load_row;
+  cm_jac_cpx_t [N_ANT-1:0] trk_eig_load_data;
+  logic [5:0] trk_eig_rd_row;
+  cm_jac_cpx_t [N_ANT-1:0] eig_trk_row;
 
   logic jac_busy;
   logic jac_seq_loss;
@@ -672,13 +683,6 @@ module cm_top
 
   assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
 
-  // No V store yet: every job is loaded cold and a write-back ends in its first cycle
-  logic unused_track;
-  cm_jac_cpx_t [N_ANT-1:0] eig_trk_row;
-
-  assign trk_seq_wb_done = seq_trk_wb_start;
-  assign unused_track = ^{seq_trk_warm, seq_trk_subband, seq_trk_sweeps, eig_trk_row};
-
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER
   // ---------------------------------------------------------------------------
@@ -696,14 +700,45 @@ module cm_top
       .nrm_cov_rd_subband(nrm_cov_rd_subband),
       .nrm_cov_rd_word   (nrm_cov_rd_word),
       .cov_nrm_rd_data   (cov_nrm_rd_data),
-      .nrm_jac_load_valid(nrm_jac_load_valid),
-      .nrm_jac_load      (nrm_jac_load),
-      .nrm_jac_start     (nrm_jac_start),
-      .nrm_jac_sweeps    (nrm_jac_sweeps),
+      .nrm_jac_load_valid(nrm_trk_load_valid),
+      .nrm_jac_load      (nrm_trk_load),
+      .nrm_jac_start     (nrm_trk_start),
+      .nrm_jac_sweeps    (nrm_trk_sweeps),
       .nrm_seq_done      (nrm_seq_done),
       .nrm_seq_shift     (nrm_seq_shift),
       .nrm_seq_no_energy (nrm_seq_no_energy),
       .nrm_ctl_quiet     (all_ctl_quiet[QUIET_NORMALIZER])
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRACKING TRANSFORM
+  // ---------------------------------------------------------------------------
+  cm_track #(
+      .N_ANT(N_ANT)
+  ) u_track (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .trk_ctl_quiet     (all_ctl_quiet[QUIET_TRACK]),
+      .seq_trk_warm      (seq_trk_warm),
+      .seq_trk_subband   (seq_trk_subband),
+      .seq_trk_sweeps    (seq_trk_sweeps),
+      .nrm_trk_load_valid(nrm_trk_load_valid),
+      .nrm_trk_load      (nrm_trk_load),
+      .nrm_trk_start     (nrm_trk_start),
+      .nrm_trk_sweeps    (nrm_trk_sweeps),
+      .trk_jac_load_valid(trk_jac_load_valid),
+      .trk_jac_load      (trk_jac_load),
+      .trk_jac_start     (trk_jac_start),
+      .trk_jac_sweeps    (trk_jac_sweeps),
+      .trk_jac_warm      (trk_jac_warm),
+      .trk_eig_load_valid(trk_eig_load_valid),
+      .trk_eig_load_row  (trk_eig_load_row),
+      .trk_eig_load_data (trk_eig_load_data),
+      .seq_trk_wb_start  (seq_trk_wb_start),
+      .trk_eig_rd_row    (trk_eig_rd_row),
+      .eig_trk_row       (eig_trk_row),
+      .trk_seq_wb_done   (trk_seq_wb_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -717,11 +752,11 @@ module cm_top
       .ctl_all_enable    (ctl_all_enable),
       .ctl_all_soft_reset(ctl_all_soft_reset),
       .jac_ctl_quiet     (all_ctl_quiet[QUIET_JACOBI]),
-      .nrm_jac_load_valid(nrm_jac_load_valid),
-      .nrm_jac_load      (nrm_jac_load),
-      .nrm_jac_start     (nrm_jac_start),
-      .nrm_jac_sweeps    (nrm_jac_sweeps),
-      .trk_jac_warm      (1'b0),
+      .nrm_jac_load_valid(trk_jac_load_valid),
+      .nrm_jac_load      (trk_jac_load),
+      .nrm_jac_start     (trk_jac_start),
+      .nrm_jac_sweeps    (trk_jac_sweeps),
+      .trk_jac_warm      (trk_jac_warm),
       .seq_jac_threshold (seq_jac_threshold),
       .jac_busy          (jac_busy),
       .jac_sel_done      (jac_sel_done),
@@ -748,10 +783,10 @@ module cm_top
       .eig_jac_step_done (eig_jac_step_done),
       .sel_eig_rd_col    (sel_eig_rd_col),
       .eig_sel_col       (eig_sel_col),
-      .trk_eig_load_valid(1'b0),
-      .trk_eig_load_row  ('0),
-      .trk_eig_load_data ('0),
-      .trk_eig_rd_row    ('0),
+      .trk_eig_load_valid(trk_eig_load_valid),
+      .trk_eig_load_row  (trk_eig_load_row),
+      .trk_eig_load_data (trk_eig_load_data),
+      .trk_eig_rd_row    (trk_eig_rd_row),
       .eig_trk_row       (eig_trk_row)
   );
 
