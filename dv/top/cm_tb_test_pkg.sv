@@ -28,7 +28,7 @@ package cm_tb_test_pkg;
   localparam int RING_SLOTS = 16;
   localparam logic [11:0] REG_SYMTAB = 12'h100;
 
-  localparam logic [31:0] ID_VALUE = 32'h434D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_SOFT_RESET = 1;
   localparam int PULSE_TO_FRAME = 5;  // frame start is pulse + offset + 5

@@ -323,7 +323,7 @@ module cm_job_seq
   assign seq_sel_n_beam      = occ_cfg.n_beam;
   assign seq_sel_abs_slot    = occ_slot;
   assign seq_sel_shift       = job_shift;
-  assign seq_sel_sweeps      = occ_cfg.sweeps;
+  assign seq_sel_sweeps      = job_warm ? 4'(occ_cfg.warm_sweeps) : occ_cfg.sweeps;
   assign seq_sel_no_energy   = job_no_energy;
   assign seq_sel_restart     = job_restart;
   assign seq_sel_warm        = job_warm;
