@@ -80,7 +80,7 @@ the record carries:
      - normalizer shift ``e`` (an eigenvalue in accumulator LSBs is the reported value times ``2^-e``)
    * - ``sweeps``
      - 4
-     - sweep count of the occasion, which a warm job reports too (``warm`` tells that it ran ``WARM_SWEEPS``)
+     - sweep count the job ran, ``WARM_SWEEPS`` in a warm job
    * - ``no_energy``
      - 1
      - trace was zero, weights kept
