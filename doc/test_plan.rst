@@ -907,8 +907,9 @@ expected values that never come from the design. The top-level tracking tests ar
      - the job model alone over 256 warm jobs (regression only)
      - the ``A0`` error of the transform and the unitarity of every stored ``V``
 
-The cover group ``cg_track`` is to be sampled by the sounding model at each decision and each clear event. It is
-not yet in the environment, so ``make coverage`` does not collect it.
+The covergroup ``cg_track`` (``dv/coverage/cm_track_cov.sv``) is bound into the sequencer and sampled at each
+decision and each clear event. A cold decision counts under the first reason that holds, in the order of the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -916,9 +917,12 @@ not yet in the environment, so ``make coverage`` does not collect it.
    * - Covergroup
      - Bins
    * - ``cg_track``
-     - the decision (warm, or cold with ``TRACK_EN`` clear, with V valid clear, after an AVG restart, or at the
-       refresh count), every clear event (hardware reset, AVG valid clear, skipped occasion, soft reset in a
-       write-back, restart, tracking loss), a tracking loss flagged, and a write-back interrupted by a soft reset
+     - the decision: ``warm``, and cold with ``TRACK_EN`` clear (``cold_disabled``), after an AVG restart
+       (``cold_avg_restart``), with V valid clear (``cold_no_v``) or at the refresh count (``cold_refresh``)
+   * - ``cg_track``
+     - the clear event: hardware reset with a V valid flag set (``hw_reset``), AVG valid clear (``avg_clear``),
+       skipped occasion (``no_bank``), soft reset in a write-back, which interrupts it (``wback_soft_reset``),
+       restart (``restart``) and tracking loss (``loss``)
 
 CI and the regression
 ---------------------
