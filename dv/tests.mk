@@ -691,6 +691,15 @@ sva_weights_FILES := dv/weights/tb_weights.f
 sva_weights_TOP := tb_weights
 sva_weights_SEED := 1
 sva_weights_ARGS := dv/formal/cm_weight_store_sva.sv
+TESTS += sva_track_ul16 sva_track_ul64
+sva_track_ul16_FILES := dv/track/tb_track.f
+sva_track_ul16_TOP := tb_track
+sva_track_ul16_SEED := 18
+sva_track_ul16_ARGS := dv/formal/cm_track_store_sva.sv $(call SIM_PARAM,N_ANT=16)
+sva_track_ul64_FILES := dv/track/tb_track.f
+sva_track_ul64_TOP := tb_track
+sva_track_ul64_SEED := 19
+sva_track_ul64_ARGS := dv/formal/cm_track_store_sva.sv +case=soft_reset
 
 # WEIGHT STORE WITH THE ARRAY NEVER IDLE (old banks released by reads of the new slot alone)
 TESTS += weights_busy_ul16 weights_busy_trx64

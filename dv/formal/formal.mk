@@ -9,6 +9,7 @@ FORMAL_PROOFS := \
   cm_weight_store:ul \
   cm_weight_store:trx \
   cm_weight_store:trx_bounds
+FORMAL_PROOFS += cm_track_store:unit cm_track_store:jobs cm_track_store:reach
 
 # The same commit properties with the real slot counters in place of free boundaries. The cut tasks already
 # let a boundary fall in any cycle, so these add little and take longer; FORMAL_FULL=1 adds them.
@@ -49,6 +50,8 @@ formal-report:
 	      echo "PASS $$name unbounded (k-induction, depth $$depth)"; \
 	    elif grep -q "abc pdr" $$log; then \
 	      echo "PASS $$name unbounded (pdr)"; \
+	    elif grep -q "Reached cover" $$log; then \
+	      echo "PASS $$name every cover reached ($$(grep -c 'Reached cover' $$log))"; \
 	    else \
 	      depth=$$(sed -n 's/^.*yosys-smtbmc .* -t \([0-9]*\) .*$$/\1/p' $$log | head -1); \
 	      echo "PASS $$name bounded (bmc, depth $$depth)"; \
