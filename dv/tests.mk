@@ -700,6 +700,12 @@ sva_track_ul64_FILES := dv/track/tb_track.f
 sva_track_ul64_TOP := tb_track
 sva_track_ul64_SEED := 19
 sva_track_ul64_ARGS := dv/formal/cm_track_store_sva.sv +case=soft_reset
+TESTS += sva_track_sound_ul16
+sva_track_sound_ul16_FILES := dv/top_sound/tb_sound.f
+sva_track_sound_ul16_TOP := tb_sound
+sva_track_sound_ul16_SEED := 1
+sva_track_sound_ul16_ARGS := dv/formal/cm_track_store_sva.sv $(call SIM_PARAM,N_ANT=16) +TEST=sound_soft_reset_newest \
+  +SEED=amber
 
 # WEIGHT STORE WITH THE ARRAY NEVER IDLE (old banks released by reads of the new slot alone)
 TESTS += weights_busy_ul16 weights_busy_trx64
