@@ -435,46 +435,6 @@ module cm_control
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_q.n_beam    <= 5'(N_BEAM);
-      shadow_q.n_subband <= 3'(SUBBAND_MAX);
-      shadow_q.sweeps    <= 4'd8;
-      shadow_q.k_forget  <= '0;
-    end else if (wr_shadow0) begin
-      shadow_q.n_beam    <= merged[4:0];
-      shadow_q.n_subband <= merged[10:8];
-      shadow_q.sweeps    <= merged[19:16];
-      shadow_q.k_forget  <= merged[27:24];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_q.d_delay   <= 3'd2;
-      shadow_q.out_shift <= '0;
-      shadow_q.dl_shift  <= '0;
-    end else if (wr_shadow1) begin
-      shadow_q.d_delay   <= merged[2:0];
-      shadow_q.out_shift <= merged[10:8];
-      shadow_q.dl_shift  <= merged[18:16];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_q.track_en    <= 1'b0;
-      shadow_q.warm_sweeps <= 2'd1;
-      shadow_q.refresh     <= TRK_REFRESH_W'(REFRESH_MAX);
-      shadow_q.angle_thr   <= ANGLE_THR_RESET;
-    end else if (wr_shadow2) begin
-      shadow_q.track_en    <= merged[0];
-      shadow_q.warm_sweeps <= merged[5:4];
-      shadow_q.refresh     <= merged[16:8];
-      shadow_q.angle_thr   <= merged[31:20];
-    end
-  end
-
   // RESTART is cleared by the commit that carries it, which the timing unit takes only while enabled and
   // acknowledges one cycle later. A 1 written in that cycle or the one before missed the epoch, so it stays.
   logic restart_take;
@@ -483,19 +443,57 @@ module cm_control
   assign restart_take  = tim_ctl_commit_done && enable_s1;
   assign restart_write = wr_shadow2 && byte_mask[0];
 
+  // Every field of the shadow record is written from this one block, so the record has a single driver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_q.restart <= 1'b0;
-      restart_set_s1   <= 1'b0;
-      enable_s1        <= 1'b0;
+      shadow_q.n_beam      <= 5'(N_BEAM);
+      shadow_q.n_subband   <= 3'(SUBBAND_MAX);
+      shadow_q.sweeps      <= 4'd8;
+      shadow_q.k_forget    <= '0;
+      shadow_q.d_delay     <= 3'd2;
+      shadow_q.out_shift   <= '0;
+      shadow_q.dl_shift    <= '0;
+      shadow_q.track_en    <= 1'b0;
+      shadow_q.warm_sweeps <= 2'd1;
+      shadow_q.refresh     <= TRK_REFRESH_W'(REFRESH_MAX);
+      shadow_q.angle_thr   <= ANGLE_THR_RESET;
+      shadow_q.restart     <= 1'b0;
     end else begin
-      restart_set_s1 <= restart_write && apb_pwdata[1];
-      enable_s1      <= enable_q;
+      if (wr_shadow0) begin
+        shadow_q.n_beam    <= merged[4:0];
+        shadow_q.n_subband <= merged[10:8];
+        shadow_q.sweeps    <= merged[19:16];
+        shadow_q.k_forget  <= merged[27:24];
+      end
+
+      if (wr_shadow1) begin
+        shadow_q.d_delay   <= merged[2:0];
+        shadow_q.out_shift <= merged[10:8];
+        shadow_q.dl_shift  <= merged[18:16];
+      end
+
+      if (wr_shadow2) begin
+        shadow_q.track_en    <= merged[0];
+        shadow_q.warm_sweeps <= merged[5:4];
+        shadow_q.refresh     <= merged[16:8];
+        shadow_q.angle_thr   <= merged[31:20];
+      end
+
       if (restart_write) begin
         shadow_q.restart <= apb_pwdata[1];
       end else if (restart_take && !restart_set_s1) begin
         shadow_q.restart <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_set_s1 <= 1'b0;
+      enable_s1      <= 1'b0;
+    end else begin
+      restart_set_s1 <= restart_write && apb_pwdata[1];
+      enable_s1      <= enable_q;
     end
   end
 
