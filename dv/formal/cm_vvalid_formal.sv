@@ -165,13 +165,14 @@ module cm_vvalid_formal
       if (seq_nrm_start) begin
         pending_seen <= clear_event[seq_trk_subband];
         loss_seen    <= 1'b0;
-        if (!seq_sel_warm) warm_count[seq_trk_subband] <= '0;
-        else if (warm_count[seq_trk_subband] != COUNT_MAX)
+        if (seq_sel_warm && (warm_count[seq_trk_subband] != COUNT_MAX))
           warm_count[seq_trk_subband] <= warm_count[seq_trk_subband] + 1'b1;
       end else begin
         if (clear_event[seq_trk_subband]) pending_seen <= 1'b1;
         if (loss_event) loss_seen <= 1'b1;
       end
+
+      if (state_wback && trk_seq_wb_done && !ctl_all_soft_reset && !seq_sel_warm) warm_count[seq_trk_subband] <= '0;
 
       if (ctl_all_soft_reset || trk_seq_wb_done) wb_running <= 1'b0;
       else if (seq_trk_wb_start) wb_running <= 1'b1;

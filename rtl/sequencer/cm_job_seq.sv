@@ -299,12 +299,15 @@ module cm_job_seq
         job_warm      <= warm_now;
         job_loss      <= 1'b0;
         clear_pending <= 1'b0;
-        if (!warm_now) count[subband] <= '0;
-        else if (count[subband] != COUNT_MAX) count[subband] <= count[subband] + 1'b1;
+        if (warm_now && (count[subband] != COUNT_MAX)) count[subband] <= count[subband] + 1'b1;
       end else begin
         if (loss_now) job_loss <= 1'b1;
         if (vvalid_clear[subband]) clear_pending <= 1'b1;
       end
+
+      // Only a cold job that has written its V back restarts the count. A cold job with no energy or one
+      // abandoned by a soft reset leaves it, so the next job is cold again.
+      if (wb_end && !job_warm) count[subband] <= '0;
     end
   end
 

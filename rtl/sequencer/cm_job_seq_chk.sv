@@ -98,13 +98,14 @@ module cm_job_seq_chk
       if (seq_nrm_start) begin
         pending_seen <= clear_event[subband];
         loss_seen    <= 1'b0;
-        if (!seq_sel_warm) warm_count[subband] <= '0;
-        else if (warm_count[subband] != COUNT_MAX)
+        if (seq_sel_warm && (warm_count[subband] != COUNT_MAX))
           warm_count[subband] <= warm_count[subband] + 1'b1;
       end else begin
         if (clear_event[subband]) pending_seen <= 1'b1;
         if (loss_event) loss_seen <= 1'b1;
       end
+
+      if (state_wback && trk_seq_wb_done && !ctl_all_soft_reset && !seq_sel_warm) warm_count[subband] <= '0;
 
       if (ctl_all_soft_reset || trk_seq_wb_done) wb_running <= 1'b0;
       else if (seq_trk_wb_start) wb_running <= 1'b1;
@@ -125,8 +126,13 @@ module cm_job_seq_chk
     assert property (clear_event[s] |=> !vvalid[s]);
   end
 
+  // Both ways, so a sequencer that never goes warm fails as well
   a_warm_decision :
-  assert property (seq_nrm_start && seq_sel_warm |-> $past(warm_allowed));
+  assert property (seq_nrm_start |-> seq_sel_warm == $past(warm_allowed && !clear_event[subband]));
+
+  a_vvalid_set :
+  assert property (state_wback && trk_seq_wb_done && !ctl_all_soft_reset && !pending_seen && !loss_seen &&
+                   !clear_event[subband] |=> vvalid[$past(subband)]);
 
   // LOSS REPORT
   a_loss_alarm :
