@@ -205,7 +205,7 @@ module tb_track;
   longint stored_re[SUBBAND_MAX][N_ANT][N_ANT];  // what the V store must hold
   longint stored_im[SUBBAND_MAX][N_ANT][N_ANT];
   bit stored_valid[SUBBAND_MAX];
-  longint work_re[N_ANT][N_ANT];  // V of the next write-back
+  longint work_re[N_ANT][N_ANT];  // V of the write-back in progress
   longint work_im[N_ANT][N_ANT];
 
   // Rows an interrupted write-back may have stored
@@ -235,21 +235,6 @@ module tb_track;
     return bits;
   endfunction
 
-  function automatic longint random_signed(int bits);
-    longint value;
-    value = longint'({$urandom, $urandom});
-    return value >>> (64 - bits);
-  endfunction
-
-  function automatic void set_entry(ref logic [63:0] words[], input int r, input int c,
-                                    input longint re, input longint im);
-    longint mirror_im;
-    if (r == c) im = 0;
-    mirror_im = (im == -(64'sd1 <<< 31)) ? (64'sd1 <<< 31) - 1 : -im;
-    words[r*N_ANT+c] = {32'(re), 32'(im)};
-    words[c*N_ANT+r] = {32'(re), 32'(mirror_im)};
-  endfunction
-
   function automatic void store_row(int r, longint re[N_ANT], longint im[N_ANT]);
     for (int c = 0; c < N_ANT; c++) eig_array[r][c] = '{re: 32'(re[c]), im: 32'(im[c])};
   endfunction
@@ -261,99 +246,358 @@ module tb_track;
     return 1'b1;
   endfunction
 
-  // Rn generators, as normalizer words
-  function automatic void rn_random(int bits, output logic [63:0] words[]);
-    words = new[N_ANT * N_ANT];
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = r; c < N_ANT; c++)
-      set_entry(words, r, c, random_signed(bits), random_signed(bits));
-    end
-  endfunction
+  // ---------------------------------------------------------------------------
+  // JOB LIST
+  // ---------------------------------------------------------------------------
+  // Every job is planned first and run from one loop, so that each driver task has one call site.
+  // Verilator inlines a task at every call, and with calls in each case its build of this
+  // testbench had not finished after 40 minutes.
+  typedef enum int {
+    JOB_COLD,
+    JOB_WRITE_BACK,
+    JOB_WARM
+  } job_kind_e;
 
-  function automatic void rn_full_scale(output logic [63:0] words[]);
-    words = new[N_ANT * N_ANT];
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = r; c < N_ANT; c++) begin
-        longint re;
-        longint im;
-        re = ($urandom % 2) ? -(64'sd1 <<< 31) : (64'sd1 <<< 31) - 1;
-        im = ($urandom % 2) ? -(64'sd1 <<< 31) : (64'sd1 <<< 31) - 1;
-        set_entry(words, r, c, re, im);
+  typedef enum int {
+    CUT_NONE,
+    CUT_RN_BEATS,
+    CUT_EIG_ROWS,
+    CUT_PHASE_1,
+    CUT_PHASE_2,
+    CUT_BEFORE_START,
+    CUT_WB_MIDDLE,
+    CUT_WB_EARLY
+  } cut_e;
+
+  typedef enum int {
+    EXPECT_MODEL,
+    EXPECT_RN,  // identity V, A0 is Rn
+    EXPECT_ZERO,
+    EXPECT_ACTIVE_32  // zero outside the top-left 32 x 32
+  } expect_e;
+
+  typedef struct packed {
+    job_kind_e kind;
+    int        subband;
+    int        sweeps;
+    cut_e      cut;
+    expect_e   expect_rule;
+    int        gap;          // idle cycles before the job
+    int        rn_index;     // first word in rn_bank
+    int        v_index;      // first entry in v_bank_re and v_bank_im
+  } job_t;
+
+  // Stimulus of every job, planned before the run
+  class track_plan;
+    longint        v_re     [      N_ANT] [N_ANT];  // V of the next planned write-back
+    longint        v_im     [      N_ANT] [N_ANT];
+
+    job_t          jobs     [          $];
+    string         job_label[          $];
+    logic   [63:0] rn_bank  [          $];
+    longint        v_bank_re[          $];
+    longint        v_bank_im[          $];
+    bit            planned_v[SUBBAND_MAX];
+
+    function void add(job_kind_e kind, int subband, int sweeps, cut_e cut, expect_e expect_rule,
+                      logic [63:0] rn[], string label);
+      job_t job;
+      job.kind = kind;
+      job.subband = subband;
+      job.sweeps = sweeps;
+      job.cut = cut;
+      job.expect_rule = expect_rule;
+      job.gap = $urandom % 6;
+      job.rn_index = rn_bank.size();
+      job.v_index = v_bank_re.size();
+      if (kind == JOB_WRITE_BACK) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          for (int c = 0; c < N_ANT; c++) begin
+            v_bank_re.push_back(v_re[r][c]);
+            v_bank_im.push_back(v_im[r][c]);
+          end
+        end
+        if (cut == CUT_NONE) planned_v[subband] = 1'b1;
+      end else begin
+        foreach (rn[k]) rn_bank.push_back(rn[k]);
       end
-    end
-  endfunction
+      jobs.push_back(job);
+      job_label.push_back(label);
+    endfunction
 
-  function automatic void rn_constant(longint re, longint im, output logic [63:0] words[]);
-    words = new[N_ANT * N_ANT];
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = r; c < N_ANT; c++) set_entry(words, r, c, re, im);
-    end
-  endfunction
+    function void add_write_back(int subband, string label, cut_e cut = CUT_NONE);
+      logic [63:0] none[];
+      add(JOB_WRITE_BACK, subband, 0, cut, EXPECT_MODEL, none, label);
+    endfunction
 
-  // Covariance of the first n antennas, zero elsewhere
-  function automatic void rn_active(int n, output logic [63:0] words[]);
-    logic [63:0] block_words[];
-    cm_track_model::random_covariance(n, block_words);
-    rn_constant(0, 0, words);
-    for (int r = 0; r < n; r++) begin
-      for (int c = r; c < n; c++) begin
-        set_entry(words, r, c, longint'(signed'(block_words[r*n+c][63:32])),
-                  longint'(signed'(block_words[r*n+c][31:0])));
+    function void add_warm(int subband, int sweeps, logic [63:0] rn[], string label,
+                           cut_e cut = CUT_NONE, expect_e expect_rule = EXPECT_MODEL);
+      add(JOB_WARM, subband, sweeps, cut, expect_rule, rn, label);
+    endfunction
+
+    function void add_cold(logic [63:0] rn[], string label);
+      add(JOB_COLD, 0, 0, CUT_NONE, EXPECT_MODEL, rn, label);
+    endfunction
+
+    function longint random_signed(int bits);
+      longint value;
+      value = longint'({$urandom, $urandom});
+      return value >>> (64 - bits);
+    endfunction
+
+    function void set_entry(ref logic [63:0] words[], input int r, input int c, input longint re,
+                            input longint im);
+      longint mirror_im;
+      if (r == c) im = 0;
+      mirror_im = (im == -(64'sd1 <<< 31)) ? (64'sd1 <<< 31) - 1 : -im;
+      words[r*N_ANT+c] = {32'(re), 32'(im)};
+      words[c*N_ANT+r] = {32'(re), 32'(mirror_im)};
+    endfunction
+
+    // Rn generators, as normalizer words
+    function void rn_random(int bits, output logic [63:0] words[]);
+      words = new[N_ANT * N_ANT];
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = r; c < N_ANT; c++) begin
+          set_entry(words, r, c, random_signed(bits), random_signed(bits));
+        end
       end
-    end
-  endfunction
+    endfunction
 
-  // V generators, into work_re and work_im
-  function automatic void v_unitary(int n);
-    longint v_re[][];
-    longint v_im[][];
-    cm_track_model::random_unitary(n, v_re, v_im);
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = 0; c < N_ANT; c++) begin
-        work_re[r][c] = (r < n && c < n) ? v_re[r][c] : 0;
-        work_im[r][c] = (r < n && c < n) ? v_im[r][c] : 0;
+    function void rn_full_scale(output logic [63:0] words[]);
+      words = new[N_ANT * N_ANT];
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = r; c < N_ANT; c++) begin
+          longint re;
+          longint im;
+          re = ($urandom % 2) ? -(64'sd1 <<< 31) : (64'sd1 <<< 31) - 1;
+          im = ($urandom % 2) ? -(64'sd1 <<< 31) : (64'sd1 <<< 31) - 1;
+          set_entry(words, r, c, re, im);
+        end
       end
-    end
-  endfunction
+    endfunction
 
-  function automatic void v_permutation();
-    int order[N_ANT];
-    foreach (order[k]) order[k] = k;
-    order.shuffle();
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = 0; c < N_ANT; c++) begin
-        work_re[r][c] = (r == order[c]) ? (64'sd1 <<< 30) : 0;
-        work_im[r][c] = 0;
+    function void rn_constant(longint re, longint im, output logic [63:0] words[]);
+      words = new[N_ANT * N_ANT];
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = r; c < N_ANT; c++) set_entry(words, r, c, re, im);
       end
-    end
-  endfunction
+    endfunction
 
-  function automatic void v_identity_from(int first);
-    for (int r = first; r < N_ANT; r++) begin
-      for (int c = first; c < N_ANT; c++) begin
-        work_re[r][c] = (r == c) ? (64'sd1 <<< 30) : 0;
-        work_im[r][c] = 0;
+    // Covariance of the first n antennas, zero elsewhere
+    function void rn_active(int n, output logic [63:0] words[]);
+      logic [63:0] block_words[];
+      cm_track_model::random_covariance(n, block_words);
+      rn_constant(0, 0, words);
+      for (int r = 0; r < n; r++) begin
+        for (int c = r; c < n; c++) begin
+          set_entry(words, r, c, longint'(signed'(block_words[r*n+c][63:32])),
+                    longint'(signed'(block_words[r*n+c][31:0])));
+        end
       end
-    end
-  endfunction
+    endfunction
 
-  function automatic void v_random(int bits);
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = 0; c < N_ANT; c++) begin
-        work_re[r][c] = random_signed(bits);
-        work_im[r][c] = random_signed(bits);
+    // V generators, into v_re and v_im
+    function void v_unitary(int n);
+      longint q_re[][];
+      longint q_im[][];
+      cm_track_model::random_unitary(n, q_re, q_im);
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          v_re[r][c] = (r < n && c < n) ? q_re[r][c] : 0;
+          v_im[r][c] = (r < n && c < n) ? q_im[r][c] : 0;
+        end
       end
-    end
-  endfunction
+    endfunction
 
-  function automatic void v_constant(longint re, longint im);
-    for (int r = 0; r < N_ANT; r++) begin
-      for (int c = 0; c < N_ANT; c++) begin
-        work_re[r][c] = re;
-        work_im[r][c] = im;
+    function void v_permutation();
+      int order[N_ANT];
+      foreach (order[k]) order[k] = k;
+      order.shuffle();
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          v_re[r][c] = (r == order[c]) ? (64'sd1 <<< 30) : 0;
+          v_im[r][c] = 0;
+        end
       end
-    end
-  endfunction
+    endfunction
+
+    function void v_identity_from(int first);
+      for (int r = first; r < N_ANT; r++) begin
+        for (int c = first; c < N_ANT; c++) begin
+          v_re[r][c] = (r == c) ? (64'sd1 <<< 30) : 0;
+          v_im[r][c] = 0;
+        end
+      end
+    endfunction
+
+    function void v_random(int bits);
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          v_re[r][c] = random_signed(bits);
+          v_im[r][c] = random_signed(bits);
+        end
+      end
+    endfunction
+
+    function void v_constant(longint re, longint im);
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
+          v_re[r][c] = re;
+          v_im[r][c] = im;
+        end
+      end
+    endfunction
+
+    // CASES
+    function void basic();
+      logic [63:0] rn[];
+      cm_track_model::random_covariance(N_ANT, rn);
+      add_cold(rn, "basic cold");
+      v_unitary(N_ANT);
+      add_write_back(0, "basic write-back");
+      add_warm(0, 1, rn, "basic warm");
+      add_cold(rn, "basic cold after warm");
+    endfunction
+
+    function void random_jobs(int count);
+      logic [63:0] rn[];
+      for (int job = 0; job < count; job++) begin
+        int subband;
+        int flavour;
+        string label;
+        subband = $urandom % SUBBAND_MAX;
+        flavour = $urandom % 3;
+        label   = $sformatf("random job %0d flavour %0d", job, flavour);
+        if (!planned_v[subband] || $urandom % 3 != 0) begin
+          if (flavour == 1) v_random(31 - $urandom % 4);
+          else v_unitary(N_ANT);
+          add_write_back(subband, label);
+        end
+        if (flavour == 0) cm_track_model::random_covariance(N_ANT, rn);
+        else rn_random(32 - $urandom % 12, rn);
+        add_warm(subband, 1 + $urandom % 3, rn, label);
+        if ($urandom % 3 == 0) add_cold(rn, {label, " cold"});
+      end
+    endfunction
+
+    function void directed();
+      logic [63:0] rn[];
+      v_identity_from(0);
+      add_write_back(1, "identity write-back");
+      cm_track_model::random_covariance(N_ANT, rn);
+      add_warm(1, 1, rn, "identity", CUT_NONE, EXPECT_RN);
+      rn_full_scale(rn);
+      add_warm(1, 2, rn, "identity full scale", CUT_NONE, EXPECT_RN);
+
+      v_permutation();
+      add_write_back(2, "permutation write-back");
+      rn_full_scale(rn);
+      add_warm(2, 3, rn, "permutation full scale");
+      rn_random(32, rn);
+      add_warm(2, 1, rn, "permutation");
+
+      v_unitary(N_ANT);
+      add_write_back(3, "unitary write-back");
+      rn_full_scale(rn);
+      add_warm(3, 1, rn, "unitary full scale");
+      rn_constant(-(64'sd1 <<< 31), -(64'sd1 <<< 31), rn);
+      add_warm(3, 1, rn, "unitary at -2^31");
+      rn_constant(0, 0, rn);
+      add_warm(3, 1, rn, "zero", CUT_NONE, EXPECT_ZERO);
+
+      // Large V entries saturate T and A0 in both directions
+      v_random(32);
+      add_write_back(0, "large V write-back");
+      rn_full_scale(rn);
+      add_warm(0, 2, rn, "large V full scale");
+      cm_track_model::random_covariance(N_ANT, rn);
+      add_warm(0, 2, rn, "large V");
+    endfunction
+
+    // 32 antennas on the full build, with V zero or the identity outside the active block
+    function void active_32();
+      logic [63:0] rn[];
+      for (int flavour = 0; flavour < 2; flavour++) begin
+        string label;
+        label = flavour ? "32 antennas, identity below" : "32 antennas";
+        v_unitary(32);
+        if (flavour == 1) v_identity_from(32);
+        add_write_back(flavour, {label, " write-back"});
+        rn_active(32, rn);
+        add_warm(flavour, 1, rn, label, CUT_NONE, EXPECT_ACTIVE_32);
+        add_cold(rn, {label, " cold"});
+      end
+    endfunction
+
+    // Four stored V, written and used out of order
+    function void subbands();
+      logic [63:0] rn[];
+      int write_order[4] = '{2, 0, 3, 1};
+      int job_order[8] = '{1, 3, 0, 2, 2, 1, 0, 3};
+      foreach (write_order[k]) begin
+        v_unitary(N_ANT);
+        add_write_back(write_order[k], $sformatf("subband %0d write-back", write_order[k]));
+      end
+      foreach (job_order[k]) begin
+        cm_track_model::random_covariance(N_ANT, rn);
+        add_warm(job_order[k], 1 + k % 3, rn, $sformatf("subband %0d job %0d", job_order[k], k));
+        if (k == 3) begin
+          v_random(30);
+          add_write_back(2, "subband 2 rewritten");
+        end
+      end
+    endfunction
+
+    // Each cut job is followed by a complete one on the same stored V
+    function void soft_reset();
+      logic [63:0] rn[];
+      cut_e cut[5] = '{CUT_RN_BEATS, CUT_EIG_ROWS, CUT_PHASE_1, CUT_PHASE_2, CUT_BEFORE_START};
+      string name[5] = '{
+          "Rn beats",
+          "eigenvector rows",
+          "phase 1",
+          "phase 2",
+          "the cycle before the start"
+      };
+      v_unitary(N_ANT);
+      add_write_back(1, "reset write-back");
+      foreach (cut[k]) begin
+        cm_track_model::random_covariance(N_ANT, rn);
+        add_warm(1, 1, rn, {"reset in ", name[k]}, cut[k]);
+        cm_track_model::random_covariance(N_ANT, rn);
+        add_warm(1, 1 + k % 3, rn, {"after the reset in ", name[k]});
+      end
+
+      // Each row holds the old or the new V after a cut write-back, and the new one only where its
+      // read came two cycles before the reset
+      v_unitary(N_ANT);
+      add_write_back(1, "reset in the write-back", CUT_WB_MIDDLE);
+      cm_track_model::random_covariance(N_ANT, rn);
+      add_warm(1, 1, rn, "after the reset in the write-back");
+      v_unitary(N_ANT);
+      add_write_back(1, "reset early in the write-back", CUT_WB_EARLY);
+      add_warm(1, 2, rn, "after the early reset in the write-back");
+      v_unitary(N_ANT);
+      add_write_back(1, "write-back after the resets");
+      add_warm(1, 3, rn, "warm after the resets");
+      add_cold(rn, "cold after the resets");
+    endfunction
+
+    // V at -2 - 2j and Rn at 2^31 - 1 saturate T low in both parts. The exact A0 sums then reach
+    // 2^73 at 64 antennas, which must still round to the largest word.
+    function void extreme_v();
+      logic [63:0] rn[];
+      v_constant(-(64'sd1 <<< 31), -(64'sd1 <<< 31));
+      add_write_back(2, "extreme V write-back");
+      rn_constant((64'sd1 <<< 31) - 1, 0, rn);
+      add_warm(2, 1, rn, "extreme V");
+      rn_constant(-(64'sd1 <<< 31), 0, rn);
+      add_warm(2, 1, rn, "extreme V, Rn at -2^31");
+    endfunction
+  endclass
+
+  track_plan plan;
 
   // ---------------------------------------------------------------------------
   // DRIVERS
@@ -401,10 +645,17 @@ module tb_track;
     idle(4);
   endtask
 
-  task automatic run_cold(logic [63:0] rn[], string label);
+  function automatic void job_rn(int index, output logic [63:0] rn[]);
+    rn = new[N_ANT * N_ANT];
+    foreach (rn[k]) rn[k] = plan.rn_bank[plan.jobs[index].rn_index+k];
+  endfunction
+
+  task automatic run_cold(int index);
+    logic [63:0] rn[];
     cm_track_model::load_beat_t beat_list[$];
     int beats_before;
     int starts_before;
+    job_rn(index, rn);
     cm_track_model::beats(N_ANT, rn, beat_list);
     beats_before = passed_beats;
     starts_before = passed_starts;
@@ -416,7 +667,12 @@ module tb_track;
       nrm_trk_load = beat_list[k];
       nrm_trk_start = 1'b0;
       @(negedge clk);
-      if ($urandom % 8 == 0) idle(1);
+
+      // The pass-through must not depend on back-to-back beats
+      if ($urandom % 8 == 0) begin
+        drive_idle();
+        @(negedge clk);
+      end
     end
     nrm_trk_load_valid = 1'b0;
     nrm_trk_load = random_load();
@@ -426,19 +682,36 @@ module tb_track;
     idle(2);
     checks++;
     if (passed_beats - beats_before != BEATS || passed_starts - starts_before != 1) begin
-      $error("%s: %0d beats and %0d starts passed through, expected %0d and 1", label,
-             passed_beats - beats_before, passed_starts - starts_before, BEATS);
+      $error("%s: %0d beats and %0d starts passed through, expected %0d and 1",
+             plan.job_label[index], passed_beats - beats_before, passed_starts - starts_before,
+             BEATS);
       errors++;
     end
     cold_jobs++;
   endtask
 
-  // Write-back of work_re and work_im, cut by a soft reset reset_offset cycles after its start
-  task automatic write_back(int subband, string label, int reset_offset = -1);
+  task automatic write_back(int index);
+    int subband;
+    int reset_offset;
     int first;
     int offset;
     bit abandoned;
-    for (int r = 0; r < N_ANT; r++) store_row(r, work_re[r], work_im[r]);
+    string label;
+    subband = plan.jobs[index].subband;
+    label   = plan.job_label[index];
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int c = 0; c < N_ANT; c++) begin
+        work_re[r][c] = plan.v_bank_re[plan.jobs[index].v_index+r*N_ANT+c];
+        work_im[r][c] = plan.v_bank_im[plan.jobs[index].v_index+r*N_ANT+c];
+      end
+      store_row(r, work_re[r], work_im[r]);
+    end
+    case (plan.jobs[index].cut)
+      CUT_WB_MIDDLE: reset_offset = N_ANT / 2;
+      CUT_WB_EARLY: reset_offset = 2;
+      default: reset_offset = -1;
+    endcase
+
     read_log.delete();
     done_log.delete();
     seq_trk_warm = 1'b0;
@@ -497,7 +770,7 @@ module tb_track;
   endtask
 
   // ---------------------------------------------------------------------------
-  // WARM JOB
+  // WARM JOB CHECKS
   // ---------------------------------------------------------------------------
   function automatic void check_eig_loads(int subband, string label);
     bit seen[N_ANT];
@@ -618,14 +891,51 @@ module tb_track;
     end
   endfunction
 
-  // Warm job of subband on rn, cut by a soft reset reset_offset cycles after its first Rn beat
-  task automatic run_warm(int subband, int sweeps, logic [63:0] rn[], string label,
-                          int reset_offset = -1, output logic [63:0] a0[]);
+  // Properties of the model's A0 that hold whatever the arithmetic details
+  function automatic void check_expectation(expect_e expect_rule, logic [63:0] rn[],
+                                            logic [63:0] a0[], string label);
+    if (expect_rule == EXPECT_MODEL) return;
+    checks++;
+    for (int i = 0; i < N_ANT; i++) begin
+      for (int j = i; j < N_ANT; j++) begin
+        logic [63:0] want;
+        case (expect_rule)
+          EXPECT_RN: want = rn[i*N_ANT+j];
+          EXPECT_ZERO: want = '0;
+          default: want = (i < 32 && j < 32) ? a0[i*N_ANT+j] : '0;
+        endcase
+        if (a0[i*N_ANT+j] !== want) begin
+          $error("%s: model A0[%0d][%0d] = %h, expected %h", label, i, j, a0[i*N_ANT+j], want);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  task automatic run_warm(int index);
+    logic [63:0] rn[];
+    logic [63:0] a0[];
     cm_track_model::load_beat_t beat_list[$];
+    int subband;
+    int sweeps;
+    int reset_offset;
     int first;
     int offset;
     bit abandoned;
+    string label;
+    subband = plan.jobs[index].subband;
+    sweeps  = plan.jobs[index].sweeps;
+    label   = plan.job_label[index];
+    job_rn(index, rn);
     cm_track_model::beats(N_ANT, rn, beat_list);
+    case (plan.jobs[index].cut)
+      CUT_RN_BEATS: reset_offset = BEATS / 2;
+      CUT_EIG_ROWS: reset_offset = eig_offset + N_ANT / 2;
+      CUT_PHASE_1: reset_offset = eig_offset + N_ANT * N_ANT / 2;
+      CUT_PHASE_2: reset_offset = beat_offset + (job_cycles - beat_offset) / 2;
+      CUT_BEFORE_START: reset_offset = job_cycles - 1;
+      default: reset_offset = -1;
+    endcase
 
     // The transform must not read the eigenvector array in a job
     for (int r = 0; r < N_ANT; r++) eig_array[r] = random_row();
@@ -675,6 +985,7 @@ module tb_track;
 
     check_eig_loads(subband, label);
     check_beats(subband, rn, label, a0);
+    check_expectation(plan.jobs[index].expect_rule, rn, a0, label);
     if (start_log.size() == 1) begin
       int cycles;
       int row_at;
@@ -704,213 +1015,6 @@ module tb_track;
     warm_jobs++;
   endtask
 
-  // ---------------------------------------------------------------------------
-  // CASES
-  // ---------------------------------------------------------------------------
-  task automatic case_basic();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    $display("case basic");
-    cm_track_model::random_covariance(N_ANT, rn);
-    run_cold(rn, "basic cold");
-    v_unitary(N_ANT);
-    write_back(0, "basic write-back");
-    idle(3);
-    run_warm(0, 1, rn, "basic warm", -1, a0);
-    run_cold(rn, "basic cold after warm");
-  endtask
-
-  task automatic case_random(int jobs);
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    $display("case random");
-    for (int job = 0; job < jobs; job++) begin
-      int subband;
-      int flavour;
-      string label;
-      subband = $urandom % SUBBAND_MAX;
-      flavour = $urandom % 3;
-      label   = $sformatf("random job %0d flavour %0d", job, flavour);
-      if (!stored_valid[subband] || $urandom % 3 != 0) begin
-        if (flavour == 1) v_random(31 - $urandom % 4);
-        else v_unitary(N_ANT);
-        write_back(subband, label);
-        idle($urandom % 6);
-      end
-      if (flavour == 0) cm_track_model::random_covariance(N_ANT, rn);
-      else rn_random(32 - $urandom % 12, rn);
-      run_warm(subband, 1 + $urandom % 3, rn, label, -1, a0);
-      if ($urandom % 3 == 0) run_cold(rn, {label, " cold"});
-      idle($urandom % 6);
-    end
-  endtask
-
-  task automatic case_directed();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    $display("case directed");
-
-    // Identity gives Rn back
-    v_identity_from(0);
-    write_back(1, "identity write-back");
-    cm_track_model::random_covariance(N_ANT, rn);
-    run_warm(1, 1, rn, "identity", -1, a0);
-    checks++;
-    for (int i = 0; i < N_ANT; i++) begin
-      for (int j = i; j < N_ANT; j++) begin
-        if (a0[i*N_ANT+j] !== rn[i*N_ANT+j]) begin
-          $error("identity: model A0[%0d][%0d] is not Rn", i, j);
-          errors++;
-        end
-      end
-    end
-
-    rn_full_scale(rn);
-    run_warm(1, 2, rn, "identity full scale", -1, a0);
-
-    v_permutation();
-    write_back(2, "permutation write-back");
-    rn_full_scale(rn);
-    run_warm(2, 3, rn, "permutation full scale", -1, a0);
-    rn_random(32, rn);
-    run_warm(2, 1, rn, "permutation", -1, a0);
-
-    v_unitary(N_ANT);
-    write_back(3, "unitary write-back");
-    rn_full_scale(rn);
-    run_warm(3, 1, rn, "unitary full scale", -1, a0);
-    rn_constant(-(64'sd1 <<< 31), -(64'sd1 <<< 31), rn);
-    run_warm(3, 1, rn, "unitary at -2^31", -1, a0);
-    rn_constant(0, 0, rn);
-    run_warm(3, 1, rn, "zero", -1, a0);
-    checks++;
-    foreach (a0[k]) begin
-      if (a0[k] !== '0) begin
-        $error("zero: model A0 word %0d is %h", k, a0[k]);
-        errors++;
-      end
-    end
-
-    // Large V entries saturate T and A0 in both directions
-    v_random(32);
-    write_back(0, "large V write-back");
-    rn_full_scale(rn);
-    run_warm(0, 2, rn, "large V full scale", -1, a0);
-    cm_track_model::random_covariance(N_ANT, rn);
-    run_warm(0, 2, rn, "large V", -1, a0);
-  endtask
-
-  // 32 antennas on the full build: A0 must be zero outside the active block
-  task automatic case_active_32();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    $display("case active_32");
-    for (int flavour = 0; flavour < 2; flavour++) begin
-      string label;
-      label = flavour ? "32 antennas, identity below" : "32 antennas";
-      v_unitary(32);
-      if (flavour == 1) v_identity_from(32);
-      write_back(flavour, {label, " write-back"});
-      rn_active(32, rn);
-      run_warm(flavour, 1, rn, label, -1, a0);
-      checks++;
-      for (int i = 0; i < N_ANT; i++) begin
-        for (int j = i; j < N_ANT; j++) begin
-          if ((i >= 32 || j >= 32) && a0[i*N_ANT+j] !== '0) begin
-            $error("%s: model A0[%0d][%0d] is %h outside the active block", label, i, j,
-                   a0[i*N_ANT+j]);
-            errors++;
-          end
-        end
-      end
-      run_cold(rn, {label, " cold"});
-    end
-  endtask
-
-  // Four stored V, written and used out of order
-  task automatic case_subbands();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    int write_order[4] = '{2, 0, 3, 1};
-    int job_order[8] = '{1, 3, 0, 2, 2, 1, 0, 3};
-    $display("case subbands");
-    foreach (write_order[k]) begin
-      v_unitary(N_ANT);
-      write_back(write_order[k], $sformatf("subband %0d write-back", write_order[k]));
-    end
-    foreach (job_order[k]) begin
-      cm_track_model::random_covariance(N_ANT, rn);
-      run_warm(job_order[k], 1 + k % 3, rn, $sformatf("subband %0d job %0d", job_order[k], k), -1,
-               a0);
-      if (k == 3) begin
-        v_random(30);
-        write_back(2, "subband 2 rewritten");
-      end
-    end
-  endtask
-
-  task automatic case_soft_reset();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    int point[5];
-    string name[5];
-    $display("case soft_reset");
-    if (!stored_valid[1]) begin
-      v_unitary(N_ANT);
-      write_back(1, "reset write-back");
-    end
-    if (warm_jobs == 0) begin
-      cm_track_model::random_covariance(N_ANT, rn);
-      run_warm(1, 1, rn, "reset reference", -1, a0);
-    end
-
-    // Rn beats, eigenvector rows, phase 1, phase 2, the cycle before the start
-    point[0] = BEATS / 2;
-    point[1] = eig_offset + N_ANT / 2;
-    point[2] = eig_offset + N_ANT * N_ANT / 2;
-    point[3] = beat_offset + (job_cycles - beat_offset) / 2;
-    point[4] = job_cycles - 1;
-    name[0]  = "Rn beats";
-    name[1]  = "eigenvector rows";
-    name[2]  = "phase 1";
-    name[3]  = "phase 2";
-    name[4]  = "before the start";
-    foreach (point[k]) begin
-      cm_track_model::random_covariance(N_ANT, rn);
-      run_warm(1, 1, rn, {"reset in ", name[k]}, point[k], a0);
-      cm_track_model::random_covariance(N_ANT, rn);
-      run_warm(1, 1 + k % 3, rn, {"after the reset in ", name[k]}, -1, a0);
-    end
-
-    // Write-back cut in the middle: each row holds the old or the new V, and the new one only
-    // where its read came two cycles before the reset
-    v_unitary(N_ANT);
-    write_back(1, "reset in the write-back", N_ANT / 2);
-    cm_track_model::random_covariance(N_ANT, rn);
-    run_warm(1, 1, rn, "after the reset in the write-back", -1, a0);
-    v_unitary(N_ANT);
-    write_back(1, "reset early in the write-back", 2);
-    run_warm(1, 2, rn, "after the early reset in the write-back", -1, a0);
-    v_unitary(N_ANT);
-    write_back(1, "write-back after the resets");
-    run_warm(1, 3, rn, "warm after the resets", -1, a0);
-    run_cold(rn, "cold after the resets");
-  endtask
-
-  // V at -2 - 2j and Rn at 2^31 - 1 saturate T low in both parts. The exact A0 sums then reach
-  // 2^73 at 64 antennas, which must still round to the largest word.
-  task automatic case_extreme_v();
-    logic [63:0] rn[];
-    logic [63:0] a0[];
-    $display("case extreme_v");
-    v_constant(-(64'sd1 <<< 31), -(64'sd1 <<< 31));
-    write_back(2, "extreme V write-back");
-    rn_constant((64'sd1 <<< 31) - 1, 0, rn);
-    run_warm(2, 1, rn, "extreme V", -1, a0);
-    rn_constant(-(64'sd1 <<< 31), 0, rn);
-    run_warm(2, 1, rn, "extreme V, Rn at -2^31", -1, a0);
-  endtask
-
   initial begin
     string case_name;
     int random_jobs;
@@ -932,6 +1036,17 @@ module tb_track;
     if (!$value$plusargs("case=%s", case_name)) case_name = "all";
     if (!$value$plusargs("random=%d", random_jobs)) random_jobs = 4;
 
+    // The first warm job sets the timing that the cut points use
+    plan = new();
+    plan.basic();
+    if (case_name == "random" || case_name == "all") plan.random_jobs(random_jobs);
+    if (case_name == "directed" || case_name == "all") plan.directed();
+    if ((case_name == "active_32" || case_name == "all") && N_ANT == 64) plan.active_32();
+    if (case_name == "subbands" || case_name == "all") plan.subbands();
+    if (case_name == "soft_reset" || case_name == "all") plan.soft_reset();
+    if (case_name == "extreme_v" || case_name == "all") plan.extreme_v();
+    $display("case %s: %0d jobs", case_name, plan.jobs.size());
+
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -945,13 +1060,14 @@ module tb_track;
     rst_n = 1'b1;
     idle(2);
 
-    case_basic();
-    if (case_name == "random" || case_name == "all") case_random(random_jobs);
-    if (case_name == "directed" || case_name == "all") case_directed();
-    if ((case_name == "active_32" || case_name == "all") && N_ANT == 64) case_active_32();
-    if (case_name == "subbands" || case_name == "all") case_subbands();
-    if (case_name == "soft_reset" || case_name == "all") case_soft_reset();
-    if (case_name == "extreme_v" || case_name == "all") case_extreme_v();
+    foreach (plan.jobs[k]) begin
+      idle(plan.jobs[k].gap);
+      case (plan.jobs[k].kind)
+        JOB_COLD: run_cold(k);
+        JOB_WRITE_BACK: write_back(k);
+        default: run_warm(k);
+      endcase
+    end
     idle(8);
 
     $display("tb_track: %0d warm jobs, %0d cold jobs, %0d write-backs of %0d cycles, N_ANT %0d",
