@@ -106,8 +106,8 @@ normalizer_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
 
 # TRACKING TRANSFORM (model against real arithmetic, unit bit-exact against the model)
 TESTS += track_model track_ul64_random_alder track_ul64_random_birch track_ul64_directed track_ul64_active_32 \
-  track_ul64_subbands track_ul64_soft_reset track_ul64_extreme_v track_ul16 track_ul16_random_cedar \
-  track_ul16_random_state
+  track_ul64_subbands track_ul64_soft_reset track_ul64_hardware_reset track_ul64_extreme_v track_ul16 \
+  track_ul16_random_cedar track_ul16_random_state
 track_model_FILES := dv/track/tb_track_model.f
 track_model_TOP := tb_track_model
 track_model_SEED := 1
@@ -135,6 +135,10 @@ track_ul64_soft_reset_FILES := dv/track/tb_track.f
 track_ul64_soft_reset_TOP := tb_track
 track_ul64_soft_reset_SEED := 16
 track_ul64_soft_reset_ARGS := +case=soft_reset
+track_ul64_hardware_reset_FILES := dv/track/tb_track.f
+track_ul64_hardware_reset_TOP := tb_track
+track_ul64_hardware_reset_SEED := 21
+track_ul64_hardware_reset_ARGS := +case=hardware_reset
 track_ul64_extreme_v_FILES := dv/track/tb_track.f
 track_ul64_extreme_v_TOP := tb_track
 track_ul64_extreme_v_SEED := 17

@@ -266,7 +266,9 @@ module tb_track;
     CUT_PHASE_2,
     CUT_BEFORE_START,
     CUT_WB_MIDDLE,
-    CUT_WB_EARLY
+    CUT_WB_EARLY,
+    CUT_HW_PHASE_2,    // hardware reset
+    CUT_HW_WB
   } cut_e;
 
   typedef enum int {
@@ -308,8 +310,11 @@ module tb_track;
       job.cut = cut;
       job.expect_rule = expect_rule;
       job.gap = $urandom % 6;
+
+      // The job after a soft reset starts in the first cycle without it
+      if (jobs.size() > 0 && jobs[$].cut != CUT_NONE) job.gap = 0;
       job.rn_index = rn_bank.size();
-      job.v_index = v_bank_re.size();
+      job.v_index  = v_bank_re.size();
       if (kind == JOB_WRITE_BACK) begin
         for (int r = 0; r < N_ANT; r++) begin
           for (int c = 0; c < N_ANT; c++) begin
@@ -578,10 +583,29 @@ module tb_track;
       v_unitary(N_ANT);
       add_write_back(1, "reset early in the write-back", CUT_WB_EARLY);
       add_warm(1, 2, rn, "after the early reset in the write-back");
+      cm_track_model::random_covariance(N_ANT, rn);
+      add_warm(1, 1, rn, "reset in phase 1 before a write-back", CUT_PHASE_1);
       v_unitary(N_ANT);
       add_write_back(1, "write-back after the resets");
       add_warm(1, 3, rn, "warm after the resets");
       add_cold(rn, "cold after the resets");
+    endfunction
+
+    // A cold job in the first cycle after each hardware reset
+    function void hardware_reset();
+      logic [63:0] rn[];
+      cm_track_model::random_covariance(N_ANT, rn);
+      v_unitary(N_ANT);
+      add_write_back(3, "hardware reset write-back");
+      add_warm(3, 2, rn, "hardware reset in phase 2", CUT_HW_PHASE_2);
+      add_cold(rn, "cold after the hardware reset in phase 2");
+      add_warm(3, 1, rn, "warm after the hardware reset in phase 2");
+      v_unitary(N_ANT);
+      add_write_back(3, "hardware reset in the write-back", CUT_HW_WB);
+      add_cold(rn, "cold after the hardware reset in the write-back");
+      v_unitary(N_ANT);
+      add_write_back(3, "write-back after the hardware reset");
+      add_warm(3, 3, rn, "warm after the hardware reset in the write-back");
     endfunction
 
     // V at -2 - 2j and Rn at 2^31 - 1 saturate T low in both parts. The exact A0 sums then reach
@@ -620,11 +644,12 @@ module tb_track;
     end
   endtask
 
-  // Holds the soft reset from the current cycle, then releases it with the outputs idle
-  task automatic soft_reset(string label);
-    reset_cycle = cycle;
+  // Holds a reset from the current cycle and returns in the first cycle without it
+  task automatic cut_reset(string label, bit hardware);
+    reset_cycle  = cycle;
     reset_window = 1'b1;
-    ctl_all_soft_reset = 1'b1;
+    if (hardware) rst_n = 1'b0;
+    else ctl_all_soft_reset = 1'b1;
     @(negedge clk);
     seq_trk_warm = 1'b0;
     seq_trk_wb_start = 1'b0;
@@ -632,17 +657,18 @@ module tb_track;
       drive_idle();
       @(negedge clk);
     end
-    checks++;
-    if (trk_ctl_quiet !== 1'b1) begin
-      $error("%s: not quiet after %0d cycles of soft reset", label, RESET_HOLD);
-      errors++;
+    if (!hardware) begin
+      checks++;
+      if (trk_ctl_quiet !== 1'b1) begin
+        $error("%s: not quiet after %0d cycles of soft reset", label, RESET_HOLD);
+        errors++;
+      end
     end
+    rst_n = 1'b1;
     ctl_all_soft_reset = 1'b0;
-    @(negedge clk);
     reset_window = 1'b0;
     warm_mode = 1'b0;
     wb_mode = 1'b0;
-    idle(4);
   endtask
 
   function automatic void job_rn(int index, output logic [63:0] rn[]);
@@ -709,6 +735,7 @@ module tb_track;
     case (plan.jobs[index].cut)
       CUT_WB_MIDDLE: reset_offset = N_ANT / 2;
       CUT_WB_EARLY: reset_offset = 2;
+      CUT_HW_WB: reset_offset = N_ANT / 2;
       default: reset_offset = -1;
     endcase
 
@@ -727,7 +754,7 @@ module tb_track;
     while (done_log.size() == 0 && offset <= WB_LIMIT) begin
       if (offset == reset_offset) begin
         abandoned = 1'b1;
-        soft_reset(label);
+        cut_reset(label, plan.jobs[index].cut == CUT_HW_WB);
         break;
       end
       drive_idle();
@@ -735,6 +762,12 @@ module tb_track;
       offset++;
     end
 
+    // Nothing is said of the V store after a hardware reset, so the subband needs a new write-back
+    if (abandoned && plan.jobs[index].cut == CUT_HW_WB) begin
+      stored_valid[subband] = 1'b0;
+      if (partial_subband == subband) partial_subband = -1;
+      return;
+    end
     if (abandoned) begin
       partial_subband = subband;
       partial_re = work_re;
@@ -934,6 +967,7 @@ module tb_track;
       CUT_PHASE_1: reset_offset = eig_offset + N_ANT * N_ANT / 2;
       CUT_PHASE_2: reset_offset = beat_offset + (job_cycles - beat_offset) / 2;
       CUT_BEFORE_START: reset_offset = job_cycles - 1;
+      CUT_HW_PHASE_2: reset_offset = beat_offset + (job_cycles - beat_offset) / 2;
       default: reset_offset = -1;
     endcase
 
@@ -964,7 +998,7 @@ module tb_track;
       end else drive_idle();
       if (offset == reset_offset) begin
         abandoned = 1'b1;
-        soft_reset(label);
+        cut_reset(label, plan.jobs[index].cut == CUT_HW_PHASE_2);
         break;
       end
       @(negedge clk);
@@ -1044,6 +1078,7 @@ module tb_track;
     if ((case_name == "active_32" || case_name == "all") && N_ANT == 64) plan.active_32();
     if (case_name == "subbands" || case_name == "all") plan.subbands();
     if (case_name == "soft_reset" || case_name == "all") plan.soft_reset();
+    if (case_name == "hardware_reset" || case_name == "all") plan.hardware_reset();
     if (case_name == "extreme_v" || case_name == "all") plan.extreme_v();
     $display("case %s: %0d jobs", case_name, plan.jobs.size());
 
