@@ -311,7 +311,7 @@ module tb_track;
       job.expect_rule = expect_rule;
       job.gap = $urandom % 6;
 
-      // The job after a soft reset starts in the first cycle without it
+      // The job after a reset starts in the first cycle without it
       if (jobs.size() > 0 && jobs[$].cut != CUT_NONE) job.gap = 0;
       job.rn_index = rn_bank.size();
       job.v_index  = v_bank_re.size();
@@ -762,7 +762,7 @@ module tb_track;
       offset++;
     end
 
-    // Nothing is said of the V store after a hardware reset, so the subband needs a new write-back
+    // A hardware reset leaves no defined V in the store, so the subband needs a new write-back
     if (abandoned && plan.jobs[index].cut == CUT_HW_WB) begin
       stored_valid[subband] = 1'b0;
       if (partial_subband == subband) partial_subband = -1;
