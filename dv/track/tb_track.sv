@@ -250,8 +250,8 @@ module tb_track;
   // JOB LIST
   // ---------------------------------------------------------------------------
   // Every job is planned first and run from one loop, so that each driver task has one call site.
-  // Verilator inlines a task at every call, and with calls in each case its build of this
-  // testbench had not finished after 40 minutes.
+  // The coverage build inlines a task at every call, and with calls in each case it had not
+  // finished after 40 minutes.
   typedef enum int {
     JOB_COLD,
     JOB_WRITE_BACK,
