@@ -65,6 +65,16 @@ package cm_jacobi_model_pkg;
     longint rot_c[];  // last step's rotations, by logical diagonal processor
     longint rot_g_re[];
     longint rot_g_im[];
+    bit rot_trip[];  // tracking-loss trip of each pair in the last step
+
+    int threshold;  // tracking-loss angle, units of 2^-12 rad
+    bit loss;  // any trip since the load
+    int trips;
+    longint gated_theta_max;  // largest |theta| of a gated pair since the load, Q2.22 rad
+    longint gated_theta_a;  // its pair and step
+    longint gated_theta_d;
+    int gated_theta_step;
+    real unitary_start;  // |V^H V - I| of the loaded V
 
     int saturations;
     int step_total;
@@ -98,6 +108,8 @@ package cm_jacobi_model_pkg;
       rot_c = new[n / 2];
       rot_g_re = new[n / 2];
       rot_g_im = new[n / 2];
+      rot_trip = new[n / 2];
+      threshold = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -127,8 +139,23 @@ package cm_jacobi_model_pkg;
       saturations = 0;
       step_total = 0;
       unitary_worst = 0.0;
+      unitary_start = 0.0;
       trace_worst = 0.0;
+      loss = 1'b0;
+      trips = 0;
+      gated_theta_max = 0;
       errors.delete();
+    endfunction
+
+    // Start of a warm job: V as the store holds it (Q2.30), after load()
+    function void load_v(longint start_re[][], longint start_im[][]);
+      for (int i = 0; i < n; i++) begin
+        for (int j = 0; j < n; j++) begin
+          v_re[i][j] = cm_jacobi_fixed::round_shift(start_re[i][j], 32 - v_w);
+          v_im[i][j] = cm_jacobi_fixed::round_shift(start_im[i][j], 32 - v_w);
+        end
+      end
+      unitary_start = unitary_error();
     endfunction
 
     // Current matrix as load words, for a job started on the held entries
@@ -180,7 +207,29 @@ package cm_jacobi_model_pkg;
         rot_c[k] = c;
         rot_g_re[k] = g_re;
         rot_g_im[k] = g_im;
+        rot_trip[k] = trip(a_re[2*k][2*k], a_re[2*k+1][2*k+1], rotator.theta);
       end
+    endfunction
+
+    // Only pairs whose diagonals differ by 3 dB or more are judged, because
+    // nearly equal ones turn by up to pi/4 in normal tracking.
+    function bit trip(longint a, longint d, longint theta);
+      longint a32 = a <<< (32 - a_w);
+      longint d32 = d <<< (32 - a_w);
+      longint low = (a32 < d32) ? a32 : d32;
+      bit gate = cm_jacobi_rot::abs_of(a32 - d32) >= low;
+      longint size = cm_jacobi_rot::abs_of(theta);
+      if (!gate) return 1'b0;
+      if (size > gated_theta_max) begin
+        gated_theta_max  = size;
+        gated_theta_a    = a32;
+        gated_theta_d    = d32;
+        gated_theta_step = step_total;
+      end
+      if (size <= (longint'(threshold) <<< 10)) return 1'b0;
+      trips++;
+      loss = 1'b1;
+      return 1'b1;
     endfunction
 
     function void apply_step(int step_index);
@@ -382,7 +431,7 @@ package cm_jacobi_model_pkg;
       end
 
       unitary = unitary_error();
-      unitary_bound = real'((n - 1) * (sweep + 1)) * coef_step + 2.0 ** -(v_w - 6);
+      unitary_bound = unitary_start + real'((n - 1) * (sweep + 1)) * coef_step + 2.0 ** -(v_w - 6);
       if (unitary > unitary_worst) unitary_worst = unitary;
       if (bounds_apply && unitary > unitary_bound)
         errors.push_back(
@@ -435,6 +484,7 @@ package cm_jacobi_model_pkg;
 
   `include "cm_jacobi_average.sv"
   `include "cm_jacobi_normalize.sv"
+  `include "cm_track_model.sv"
   `include "cm_jacobi_select.sv"
   `include "cm_jacobi_job.sv"
 

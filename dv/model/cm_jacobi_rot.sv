@@ -41,6 +41,7 @@ class cm_jacobi_rot;
   int c_frac;
   bit ideal;  // real arithmetic rounded to the coefficient word, for the study only
   int hits[string];  // rotation cases seen, for the testbench's cover report
+  longint theta;  // inner angle of the last rotation, Q2.22 rad
 
   function new(int a_w, int c_w, bit ideal);
     this.a_w = a_w;
@@ -55,7 +56,7 @@ class cm_jacobi_rot;
     if (ideal) ideal_rotation(a, d, b_re, b_im, c, g_re, g_im);
     else begin
       cordic_rotation(a <<< (32 - a_w), d <<< (32 - a_w), b_re <<< (32 - a_w), b_im <<< (32 - a_w),
-                      c, g_re, g_im);
+                      c, g_re, g_im, theta);
       if (c_w != 24) begin
         c = cm_jacobi_fixed::round_shift(c, 24 - c_w);
         g_re = cm_jacobi_fixed::round_shift(g_re, 24 - c_w);
@@ -116,7 +117,7 @@ class cm_jacobi_rot;
 
   static function void cordic_rotation(input longint a, input longint d, input longint b_re,
                                        input longint b_im, output longint c, output longint g_re,
-                                       output longint g_im);
+                                       output longint g_im, output longint theta);
     longint e, m_e, bx, by, o, e_n, x_n, y_n;
     longint x, y, z, x1, z1, gain_e, z2, t;
     longint cos_t, sin_t, cos_p, sin_p, s, cp, sp, p_re, p_im;
@@ -160,6 +161,7 @@ class cm_jacobi_rot;
     vectoring(x, y, z);
     z2 = z;
     t  = z2 >>> 1;
+    theta = t;
 
     // Sine and cosine of theta and phi
     x  = GainStart;
@@ -204,15 +206,16 @@ class cm_jacobi_rot;
   function void ideal_rotation(input longint a, input longint d, input longint b_re,
                                input longint b_im, output longint c, output longint g_re,
                                output longint g_im);
-    real mag, phi, theta, diff, scale;
+    real mag, phi, angle, diff, scale;
     scale = 2.0 ** c_frac;
     diff = real'(a - d);
     mag = $sqrt(real'(b_re) * real'(b_re) + real'(b_im) * real'(b_im));
     phi = (b_re == 0 && b_im == 0) ? 0.0 : $atan2(real'(b_im), real'(b_re));
-    theta = $atan2((diff < 0.0 ? -2.0 : 2.0) * mag, diff < 0.0 ? -diff : diff) / 2.0;
-    c = longint'($floor($cos(theta) * scale + 0.5));
-    g_re = longint'($floor($sin(theta) * $cos(phi) * scale + 0.5));
-    g_im = longint'($floor($sin(theta) * $sin(phi) * scale + 0.5));
+    angle = $atan2((diff < 0.0 ? -2.0 : 2.0) * mag, diff < 0.0 ? -diff : diff) / 2.0;
+    theta = longint'($floor(angle * 2.0 ** 22 + 0.5));
+    c = longint'($floor($cos(angle) * scale + 0.5));
+    g_re = longint'($floor($sin(angle) * $cos(phi) * scale + 0.5));
+    g_im = longint'($floor($sin(angle) * $sin(phi) * scale + 0.5));
   endfunction
 
 endclass
