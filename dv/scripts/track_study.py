@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Fixed-point study of the tracking transform and of the unitarity of the stored V."""
+
+import argparse
+import sys
+import zlib
+
+import numpy as np
+
+from check_tracking import NORM_BOUND, COUPLING_BOUND, parse, unitarity
+
+A_FRAC = 31
+V_FRAC = 30
+T_W = 36
+A_W = 32
+
+
+def saturate(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def to_words(matrix, frac, width):
+    """Complex float matrix to integer parts, rounded and saturated."""
+    scale = float(1 << frac)
+    re = [[saturate(int(np.floor(x.real * scale + 0.5)), width) for x in row] for row in matrix]
+    im = [[saturate(int(np.floor(x.imag * scale + 0.5)), width) for x in row] for row in matrix]
+    return re, im
+
+
+def transform(rn_re, rn_im, v_re, v_im):
+    """A0 = V^H Rn V with the transform's integer arithmetic. Rn is read from its
+    upper triangle only, V is Q2.30, the result is the Jacobi word Q1.31."""
+    n = len(rn_re)
+    b_re = [[0] * n for _ in range(n)]
+    b_im = [[0] * n for _ in range(n)]
+    for r in range(n):
+        for c in range(n):
+            if c >= r:
+                b_re[r][c], b_im[r][c] = rn_re[r][c] << 3, rn_im[r][c] << 3
+            else:
+                b_re[r][c], b_im[r][c] = rn_re[c][r] << 3, -(rn_im[c][r] << 3)
+
+    # Phase 1: T = B V, one rounding to 36 bits (LSB 2^-34)
+    t_re = [[0] * n for _ in range(n)]
+    t_im = [[0] * n for _ in range(n)]
+    for r in range(n):
+        row_re, row_im = b_re[r], b_im[r]
+        for j in range(n):
+            acc_re = 0
+            acc_im = 0
+            for c in range(n):
+                x_re, x_im = v_re[c][j], v_im[c][j]
+                acc_re += row_re[c] * x_re - row_im[c] * x_im
+                acc_im += row_re[c] * x_im + row_im[c] * x_re
+            t_re[r][j] = saturate(round_shift(acc_re, 30), T_W)
+            t_im[r][j] = saturate(round_shift(acc_im, 30), T_W)
+
+    # Phase 2: A0 = V^H T, upper triangle, one rounding to 32 bits (LSB 2^-31)
+    a_re = [[0] * n for _ in range(n)]
+    a_im = [[0] * n for _ in range(n)]
+    for i in range(n):
+        for j in range(i, n):
+            acc_re = 0
+            acc_im = 0
+            for r in range(n):
+                x_re, x_im = v_re[r][i], -v_im[r][i]
+                acc_re += x_re * t_re[r][j] - x_im * t_im[r][j]
+                acc_im += x_re * t_im[r][j] + x_im * t_re[r][j]
+            a_re[i][j] = saturate(round_shift(acc_re, 33), A_W)
+            a_im[i][j] = 0 if i == j else saturate(round_shift(acc_im, 33), A_W)
+    return a_re, a_im
+
+
+def upper_error_lsb(a_re, a_im, reference):
+    """Largest error of the upper triangle in LSBs of the Jacobi word."""
+    n = len(a_re)
+    worst = 0.0
+    scale = float(1 << A_FRAC)
+    for i in range(n):
+        for j in range(i, n):
+            want = reference[i, j] * scale
+            want_im = 0.0 if i == j else want.imag
+            worst = max(worst, abs(a_re[i][j] - want.real), abs(a_im[i][j] - want_im))
+    return worst
+
+
+def haar_unitary(rng, n):
+    z = (rng.standard_normal((n, n)) + 1j * rng.standard_normal((n, n))) / np.sqrt(2)
+    q, r = np.linalg.qr(z)
+    d = np.diag(r)
+    return q * (d / np.abs(d))
+
+
+def random_case(rng, n):
+    """Random covariance with a spread spectrum at the normalizer's trace, and a random unitary V."""
+    spectrum = 10.0 ** (-3.0 * rng.uniform(0.0, 1.0, n))
+    u = haar_unitary(rng, n)
+    rn = (u * spectrum) @ u.conj().T
+    rn *= 0.375 / np.real(np.trace(rn))
+    return rn, haar_unitary(rng, n)
+
+
+def study_case(rn_re, rn_im, v_re, v_im):
+    """Fixed-point A0 and its error against the float transform of the same integer inputs."""
+    n = len(rn_re)
+    rn = np.array(rn_re, dtype=float) + 1j * np.array(rn_im, dtype=float)
+    upper = np.triu(rn)
+    rn = (upper + np.triu(upper, 1).conj().T) / float(1 << A_FRAC)
+    rn = rn - 1j * np.diag(np.diag(rn).imag)
+    v = (np.array(v_re, dtype=float) + 1j * np.array(v_im, dtype=float)) / float(1 << V_FRAC)
+    a_re, a_im = transform(rn_re, rn_im, v_re, v_im)
+    return a_re, a_im, upper_error_lsb(a_re, a_im, v.conj().T @ rn @ v)
+
+
+def record_parts(matrix, frac):
+    scale = float(1 << frac)
+    re = [[int(round(x.real * scale)) for x in row] for row in matrix]
+    im = [[int(round(x.imag * scale)) for x in row] for row in matrix]
+    return re, im
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dumps", nargs="*", help="dumps of the model-only chain bench, one run each")
+    parser.add_argument("--random", type=int, default=4, help="random cases at N = 64")
+    parser.add_argument("--tracking", type=int, default=4, help="warm jobs of each dump to transform")
+    args = parser.parse_args()
+    failures = 0
+
+    rng = np.random.default_rng(zlib.crc32(b"track_study_random"))
+    print("A0 error in LSBs of the Jacobi word (2^-31), against V^H Rn V in float64")
+    worst_random = 0.0
+    for case in range(args.random):
+        rn, v = random_case(rng, 64)
+        rn_re, rn_im = to_words(rn, A_FRAC, 32)
+        v_re, v_im = to_words(v, V_FRAC, 32)
+        _, _, error = study_case(rn_re, rn_im, v_re, v_im)
+        worst_random = max(worst_random, error)
+        print(f"  random {case}: {error:.3f}")
+
+    worst_tracking = 0.0
+    for path in args.dumps:
+        try:
+            records = parse(path)
+        except (OSError, ValueError) as err:
+            print(f"ERROR: {err}")
+            return 2
+        done = 0
+        for previous, record in zip(records, records[1:]):
+            if not record["warm"] or done >= args.tracking:
+                continue
+            rn_re, rn_im = record_parts(record["matrix"], A_FRAC)
+            v_re, v_im = record_parts(previous["v"], V_FRAC)
+            a_re, a_im, error = study_case(rn_re, rn_im, v_re, v_im)
+            worst_tracking = max(worst_tracking, error)
+            line = f"  {record['name']}: {error:.3f}"
+            # The simulator's transform must agree bit for bit where the dump holds it
+            if "a0" in record:
+                seen_re, seen_im = record_parts(record["a0"], A_FRAC)
+                n = len(a_re)
+                bad = sum(1 for i in range(n) for j in range(i, n)
+                          if (seen_re[i][j], seen_im[i][j]) != (a_re[i][j], a_im[i][j]))
+                line += f", {bad} entries differ from the model's A0"
+                failures += bad != 0
+            print(line)
+            done += 1
+    print(f"worst A0 error: random {worst_random:.3f} LSB, tracking {worst_tracking:.3f} LSB")
+
+    print("Unitarity of the stored V, worst over each run")
+    for path in args.dumps:
+        records = parse(path)
+        norm_worst = 0.0
+        coupling_worst = 0.0
+        warm = 0
+        growth = []
+        for record in records:
+            norm_error, coupling = unitarity(record["v"])
+            norm_worst = max(norm_worst, norm_error)
+            coupling_worst = max(coupling_worst, coupling)
+            warm += record["warm"]
+            growth.append(norm_error)
+        verdict = "within" if norm_worst <= NORM_BOUND and coupling_worst <= COUPLING_BOUND else "OVER"
+        failures += verdict == "OVER"
+        print(f"  {path.split('/')[-1]}: {warm} warm jobs of {records[-1]['sweeps']} sweeps, "
+              f"|norm-1| {norm_worst:.3e}, coupling {coupling_worst:.3e}, "
+              f"{verdict} the bounds {NORM_BOUND:.3e} and {COUPLING_BOUND:.3e}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
