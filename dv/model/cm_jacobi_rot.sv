@@ -161,7 +161,6 @@ class cm_jacobi_rot;
     vectoring(x, y, z);
     z2 = z;
     t  = z2 >>> 1;
-    theta = t;
 
     // Sine and cosine of theta and phi
     x  = GainStart;
@@ -198,6 +197,8 @@ class cm_jacobi_rot;
       g_re = 0;
       g_im = 0;
     end
+
+    theta = t;
   endfunction
 
   // ---------------------------------------------------------------------------

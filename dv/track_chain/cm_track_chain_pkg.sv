@@ -170,7 +170,7 @@ package cm_track_chain_pkg;
     // dominant one (the 3 dB gap). The power iteration only approaches that
     // eigenvalue from below, so the block is scaled 2 % further down.
     function void build_floor();
-      int size = n - dominant;
+      int  size = n - dominant;
       real top = eigen[dominant-1] / 2.0;
       if (!sample_floor) begin
         foreach (floor_re[i, j]) begin
@@ -231,7 +231,7 @@ package cm_track_chain_pkg;
             y_re[i] += m_re[i][j] * x_re[j] - m_im[i][j] * x_im[j];
             y_im[i] += m_re[i][j] * x_im[j] + m_im[i][j] * x_re[j];
           end
-          dot  += x_re[i] * y_re[i] + x_im[i] * y_im[i];
+          dot += x_re[i] * y_re[i] + x_im[i] * y_im[i];
           norm += y_re[i] * y_re[i] + y_im[i] * y_im[i];
         end
         value = dot;
@@ -295,11 +295,11 @@ package cm_track_chain_pkg;
   // UNITARITY OF A STORED V
   // ---------------------------------------------------------------------------
   // Largest | ||v_j|| - 1 | over the columns and largest |(V^H V)_ij| off the diagonal
-  function automatic void unitarity(int n, longint v_re[][], longint v_im[][], output real norm_error,
-                                    output real coupling);
+  function automatic void unitarity(int n, longint v_re[][], longint v_im[][],
+                                    output real norm_error, output real coupling);
     real scale = 2.0 ** 30;
     norm_error = 0.0;
-    coupling = 0.0;
+    coupling   = 0.0;
     for (int i = 0; i < n; i++) begin
       for (int j = i; j < n; j++) begin
         real sum_re = 0.0, sum_im = 0.0, size;

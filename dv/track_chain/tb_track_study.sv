@@ -30,7 +30,7 @@ module tb_track_study;
     automatic int sweeps = 1;
     automatic int threshold = 715;
     automatic real move_deg = 0.5;
-    automatic bit with_a0 = $test$plusargs("a0");
+    automatic int a0_jobs = 0;  // warm jobs whose A0 goes into the dump
 
     void'($value$plusargs("seed=%s", seed));
     void'($value$plusargs("floor=%s", floor_kind));
@@ -39,6 +39,7 @@ module tb_track_study;
     void'($value$plusargs("sweeps=%d", sweeps));
     void'($value$plusargs("threshold=%d", threshold));
     void'($value$plusargs("move=%f", move_deg));
+    void'($value$plusargs("a0=%d", a0_jobs));
     if (floor_kind != "flat" && floor_kind != "sample") $fatal(1, "floor must be flat or sample");
 
     fd = 0;
@@ -59,8 +60,7 @@ module tb_track_study;
       automatic bit warm = (occasion != 0);
       if (warm) channel.move(move_deg);
       channel.average(acc_re, acc_im);
-      if (warm)
-        job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, threshold, store_re, store_im);
+      if (warm) job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, threshold, store_re, store_im);
       else job.run(acc_re, acc_im, 0, ColdSweeps, Dominant);
       start_re = store_re;
       start_im = store_im;
@@ -70,12 +70,13 @@ module tb_track_study;
       unitarity(N_ANT, store_re, store_im, norm_error, coupling);
       if (norm_error > norm_worst) norm_worst = norm_error;
       if (coupling > coupling_worst) coupling_worst = coupling;
-      if (warm && job.jacobi.gated_theta_max > gated_worst) gated_worst = job.jacobi.gated_theta_max;
-      $display("job %0d %s: |norm - 1| %.3e, off-diagonal %.3e, gated |theta| %.3f deg (step %0d, a %0d, d %0d), loss %0d",
-               occasion, warm ? "warm" : "cold", norm_error, coupling,
-               real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi,
-               job.jacobi.gated_theta_step, job.jacobi.gated_theta_a, job.jacobi.gated_theta_d,
-               job.loss);
+      if (warm && job.jacobi.gated_theta_max > gated_worst)
+        gated_worst = job.jacobi.gated_theta_max;
+      $display(
+          "job %0d %s: |norm - 1| %.3e, off-diagonal %.3e, gated |theta| %.3f deg (step %0d, a %0d, d %0d), loss %0d",
+          occasion, warm ? "warm" : "cold", norm_error, coupling,
+          real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi, job.jacobi.gated_theta_step,
+          job.jacobi.gated_theta_a, job.jacobi.gated_theta_d, job.loss);
       foreach (job.jacobi.errors[i]) begin
         $error("job %0d: %s", occasion, job.jacobi.errors[i]);
         failures++;
@@ -92,7 +93,8 @@ module tb_track_study;
           for (int c = 0; c < N_ANT; c++) v_words[r*N_ANT+c] = job.jacobi.v_word(r, c);
         end
         a0.delete();
-        if (warm && with_a0) cm_track_model::transform(N_ANT, matrix, start_re, start_im, a0);
+        if (warm && occasion <= a0_jobs)
+          cm_track_model::transform(N_ANT, matrix, start_re, start_im, a0);
         dump_job(fd, $sformatf("%s_%0d", seed, occasion), N_ANT, Dominant,
                  warm ? sweeps : ColdSweeps, warm, job.loss, warm ? move_deg : 0.0, matrix, diag,
                  v_words, a0);
@@ -100,9 +102,10 @@ module tb_track_study;
     end
 
     if (fd != 0) $fclose(fd);
-    $display("%s %s floor, %0d warm jobs of %0d sweeps at %.2f deg: |norm - 1| %.3e, off-diagonal %.3e, gated |theta| %.3f deg",
-             seed, floor_kind, occasions, sweeps, move_deg, norm_worst, coupling_worst,
-             real'(gated_worst) / 2.0 ** 22 * 180.0 / Pi);
+    $display(
+        "%s %s floor, %0d warm jobs of %0d sweeps at %.2f deg: |norm - 1| %.3e, off-diagonal %.3e, gated |theta| %.3f deg",
+        seed, floor_kind, occasions, sweeps, move_deg, norm_worst, coupling_worst,
+        real'(gated_worst) / 2.0 ** 22 * 180.0 / Pi);
     if (failures != 0) $fatal(1, "tb_track_study: %0d failures", failures);
     $display("TEST PASSED tb_track_study jobs=%0d", occasions + 1);
     $finish;
