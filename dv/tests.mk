@@ -137,6 +137,68 @@ jacobi_array_random_state_TOP := tb_jacobi_array
 jacobi_array_random_state_SEED := 7
 jacobi_array_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_RANDOM_INIT,cm_jacobi_array,7)
 
+# TRACKING JOB CHAIN (normalizer, transform, arrays and selector, cold then warm jobs on a moving channel,
+# bit-exact against the job model, accuracy and unitarity against eigh)
+TRACK_CHAIN_CHECK = python3 dv/scripts/check_tracking.py --quiet $(BUILD)/test/$(1).dump
+TESTS += track_chain_sweep1_ul64 track_chain_sweep3_ul64 track_chain_replaced_ul64 track_chain_ul16
+track_chain_sweep1_ul64_FILES := dv/track_chain/tb_track_chain.f
+track_chain_sweep1_ul64_TOP := tb_track_chain
+track_chain_sweep1_ul64_SEED := 1
+track_chain_sweep1_ul64_ARGS := +seed=chain_hazel +occasions=8 +sweeps=1 +move=0.5 +floor=flat \
+  +dump=$(BUILD)/test/track_chain_sweep1_ul64.dump
+track_chain_sweep1_ul64_POST := $(call TRACK_CHAIN_CHECK,track_chain_sweep1_ul64)
+track_chain_sweep3_ul64_FILES := dv/track_chain/tb_track_chain.f
+track_chain_sweep3_ul64_TOP := tb_track_chain
+track_chain_sweep3_ul64_SEED := 1
+track_chain_sweep3_ul64_ARGS := +seed=chain_juniper +occasions=8 +sweeps=3 +move=2.0 +floor=sample \
+  +dump=$(BUILD)/test/track_chain_sweep3_ul64.dump
+track_chain_sweep3_ul64_POST := $(call TRACK_CHAIN_CHECK,track_chain_sweep3_ul64)
+track_chain_replaced_ul64_FILES := dv/track_chain/tb_track_chain.f
+track_chain_replaced_ul64_TOP := tb_track_chain
+track_chain_replaced_ul64_SEED := 1
+track_chain_replaced_ul64_ARGS := +seed=chain_larch +occasions=6 +replace=4 +sweeps=1 +move=0.5 +floor=flat \
+  +dump=$(BUILD)/test/track_chain_replaced_ul64.dump
+track_chain_replaced_ul64_POST := $(call TRACK_CHAIN_CHECK,track_chain_replaced_ul64)
+track_chain_ul16_FILES := dv/track_chain/tb_track_chain.f
+track_chain_ul16_TOP := tb_track_chain
+track_chain_ul16_SEED := 1
+track_chain_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) +seed=chain_aspen +occasions=256 \
+  +sweeps=1 +move=0.5 +floor=sample +dump=$(BUILD)/test/track_chain_ul16.dump
+track_chain_ul16_POST := $(call TRACK_CHAIN_CHECK,track_chain_ul16)
+
+# The accuracy runs of 256 warm jobs at 64 antennas, regression only
+TRACK_CHAIN_LONG := track_chain_sweep1_flat_ul64 track_chain_sweep1_sample_ul64 track_chain_sweep3_flat_ul64 \
+  track_chain_sweep3_sample_ul64
+TESTS += $(TRACK_CHAIN_LONG)
+track_chain_sweep1_flat_ul64_ARGS := +seed=chain_rowan +sweeps=1 +move=0.5 +floor=flat
+track_chain_sweep1_sample_ul64_ARGS := +seed=chain_willow +sweeps=1 +move=0.5 +floor=sample
+track_chain_sweep3_flat_ul64_ARGS := +seed=chain_alder +sweeps=3 +move=2.0 +floor=flat
+track_chain_sweep3_sample_ul64_ARGS := +seed=chain_yew +sweeps=3 +move=2.0 +floor=sample
+define track_chain_long
+$(1)_FILES := dv/track_chain/tb_track_chain.f
+$(1)_TOP := tb_track_chain
+$(1)_SEED := 1
+$(1)_ARGS += +occasions=256 +dump=$(BUILD)/test/$(1).dump
+$(1)_POST := $(call TRACK_CHAIN_CHECK,$(1))
+endef
+$(foreach t,$(TRACK_CHAIN_LONG),$(eval $(call track_chain_long,$(t))))
+
+# Fixed-point study: the job model alone over 256 warm jobs, the transform's A0 error and the unitarity of V
+TRACK_STUDY := track_study_sweep1_flat track_study_sweep1_sample track_study_sweep3_flat track_study_sweep3_sample
+TESTS += $(TRACK_STUDY)
+track_study_sweep1_flat_ARGS := +seed=study_rowan +sweeps=1 +move=0.5 +floor=flat
+track_study_sweep1_sample_ARGS := +seed=study_willow +sweeps=1 +move=0.5 +floor=sample
+track_study_sweep3_flat_ARGS := +seed=study_alder +sweeps=3 +move=2.0 +floor=flat
+track_study_sweep3_sample_ARGS := +seed=study_yew +sweeps=3 +move=2.0 +floor=sample
+define track_study
+$(1)_FILES := dv/track_chain/tb_track_study.f
+$(1)_TOP := tb_track_study
+$(1)_SEED := 1
+$(1)_ARGS += +occasions=256 +a0=4 +dump=$(BUILD)/test/$(1).dump
+$(1)_POST := python3 dv/scripts/track_study.py $(BUILD)/test/$(1).dump
+endef
+$(foreach t,$(TRACK_STUDY),$(eval $(call track_study,$(t))))
+
 # TIMING AND CONTROL
 TESTS += timing_ul timing_trx_seed_one timing_trx_seed_seven timing_trx_hold_lead
 timing_ul_FILES := dv/timing/tb_timing.f
@@ -1128,6 +1190,7 @@ REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
+REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY)
 
 # The whole regression, each test once: every entry of TESTS and of test-trx-full
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
