@@ -105,15 +105,24 @@ def random_case(rng, n):
     return rn, haar_unitary(rng, n)
 
 
-def study_case(rn_re, rn_im, v_re, v_im):
-    """Fixed-point A0 and its error against the float transform of the same integer inputs."""
+def narrow(parts, bits):
+    """V rounded to a word of the given width, kept on the Q2.30 grid."""
+    if bits >= 32:
+        return parts
+    shift = 32 - bits
+    return [[round_shift(x, shift) << shift for x in row] for row in parts]
+
+
+def study_case(rn_re, rn_im, v_re, v_im, v_bits=32):
+    """Fixed-point A0 and its error against the float transform of the same integer inputs,
+    with the transform's V optionally rounded to a narrower word."""
     n = len(rn_re)
     rn = np.array(rn_re, dtype=float) + 1j * np.array(rn_im, dtype=float)
     upper = np.triu(rn)
     rn = (upper + np.triu(upper, 1).conj().T) / float(1 << A_FRAC)
     rn = rn - 1j * np.diag(np.diag(rn).imag)
     v = (np.array(v_re, dtype=float) + 1j * np.array(v_im, dtype=float)) / float(1 << V_FRAC)
-    a_re, a_im = transform(rn_re, rn_im, v_re, v_im)
+    a_re, a_im = transform(rn_re, rn_im, narrow(v_re, v_bits), narrow(v_im, v_bits))
     return a_re, a_im, upper_error_lsb(a_re, a_im, v.conj().T @ rn @ v)
 
 
@@ -128,20 +137,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dumps", nargs="*", help="dumps of the model-only chain bench, one run each")
     parser.add_argument("--random", type=int, default=4, help="random cases at N = 64")
-    parser.add_argument("--tracking", type=int, default=4, help="warm jobs of each dump to transform")
+    parser.add_argument("--narrow", type=int, default=24, help="a narrower V word to compare, 0 for none")
+    parser.add_argument("--tracking", type=int, default=4,
+                        help="first warm jobs of each dump to transform, besides the last one")
     args = parser.parse_args()
     failures = 0
 
     rng = np.random.default_rng(zlib.crc32(b"track_study_random"))
     print("A0 error in LSBs of the Jacobi word (2^-31), against V^H Rn V in float64")
     worst_random = 0.0
+    worst_narrow = 0.0
     for case in range(args.random):
         rn, v = random_case(rng, 64)
         rn_re, rn_im = to_words(rn, A_FRAC, 32)
         v_re, v_im = to_words(v, V_FRAC, 32)
         _, _, error = study_case(rn_re, rn_im, v_re, v_im)
         worst_random = max(worst_random, error)
-        print(f"  random {case}: {error:.3f}")
+        line = f"  random {case}: {error:.3f}"
+        if args.narrow:
+            _, _, error = study_case(rn_re, rn_im, v_re, v_im, args.narrow)
+            worst_narrow = max(worst_narrow, error)
+            line += f", with V rounded to {args.narrow} bits {error:.1f}"
+        print(line)
 
     worst_tracking = 0.0
     for path in args.dumps:
@@ -150,10 +167,8 @@ def main():
         except (OSError, ValueError) as err:
             print(f"ERROR: {err}")
             return 2
-        done = 0
-        for previous, record in zip(records, records[1:]):
-            if not record["warm"] or done >= args.tracking:
-                continue
+        pairs = [(previous, record) for previous, record in zip(records, records[1:]) if record["warm"]]
+        for previous, record in pairs[: args.tracking] + pairs[-1:]:
             rn_re, rn_im = record_parts(record["matrix"], A_FRAC)
             v_re, v_im = record_parts(previous["v"], V_FRAC)
             a_re, a_im, error = study_case(rn_re, rn_im, v_re, v_im)
@@ -168,8 +183,9 @@ def main():
                 line += f", {bad} entries differ from the model's A0"
                 failures += bad != 0
             print(line)
-            done += 1
     print(f"worst A0 error: random {worst_random:.3f} LSB, tracking {worst_tracking:.3f} LSB")
+    if args.narrow:
+        print(f"worst A0 error of a random case with V rounded to {args.narrow} bits: {worst_narrow:.1f} LSB")
 
     print("Unitarity of the stored V, worst over each run")
     for path in args.dumps:
