@@ -57,6 +57,7 @@ package cm_track_chain_pkg;
     int dominant;
     bit sample_floor;
     real spread_db;
+    int snapshots;  // of the sample-covariance floor
     real trace_target;  // trace of the 48-bit average
     cm_track_random random;
 
@@ -67,8 +68,10 @@ package cm_track_chain_pkg;
     real floor_im[][];
     real floor_top;  // its largest eigenvalue, from the power iteration
 
-    function new(int n, int dominant, bit sample_floor, string seed, real spread_db = 27.0);
+    function new(int n, int dominant, bit sample_floor, string seed, real spread_db = 27.0,
+                 int snapshots = 0);
       this.n = n;
+      this.snapshots = (snapshots > 0) ? snapshots : 8 * n;
       this.dominant = dominant;
       this.sample_floor = sample_floor;
       this.spread_db = spread_db;
@@ -181,9 +184,8 @@ package cm_track_chain_pkg;
         return;
       end
       begin
-        int snapshots = 8 * n;
-        real x_re[][] = new[size];
-        real x_im[][] = new[size];
+        real x_re  [][] = new[size];
+        real x_im  [][] = new[size];
         real scale;
         foreach (x_re[i]) begin
           x_re[i] = new[snapshots];

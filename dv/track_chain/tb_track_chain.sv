@@ -483,6 +483,7 @@ module tb_track_chain;
     automatic int replace_at = 0;  // occasion whose channel is replaced, 0 for none
     automatic int subband = 1;
     automatic real move_deg = 0.5;
+    automatic int snapshots = 0;  // of a sample floor, 8 N unless given
     int expected_jobs;
 
     void'($value$plusargs("seed=%s", seed));
@@ -493,6 +494,7 @@ module tb_track_chain;
     void'($value$plusargs("replace=%d", replace_at));
     void'($value$plusargs("subband=%d", subband));
     void'($value$plusargs("move=%f", move_deg));
+    void'($value$plusargs("snapshots=%d", snapshots));
     threshold = 715;
     void'($value$plusargs("threshold=%d", threshold));
     if (floor_kind != "flat" && floor_kind != "sample") $fatal(1, "floor must be flat or sample");
@@ -513,7 +515,7 @@ module tb_track_chain;
       vvalid[s] = 1'b0;
       count[s]  = 0;
     end
-    channel = new(N_ANT, Dominant, floor_kind == "sample", seed);
+    channel = new(N_ANT, Dominant, floor_kind == "sample", seed, 27.0, snapshots);
 
     rst_n   = 1'b1;
     #1;

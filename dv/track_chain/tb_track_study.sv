@@ -30,6 +30,7 @@ module tb_track_study;
     automatic int sweeps = 1;
     automatic int threshold = 715;
     automatic real move_deg = 0.5;
+    automatic int snapshots = 0;  // of a sample floor, 8 N unless given
     automatic int a0_jobs = 0;  // warm jobs whose A0 goes into the dump
 
     void'($value$plusargs("seed=%s", seed));
@@ -39,6 +40,7 @@ module tb_track_study;
     void'($value$plusargs("sweeps=%d", sweeps));
     void'($value$plusargs("threshold=%d", threshold));
     void'($value$plusargs("move=%f", move_deg));
+    void'($value$plusargs("snapshots=%d", snapshots));
     void'($value$plusargs("a0=%d", a0_jobs));
     if (floor_kind != "flat" && floor_kind != "sample") $fatal(1, "floor must be flat or sample");
 
@@ -47,7 +49,7 @@ module tb_track_study;
       fd = $fopen(dump_path, "w");
       if (fd == 0) $fatal(1, "cannot open %s", dump_path);
     end
-    channel = new(N_ANT, Dominant, floor_kind == "sample", seed);
+    channel = new(N_ANT, Dominant, floor_kind == "sample", seed, 27.0, snapshots);
     job = new(N_ANT, Dominant);
     failures = 0;
     norm_worst = 0.0;
