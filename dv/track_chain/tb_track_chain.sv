@@ -14,7 +14,6 @@ module tb_track_chain;
   localparam int ColdSweeps = 8;
   localparam int Refresh = 256;  // P, warm jobs between cold ones
   localparam int JobLimit = 200_000;  // cycles a job may take before the bench gives up
-  localparam int ReadLatency = 2;  // eigenvector row read
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -460,9 +459,9 @@ module tb_track_chain;
                diag_seen, v_seen);
     end
     $display(
-        "%s: %s job of %0d sweeps, %0d cycles to the Jacobi done, loss %0d, gated |theta| %.3f deg",
-        name, warm ? "warm" : "cold", warm ? sweeps : ColdSweeps, done_cycle - start_cycle, loss,
-        real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi);
+        "%s: %s job of %0d sweeps, %0d cycles to the Jacobi start, %0d to its done, loss %0d, gated |theta| %.3f deg",
+        name, warm ? "warm" : "cold", warm ? sweeps : ColdSweeps, jac_start_cycle - start_cycle,
+        done_cycle - start_cycle, loss, real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi);
     jobs_checked++;
     tick();
   endtask
