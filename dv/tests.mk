@@ -243,12 +243,15 @@ endef
 $(foreach t,$(TRACK_CHAIN_LONG),$(eval $(call track_chain_long,$(t))))
 
 # Fixed-point study: the job model alone over 256 warm jobs, the transform's A0 error and the unitarity of V
-TRACK_STUDY := track_study_sweep1_flat track_study_sweep1_sample track_study_sweep3_flat track_study_sweep3_sample
+TRACK_STUDY := track_study_sweep1_flat track_study_sweep1_sample track_study_sweep3_flat track_study_sweep3_sample \
+  track_study_sweep3_sample_2n
 TESTS += $(TRACK_STUDY)
 track_study_sweep1_flat_ARGS := +seed=study_rowan +sweeps=1 +move=0.5 +floor=flat
 track_study_sweep1_sample_ARGS := +seed=study_willow +sweeps=1 +move=0.5 +floor=sample
 track_study_sweep3_flat_ARGS := +seed=study_alder +sweeps=3 +move=2.0 +floor=flat
 track_study_sweep3_sample_ARGS := +seed=study_yew +sweeps=3 +move=2.0 +floor=sample
+# A noise floor of 2 N snapshots spreads the noise eigenvalues over about 12 dB, so noise pairs pass the 3 dB gate
+track_study_sweep3_sample_2n_ARGS := +seed=study_rowan +sweeps=3 +move=2.0 +floor=sample +snapshots=128
 define track_study
 $(1)_FILES := dv/track_chain/tb_track_study.f
 $(1)_TOP := tb_track_study
