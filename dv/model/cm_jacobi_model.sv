@@ -207,7 +207,9 @@ package cm_jacobi_model_pkg;
         rot_c[k] = c;
         rot_g_re[k] = g_re;
         rot_g_im[k] = g_im;
-        rot_trip[k] = trip(a_re[2*k][2*k], a_re[2*k+1][2*k+1], rotator.theta);
+        // A pair with b = 0 never trips, as the diagonal processor masks it
+        rot_trip[k] = ((a_re[2*k][2*k+1] != 0) || (a_im[2*k][2*k+1] != 0)) &&
+            trip(a_re[2*k][2*k], a_re[2*k+1][2*k+1], rotator.theta);
       end
     endfunction
 
