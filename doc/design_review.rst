@@ -30,7 +30,7 @@ S22.
 Warm-started tracking was reviewed as a change of the architecture by a reviewer who had no part in its plan. The
 review worked cases through the plan with a floating-point model of the ordering (inner angle only, every pair
 once in 63 steps) and found W1 to W6. While we wrote the tracking section of the specification, we worked further
-cases through its rules and found W7 to W12. The angles of W7 were shown on a scratch testbench of the present
+cases through its rules and found W7 to W12. The fixed-point study of the job model then showed W13. The angles of W7 were shown on a scratch testbench of the present
 diagonal processor that is not part of the project, and the reference model of the top-level tests gave the same
 trips. The other rows come from the rules alone. Four cases gave
 no fault:
@@ -41,8 +41,8 @@ no fault:
   still in ``WBACK``, so V valid stays clear (W11 gives the rule for that cycle). The V store may then be part
   old and part new, but it is read again only after a cold job has rewritten it. A soft reset one cycle later finds
   the whole ``V`` written and V valid set, which is correct.
-* A ``REFRESH`` lowered below the count of a subband makes its next job cold, which sets the count to 0. An
-  occasion that opened before the commit keeps the value of its own epoch.
+* A ``REFRESH`` lowered below the count of a subband makes its next job cold, whose write-back sets the count to
+  0. An occasion that opened before the commit keeps the value of its own epoch.
 * A no-energy warm job adds one to the count, skips the write-back and keeps the stored ``V``. Its tracking-loss
   flag is the subject of W7.
 
@@ -480,7 +480,7 @@ no fault:
        eigenvalue error after about 2,900.
      - medium
      - ``REFRESH`` runs from 1 to 256 with no setting that never refreshes, counted as warm jobs since the last
-       cold job. The tracking section states the unitarity bound over 256 warm jobs.
+       cold job that wrote its ``V`` back. The tracking section states the unitarity bound over 256 warm jobs.
      - The four 256-occasion ``track_chain_*`` runs and the ``track_study_*`` runs of the fixed-point study, with
        the unitarity check on every stored ``V``.
        ``sound_track_refresh_ul16`` and ``sound_track_refresh_ul64``, with ``REFRESH`` lowered below the count so
@@ -571,3 +571,12 @@ no fault:
        and every job of a marked occasion is cold.
      - ``sound_track_no_bank_ul16`` checks the rule as built (the jobs after the pulse cold). No test checks the
        first job after the gap.
+   * - W13
+     - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
+       instead of ``8N``. The noise eigenvalues spread over about 12 dB, so pairs of noise positions whose
+       diagonals differ by just over 3 dB pass the gate, and their angles reached 14.4 degrees. Tracking loss was
+       flagged at ``ANGLE_THR = 715`` on 5 of 256 warm jobs.
+     - medium
+     - Not fixed. The threshold, the gate or the stimulus of the accuracy target must be decided. The tracking
+       section states the target at ``8N`` snapshots, the floor of the other accuracy runs.
+     - ``track_study_sweep3_sample_2n``, a known failure.

@@ -172,10 +172,12 @@ the normalizer starts. The job is warm when all of these hold, and cold otherwis
 - the averaging pass did not restart AVG (``cov_seq_avg_restart`` low),
 - ``count[s]`` is below ``REFRESH`` of the occasion's epoch.
 
-A warm job adds one to ``count[s]`` and a cold job sets it to 0. ``REFRESH`` runs from 1 to 256 with no setting
-that never refreshes, because only a cold job removes the small loss of unitarity that every warm sweep adds. A
-``REFRESH`` lowered below the count of a subband makes its next job cold. With ``REFRESH = 1`` warm and cold jobs
-alternate. The settings come from the epoch that the occasion captured when it opened (covariance section,
+A warm decision adds one to ``count[s]``, and the end of a cold job's write-back sets it to 0. A cold job with no
+energy, or one that a soft reset abandons before its write-back ends, leaves the count, because the stored ``V``
+has not been refreshed, so the next job is cold again once the count has reached ``REFRESH``. ``REFRESH`` runs
+from 1 to 256 with no setting that never refreshes, because only a cold job removes the small loss of unitarity
+that every warm sweep adds. A ``REFRESH`` lowered below the count of a subband makes its next job cold. With
+``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when it opened (covariance section,
 Occasions), so every job of one occasion uses the same ones.
 
 The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes
@@ -343,8 +345,9 @@ Accuracy and unitarity
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The warm targets hold for occasions whose average moves from the previous one by a random unitary, with 64
-antennas, ``L = 16``, a 3 dB gap between eigenvalues ``L`` and ``L + 1``, and a flat or a sample-covariance noise
-floor. After one cold job and over 256 consecutive warm jobs (``REFRESH = 256``):
+antennas, ``L = 16`` dominant eigenvalues spread over 27 dB, a 3 dB gap between eigenvalues ``L`` and ``L + 1``,
+and a flat noise floor or a sample-covariance floor of ``8N`` snapshots. After one cold job and over 256
+consecutive warm jobs (``REFRESH = 256``):
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +366,9 @@ floor. After one cold job and over 256 consecutive warm jobs (``REFRESH = 256``)
      - within 0.1 dB
 
 No tracking loss may be flagged in these runs. When the channel is replaced by an unrelated one, the first warm
-job must flag tracking loss and the next job of the subband must be cold.
+job must flag tracking loss and the next job of the subband must be cold. Note that a sample-covariance floor of
+only ``2N`` snapshots spreads the noise eigenvalues far enough for noise pairs to pass the gate, and three warm
+sweeps at 2 degrees a move then flag tracking loss at ``ANGLE_THR = 715`` (design review, W13).
 
 The stored ``V`` is exactly the ``V`` the eigenvector array left, and the transform only reads it, so its loss of
 unitarity comes from the rotations alone. It grows with every sweep since the last cold job loaded the identity. We
