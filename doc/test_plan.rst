@@ -906,6 +906,9 @@ expected values that never come from the design. The top-level tracking tests ar
        ``track_study_sweep3_sample``
      - the job model alone over 256 warm jobs (regression only)
      - the ``A0`` error of the transform and the unitarity of every stored ``V``
+   * - ``track_study_sweep3_sample_2n``
+     - as ``track_study_sweep3_sample`` on a floor of ``2N`` snapshots (regression only)
+     - no tracking loss, which fails as a known failure (design review, W13)
 
 The covergroup ``cg_track`` (``dv/coverage/cm_track_cov.sv``) is bound into the sequencer and sampled at each
 decision and each clear event. A cold decision counts under the first reason that holds, in the order of the
