@@ -49,12 +49,24 @@ class cm_sound_model extends cm_sounding_sink;
   int dropped_runs;  // runs of an older slot, or of the newest slot with no occasion left
   int dropped_abandoned;  // of those, runs of a slot whose occasion a soft reset abandoned
 
+  // tracking
+  localparam int unsigned TRACK_LATENCY_SLACK = 256;  // transform pipeline beyond its multiply cycles
+  localparam int unsigned WBACK_SLACK = 24;  // write-back beyond one V row a cycle
+  localparam int unsigned REFRESH_MAX = 256;
+  int warm_count[SUBBAND_MAX];  // warm jobs since the last cold one
+  longint v_store_re[SUBBAND_MAX][][];  // V written back by the last job with energy
+  longint v_store_im[SUBBAND_MAX][][];
+  cm_sound_flag_write flag_writes[$];
+  bit tracking_seen;  // an occasion with tracking enabled has run
+  bit replaying;
+
   function new(int n_build, cm_model_timing timing);
     super.new();
     this.n_build = n_build;
     this.n_beam_build = n_build / 4;
     this.timing = timing;
     foreach (chain[s]) chain[s] = new(n_build, n_beam_build);
+    foreach (warm_count[s]) warm_count[s] = 0;
     sequencer_free = 0;
     sequencer_free_late = 0;
     report_closed_until = 0;
@@ -69,6 +81,8 @@ class cm_sound_model extends cm_sounding_sink;
   // Hardware reset: AVG invalid everywhere, nothing in flight, no set pending
   function void hardware_reset(longint unsigned cycle);
     foreach (chain[s]) chain[s].average.valid = 1'b0;
+    flag_writes.delete();
+    foreach (warm_count[s]) warm_count[s] = 0;
     occasions.delete();
     run_lost();
     forget_slots();
@@ -81,10 +95,12 @@ class cm_sound_model extends cm_sounding_sink;
 
   // Antenna count change: AVG invalid, contents never used again. The
   // setting only changes while the block is disabled, and the store forgets
-  // its newest slot then.
-  function void antenna_change();
-    foreach (chain[s]) chain[s].average.valid = 1'b0;
+  // its newest slot then. UL16 ignores ANT64.
+  function void antenna_change(longint unsigned cycle);
     forget_slots();
+    if (n_build != 64) return;
+    foreach (chain[s]) chain[s].average.valid = 1'b0;
+    add_clear(cycle, cycle, '1, "antenna count change");
   endfunction
 
   function void forget_slots();
@@ -124,6 +140,9 @@ class cm_sound_model extends cm_sounding_sink;
     occasions.delete();
     run_lost();
     abandon_pending(cycle);
+    for (int i = flag_writes.size() - 1; i >= 0; i--)
+    if (flag_writes[i].owner != null && flag_writes[i].owner.abandoned && flag_writes[i].early >= cycle)
+      flag_writes.delete(i);
     sequencer_free = 0;
     sequencer_free_late = 0;
     report_taken = 0;
@@ -147,8 +166,13 @@ class cm_sound_model extends cm_sounding_sink;
                                         longint unsigned take);
     cm_antenna_t kept = antenna;
     if (run_vectors.size() > 0 && (abs_slot != run_slot || subband != run_subband))
-      errors.push_back($sformatf("a vector of slot %0d subband %0d joins a run of slot %0d subband %0d", abs_slot,
-                                 subband, run_slot, run_subband));
+      errors.push_back($sformatf(
+                       "a vector of slot %0d subband %0d joins a run of slot %0d subband %0d",
+                       abs_slot,
+                       subband,
+                       run_slot,
+                       run_subband
+                       ));
     if (run_vectors.size() == 0) begin
       run_slot = abs_slot;
       run_subband = subband;
@@ -173,8 +197,7 @@ class cm_sound_model extends cm_sounding_sink;
     longint unsigned close = timing.slot_start(run_slot + 1) + SOUND_CLOSE_GUARD;
     int taken = words();
     if (run_vectors.size() == 0) return;
-    if (abs_slot != run_slot)
-      errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
+    if (abs_slot != run_slot) errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
 
     // beats after the close
     if (first_beat > close) taken = 0;
@@ -210,7 +233,7 @@ class cm_sound_model extends cm_sounding_sink;
       if (given_up.exists(run_slot)) dropped_abandoned++;
     end else begin
       foreach (run_vectors[v])
-        occasion.add(run_subband, run_vectors[v], keep_samples, (taken == words()) ? -1 : 16 * taken);
+      occasion.add(run_subband, run_vectors[v], keep_samples, (taken == words()) ? -1 : 16 * taken);
     end
     run_vectors.delete();
   endfunction
@@ -234,24 +257,47 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   // Averaging pass, load, Jacobi and selector, from the averaging start to the
-  // last weight write
-  function int job_cycles(int sweeps);
+  // last weight write. A warm job puts the transform between the averaging
+  // pass and the Jacobi start. Its multiply cycles are fixed (N^2 in the first
+  // phase, 4(P+1) passes of N in the second), the beats it absorbs and its
+  // pipeline are not, so they only widen the late bound.
+  function int job_cycles(int sweeps, bit warm = 1'b0, bit late_bound = 1'b0);
     int n = n_build;
     int words = (n * (n + 1) + 31) / 32;
     int beats = 0;
     int stages = log2_of(n) * (log2_of(n) + 1) / 2;
     int beam_period = SOUND_EIG_READ + 20 + n / 8 + 3;
     int sweep_count = (sweeps == 0) ? 16 : sweeps;
+    int front;
     for (int r = 0; r < n; r++) beats += n / 8 - r / 8;
-    return (words + 12) + (beats + 7) + (sweep_count * (n - 1) * SOUND_JAC_STEP + SOUND_JAC_TAIL) +
+    front = warm ? transform_cycles() + (late_bound ? beats + 7 + TRACK_LATENCY_SLACK : 0) : beats + 7;
+    return (words + 12) + front + (sweep_count * sweep_cycles() + SOUND_JAC_TAIL) +
         (stages + 2 + n_beam_build * beam_period);
   endfunction
 
   // Up to the beam schedule, which is what waits for a free weight bank. The
   // sort runs on jac_sel_done whether the bank is free or not.
-  function int job_cycles_to_bank(int sweeps);
+  function int job_cycles_to_bank(int sweeps, bit warm = 1'b0, bit late_bound = 1'b0);
     int beam_period = SOUND_EIG_READ + 20 + n_build / 8 + 3;
-    return job_cycles(sweeps) - n_beam_build * beam_period;
+    return job_cycles(sweeps, warm, late_bound) - n_beam_build * beam_period;
+  endfunction
+
+  function int sweep_cycles();
+    return (n_build - 1) * SOUND_JAC_STEP;
+  endfunction
+
+  function int transform_cycles();
+    int processors = n_build / 8;
+    return n_build * n_build + 4 * (processors + 1) * n_build;
+  endfunction
+
+  function int avg_cycles();
+    return (n_build * (n_build + 1) + 31) / 32 + 12;
+  endfunction
+
+  // Last weight write to the last V word written back
+  function int wback_cycles(bit late_bound);
+    return n_build + (late_bound ? WBACK_SLACK : 0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -278,10 +324,11 @@ class cm_sound_model extends cm_sounding_sink;
     return null;
   endfunction
 
-  // The previous set that is still waiting to go live at a cycle
+  // The previous set that is still waiting to go live at a cycle. A replay
+  // looks back in time, so a set made live since still counts there.
   function cm_sound_set pending_at(longint unsigned cycle);
     for (int i = sets.size() - 1; i >= 0; i--) begin
-      if (sets[i].live_slot >= 0 && !sets[i].abandoned && !sets[i].injected)
+      if (sets[i].live_slot >= 0 && !sets[i].abandoned && (!sets[i].injected || replaying))
         return (timing.slot_start(sets[i].live_slot) > cycle) ? sets[i] : null;
     end
     return null;
@@ -291,6 +338,16 @@ class cm_sound_model extends cm_sounding_sink;
   // the cycle in which the occasion closes (the next slot start plus the guard).
   function cm_sound_set run_occasion(cm_sound_occasion occasion, longint unsigned close_cycle);
     cm_sound_set set = new();
+    set.source = occasion;
+    set.close_cycle = close_cycle;
+    compute_set(set);
+    sets.push_back(set);
+    return set;
+  endfunction
+
+  function void compute_set(cm_sound_set set);
+    cm_sound_occasion occasion = set.source;
+    longint unsigned close_cycle = set.close_cycle;
     longint unsigned early;
     longint unsigned late;
     int n_subband = int'(occasion.cfg.n_subband);
@@ -300,14 +357,16 @@ class cm_sound_model extends cm_sounding_sink;
     int live_late;
     cm_sound_set previous = pending_at(close_cycle);
 
+    set.prior = snapshot();
+    set.jobs.delete();
+    set.skipped = 1'b0;
     set.occasion = occasion.abs_slot;
-    set.source = occasion;
     set.d_delay = int'(occasion.cfg.d_delay);
-    set.close_cycle = close_cycle;
     set.mask = '0;
     set.keep = '0;
+    if (occasion.cfg.track_en) tracking_seen = 1'b1;
     early = (sequencer_free > close_cycle) ? sequencer_free : close_cycle;
-    late = ((sequencer_free_late > close_cycle) ? sequencer_free_late : close_cycle) + SOUND_TRANSFER_SLACK;
+    late  = ((sequencer_free_late > close_cycle) ? sequencer_free_late : close_cycle) + SOUND_TRANSFER_SLACK;
 
     // a bank is taken at the first drain beat, and both may still be held
     begin
@@ -323,7 +382,7 @@ class cm_sound_model extends cm_sounding_sink;
             $sformatf(" %0d (free in [%0d, %0d])", sets[i].occasion, sets[i].bank_free_early, sets[i].bank_free_late)
           };
       end
-      if (holders != "")
+      if (holders != "" && !replaying)
         $display(
             "model: occasion %0d takes a bank in [%0d, %0d] with banks held by occasion%s",
             occasion.abs_slot,
@@ -338,45 +397,38 @@ class cm_sound_model extends cm_sounding_sink;
       if (busy_late >= 2) begin
         set.skipped   = 1'b1;
         set.live_slot = -1;
+        // the no_bank pulse clears every V valid flag, which may reach back into jobs already computed
+        if (!replaying) add_clear(occasion.take_early, occasion.take_late, '1, "no_bank");
         skipped++;
-        sets.push_back(set);
-        return set;
+        return;
       end
     end
 
     for (int s = 0; s < n_subband; s++) begin
       cm_sound_job_result job = new();
       cm_sound_set waiting;
-      chain[s].run(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget), sweeps,
-                   int'(occasion.cfg.n_beam));
+      int job_sweeps;
       job.subband = s;
       job.abs_slot = occasion.abs_slot;
-      job.sweeps = sweeps;
-      job.shift = chain[s].normalizer.shift;
-      job.no_energy = chain[s].normalizer.no_energy;
-      job.restart = chain[s].restart;
-      job.trace = chain[s].trace;
-      job.eigenvalues = chain[s].selector.eigenvalues;
-      job.weights = new[n_beam_build];
-      foreach (job.weights[b]) begin
-        job.weights[b] = new[64];
-        foreach (job.weights[b][a]) job.weights[b][a] = (a < n_build) ? chain[s].selector.weights[b][a] : '0;
-      end
-      job.avg_re = chain[s].average.avg_re;
-      job.avg_im = chain[s].average.avg_im;
+      job.start_early = early;
+      job.start_late = late;
+      job.decide_early = early + avg_cycles();
+      job.decide_late = late + avg_cycles();
+      run_job(job, occasion);
+      job_sweeps = job.warm ? int'(occasion.cfg.warm_sweeps) : sweeps;
       set.jobs.push_back(job);
       set.mask[s] = 1'b1;
       set.keep[s] = job.no_energy;
 
       // the last averaging pass releases the accumulation bank
       if (s == n_subband - 1) begin
-        set.bank_free_early = early + (n_build * (n_build + 1) + 31) / 32 + 12;
-        set.bank_free_late  = late + (n_build * (n_build + 1) + 31) / 32 + 12 + job_slack;
+        set.bank_free_early = early + avg_cycles();
+        set.bank_free_late  = late + avg_cycles() + job_slack;
       end
 
       // the beam schedule waits for a weight bank that no pending set owns
-      early += job_cycles_to_bank(sweeps);
-      late += job_cycles_to_bank(sweeps) + job_slack;
+      early += job_cycles_to_bank(job_sweeps, job.warm, 1'b0);
+      late += job_cycles_to_bank(job_sweeps, job.warm, 1'b1) + job_slack;
       if (s == 0) begin
         set.request_early = early;
         set.request_late  = late;
@@ -392,8 +444,8 @@ class cm_sound_model extends cm_sounding_sink;
       // and for the writer to take the previous job's report record
       if (early < report_taken + 1) early = report_taken + 1;
       if (late < report_taken_late + 2) late = report_taken_late + 2;
-      early += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
-      late += job_cycles(sweeps) - job_cycles_to_bank(sweeps);
+      early += job_cycles(job_sweeps, job.warm) - job_cycles_to_bank(job_sweeps, job.warm);
+      late += job_cycles(job_sweeps, job.warm) - job_cycles_to_bank(job_sweeps, job.warm);
 
       job.done_early = early;
       job.done_late = late;
@@ -401,8 +453,17 @@ class cm_sound_model extends cm_sounding_sink;
       // the record is offered in the cycle after the last weight write
       report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
       report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
+
+      // then the V of a job with energy goes back to the store
+      if (!job.no_energy) begin
+        early += wback_cycles(1'b0);
+        late += wback_cycles(1'b1);
+      end
+      job.wback_early = early;
+      job.wback_late  = late;
+      write_back(job, set);
     end
-    set.done_early = early;
+    set.done_early = set.jobs[n_subband-1].done_early;
     set.done_late = late;
     sequencer_free = early;
     sequencer_free_late = late;
@@ -410,7 +471,7 @@ class cm_sound_model extends cm_sounding_sink;
     // go-live slot: at or after occasion + D, and the first boundary after completion
     go_live = occasion.abs_slot + set.d_delay;
     live_early = go_live;
-    while (timing.slot_start(live_early) <= early) live_early++;
+    while (timing.slot_start(live_early) <= set.done_early) live_early++;
     live_late = go_live;
     while (timing.slot_start(live_late) <= late) live_late++;
     set.deadline = (timing.slot_start(go_live) <= late);
@@ -420,18 +481,288 @@ class cm_sound_model extends cm_sounding_sink;
     set.alarm_late = timing.slot_start(go_live) + 1;
     if (set.request_late + 1 > set.alarm_late) set.alarm_late = set.request_late + 1;
     set.alarm_late += SOUND_ALARM_LAG;
-    set.ambiguous = (live_early != live_late) || ((timing.slot_start(go_live) <= early) != set.deadline);
+    set.ambiguous = (live_early != live_late) || ((timing.slot_start(go_live) <= set.done_early) != set.deadline);
     set.live_slot = (set.switched() == 0) ? -1 : live_late;
     if (set.deadline) deadlines++;
     if (set.ambiguous)
-      errors.push_back(
-          $sformatf(
-          "occasion %0d: a slot boundary falls inside the completion window [%0d, %0d]", occasion.abs_slot, early, late
-          ));
-    sets.push_back(set);
+      errors.push_back($sformatf(
+                       "occasion %0d: a slot boundary falls inside the completion window [%0d, %0d]",
+                       occasion.abs_slot,
+                       set.done_early,
+                       late
+                       ));
     if (previous != null && previous.live_slot >= 0 && set.live_slot >= 0 && set.live_slot < previous.live_slot)
       errors.push_back($sformatf("occasion %0d would go live before the previous set", occasion.abs_slot));
-    return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TRACKING
+  // ---------------------------------------------------------------------------
+  // Cold or warm at the end of the averaging pass, then the job itself. The
+  // report's sweep count is the one the Jacobi array ran.
+  function void run_job(cm_sound_job_result job, cm_sound_occasion occasion);
+    int s = job.subband;
+    bit unknown;
+    bit restart = !chain[s].average.valid;
+    job.v_valid_before = v_valid_at(s, job.decide_early, job.decide_late, unknown);
+    if (unknown && occasion.cfg.track_en)
+      errors.push_back($sformatf(
+                       "occasion %0d subband %0d: a write of the V valid flag falls inside the window [%0d, %0d] of the decision",
+                       occasion.abs_slot,
+                       s,
+                       job.decide_early,
+                       job.decide_late
+                       ));
+    job.warm = occasion.cfg.track_en && job.v_valid_before && !restart && (warm_count[s] < int'(occasion.cfg.refresh));
+    if (job.warm) begin
+      if (warm_count[s] < REFRESH_MAX) warm_count[s]++;
+      chain[s].run_warm(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget),
+                        int'(occasion.cfg.warm_sweeps), int'(occasion.cfg.n_beam), int'(occasion.cfg.angle_thr),
+                        v_store_re[s], v_store_im[s]);
+      job.loss   = chain[s].loss;
+      job.sweeps = int'(occasion.cfg.warm_sweeps);
+    end else begin
+      warm_count[s] = 0;
+      chain[s].run(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget), int'(occasion.cfg.sweeps),
+                   int'(occasion.cfg.n_beam));
+      job.loss   = 1'b0;
+      job.sweeps = int'(occasion.cfg.sweeps);
+    end
+    job.warm_count = warm_count[s];
+    job.shift = chain[s].normalizer.shift;
+    job.no_energy = chain[s].normalizer.no_energy;
+    job.restart = chain[s].restart;
+    job.trace = chain[s].trace;
+    job.eigenvalues = chain[s].selector.eigenvalues;
+    job.weights = new[n_beam_build];
+    foreach (job.weights[b]) begin
+      job.weights[b] = new[64];
+      foreach (job.weights[b][a]) job.weights[b][a] = (a < n_build) ? chain[s].selector.weights[b][a] : '0;
+    end
+    job.avg_re = chain[s].average.avg_re;
+    job.avg_im = chain[s].average.avg_im;
+    if (!replaying) $display("model: %s", job.describe());
+  endfunction
+
+  // A job with energy writes its V back and sets the flag unless it lost
+  // track or a clear event fell inside it. A lost job clears the flag at
+  // jac done even without energy.
+  function void write_back(cm_sound_job_result job, cm_sound_set set);
+    int s = job.subband;
+    bit unknown;
+    job.clear_pending = clear_inside(s, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+    if (job.loss) add_write(s, job.decide_early, job.wback_late, 1'b0, 1'b0, "tracking loss", set);
+    if (job.no_energy) return;
+    v_store_re[s] = chain[s].jacobi.v_re;
+    v_store_im[s] = chain[s].jacobi.v_im;
+    add_write(s, job.wback_early, job.wback_late, !job.loss && !job.clear_pending, unknown, "write-back", set);
+  endfunction
+
+  function void add_write(int s, longint unsigned early, longint unsigned late, bit value, bit unknown, string what,
+                          cm_sound_set owner);
+    cm_sound_flag_write write = new();
+    write.early = early;
+    write.late = late;
+    write.mask = 4'b1 << s;
+    write.value = value;
+    write.unknown = unknown;
+    write.what = what;
+    write.owner = owner;
+    flag_writes.push_back(write);
+  endfunction
+
+  // The flag of subband s over a window: the last write before it. A write
+  // inside the window makes the value unknown unless it writes the same.
+  function bit v_valid_at(int s, longint unsigned early, longint unsigned late, output bit unknown);
+    bit value = 1'b0;
+    bit found = 1'b0;
+    longint unsigned latest = 0;
+    unknown = 1'b0;
+    foreach (flag_writes[i]) begin
+      cm_sound_flag_write write = flag_writes[i];
+      if (!write.mask[s] || write.late >= early) continue;
+      if (!found || write.early >= latest) begin
+        value   = write.value;
+        unknown = write.unknown;
+        latest  = write.early;
+        found   = 1'b1;
+      end
+    end
+    foreach (flag_writes[i]) begin
+      cm_sound_flag_write write = flag_writes[i];
+      if (write.mask[s] && write.late >= early && write.early <= late && (write.value != value || write.unknown))
+        unknown = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // A clear event between the job's start and its last V word sets its
+  // clear-pending bit
+  function bit clear_inside(int s, longint unsigned start_early, longint unsigned start_late,
+                            longint unsigned end_early, longint unsigned end_late, output bit unknown);
+    bit landed = 1'b0;
+    unknown = 1'b0;
+    foreach (flag_writes[i]) begin
+      cm_sound_flag_write write = flag_writes[i];
+      if (write.owner != null || !write.mask[s]) continue;
+      if (write.early >= start_late && write.late <= end_early) landed = 1'b1;
+      else if (!(write.late < start_early || write.early > end_late)) unknown = 1'b1;
+    end
+    return landed;
+  endfunction
+
+  // Clear events of the V valid flags: the restart pulse, AVG valid clears,
+  // no_bank and a soft reset in a write-back. Jobs already computed that the
+  // event may change are computed again.
+  function void add_clear(longint unsigned early, longint unsigned late, logic [3:0] mask, string what);
+    cm_sound_flag_write write = new();
+    write.early = early;
+    write.late  = late;
+    write.mask  = mask;
+    write.value = 1'b0;
+    write.what  = what;
+    flag_writes.push_back(write);
+    $display("model: %s clears V valid of subbands %b in cycles [%0d, %0d]", what, mask, early, late);
+    revise(early, what);
+  endfunction
+
+  // Restart pulse of a commit taken at the leading boundary in cycle `boundary`
+  function void restart_at(longint unsigned boundary);
+    add_clear(boundary - 2, boundary + 1, '1, "restart");
+  endfunction
+
+  // The rule for a job of subband s whose averaging pass starts at `cycle`
+  function bit would_be_warm(int s, cm_epoch_cfg_t cfg, longint unsigned cycle);
+    bit unknown;
+    bit valid = v_valid_at(s, cycle, cycle + avg_cycles(), unknown);
+    return cfg.track_en && valid && !unknown && chain[s].average.valid && (warm_count[s] < int'(cfg.refresh));
+  endfunction
+
+  // A soft reset in the write-back of job `cut` of an abandoned set: the jobs
+  // after it never ran, and its subband's flag is cleared
+  function void writeback_cut(cm_sound_set set, int cut, longint unsigned cycle);
+    logic [3:0] later = '0;
+    for (int j = cut; j < set.jobs.size(); j++) later[set.jobs[j].subband] = 1'b1;
+    for (int j = cut + 1; j < set.jobs.size(); j++) begin
+      int s = set.jobs[j].subband;
+      chain[s].average.avg_re = set.prior.avg_re[s];
+      chain[s].average.avg_im = set.prior.avg_im[s];
+      chain[s].average.valid = set.prior.avg_valid[s];
+      warm_count[s] = set.prior.warm_count[s];
+      v_store_re[s] = set.prior.v_re[s];
+      v_store_im[s] = set.prior.v_im[s];
+    end
+    for (int w = flag_writes.size() - 1; w >= 0; w--)
+    if (flag_writes[w].owner == set && (flag_writes[w].mask & later) != 0) flag_writes.delete(w);
+    set.partial_reports = cut + 1;
+    add_clear(cycle, cycle, 4'b1 << set.jobs[cut].subband, "soft reset in the write-back");
+  endfunction
+
+  // Soft reset inside the averaging pass of subband s
+  function void avg_cleared(int s, longint unsigned cycle);
+    chain[s].average.valid = 1'b0;
+    add_clear(cycle, cycle, 4'b1 << s, "soft reset in the averaging pass");
+  endfunction
+
+  function cm_sound_snapshot snapshot();
+    cm_sound_snapshot state = new();
+    foreach (chain[s]) begin
+      state.avg_re[s] = chain[s].average.avg_re;
+      state.avg_im[s] = chain[s].average.avg_im;
+      state.avg_valid[s] = chain[s].average.valid;
+      state.warm_count[s] = warm_count[s];
+      state.v_re[s] = v_store_re[s];
+      state.v_im[s] = v_store_im[s];
+    end
+    state.sequencer_free = sequencer_free;
+    state.sequencer_free_late = sequencer_free_late;
+    state.report_taken = report_taken;
+    state.report_taken_late = report_taken_late;
+    state.skipped = skipped;
+    state.deadlines = deadlines;
+    return state;
+  endfunction
+
+  function void restore(cm_sound_snapshot state);
+    foreach (chain[s]) begin
+      chain[s].average.avg_re = state.avg_re[s];
+      chain[s].average.avg_im = state.avg_im[s];
+      chain[s].average.valid = state.avg_valid[s];
+      warm_count[s] = state.warm_count[s];
+      v_store_re[s] = state.v_re[s];
+      v_store_im[s] = state.v_im[s];
+    end
+    sequencer_free = state.sequencer_free;
+    sequencer_free_late = state.sequencer_free_late;
+    report_taken = state.report_taken;
+    report_taken_late = state.report_taken_late;
+    skipped = state.skipped;
+    deadlines = state.deadlines;
+  endfunction
+
+  // Sets with a job that ends after the event are run again from the first of
+  // them. Without tracking every job is cold whatever the flags say, so only
+  // the write-backs that the event lands in are corrected.
+  function void revise(longint unsigned from, string what);
+    int first = -1;
+    cm_sound_set redo[$];
+    foreach (sets[i]) begin
+      if (first >= 0 || sets[i].skipped || sets[i].abandoned || sets[i].jobs.size() == 0) continue;
+      if (sets[i].jobs[sets[i].jobs.size()-1].wback_late >= from) first = i;
+    end
+    if (first < 0) return;
+    if (!tracking_seen) begin
+      for (int i = first; i < sets.size(); i++) begin
+        foreach (sets[i].jobs[j]) begin
+          cm_sound_job_result job = sets[i].jobs[j];
+          bit unknown;
+          job.clear_pending =
+              clear_inside(job.subband, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+          foreach (flag_writes[w])
+          if (flag_writes[w].owner == sets[i] && flag_writes[w].what == "write-back" &&
+                flag_writes[w].mask[job.subband]) begin
+            flag_writes[w].value   = !job.loss && !job.clear_pending;
+            flag_writes[w].unknown = unknown;
+          end
+        end
+      end
+      return;
+    end
+    for (int i = first; i < sets.size(); i++) begin
+      if (sets[i].injected || sets[i].abandoned || sets[i].source == null) begin
+        errors.push_back(
+            $sformatf("the %s in cycle %0d comes after occasion %0d is live or abandoned", what, from, sets[i].occasion
+            ));
+        return;
+      end
+    end
+    restore(sets[first].prior);
+    for (int i = first; i < sets.size(); i++) redo.push_back(sets[i]);
+    while (sets.size() > first) void'(sets.pop_back());
+    for (int w = flag_writes.size() - 1; w >= 0; w--) begin
+      bit owned = 1'b0;
+      foreach (redo[i]) if (flag_writes[w].owner == redo[i]) owned = 1'b1;
+      if (owned) flag_writes.delete(w);
+    end
+    $display("model: the %s runs occasion %0d and %0d later ones again", what, redo[0].occasion, redo.size() - 1);
+    replaying = 1'b1;
+    foreach (redo[i]) begin
+      bit was_skipped = redo[i].skipped;
+      int was_live = redo[i].live_slot;
+      compute_set(redo[i]);
+      sets.push_back(redo[i]);
+      if (redo[i].skipped != was_skipped)
+        errors.push_back($sformatf("occasion %0d: the %s changes whether it is skipped", redo[i].occasion, what));
+      foreach (redo[i].jobs[j]) $display("model: again %s", redo[i].jobs[j].describe());
+      if (redo[i].live_slot != was_live)
+        $display(
+            "model: occasion %0d now goes live at slot %0d instead of %0d",
+            redo[i].occasion,
+            redo[i].live_slot,
+            was_live
+        );
+    end
+    replaying = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------

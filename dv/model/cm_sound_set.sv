@@ -15,6 +15,62 @@ class cm_sound_job_result;
   longint unsigned done_late;
   longint avg_re[];  // AVG after the pass, for the NumPy check
   longint avg_im[];
+
+  // tracking
+  bit warm;
+  bit loss;  // reported, raises track_loss
+  bit clear_pending;  // a clear event fell inside the job
+  bit v_valid_before;  // V valid flag at the decision
+  int warm_count;  // jobs since the last cold one, after the decision
+  longint unsigned start_early;  // averaging pass start
+  longint unsigned start_late;
+  longint unsigned decide_early;  // end of the averaging pass
+  longint unsigned decide_late;
+  longint unsigned wback_early;  // last V word written, or the last weight write without energy
+  longint unsigned wback_late;
+
+  function string describe();
+    return $sformatf(
+        "occasion %0d subband %0d %s%s%s, sweeps %0d",
+        abs_slot,
+        subband,
+        warm ? "warm" : "cold",
+        loss ? ", lost track" : "",
+        clear_pending ? ", clear pending" : "",
+        sweeps
+    );
+  endfunction
+endclass
+
+// Model state before a set was run, to run it again when a clear event
+// turns up after its jobs were computed
+class cm_sound_snapshot;
+  longint avg_re[SUBBAND_MAX][];
+  longint avg_im[SUBBAND_MAX][];
+  bit avg_valid[SUBBAND_MAX];
+  int warm_count[SUBBAND_MAX];
+  longint v_re[SUBBAND_MAX][][];
+  longint v_im[SUBBAND_MAX][][];
+  longint unsigned sequencer_free;
+  longint unsigned sequencer_free_late;
+  longint unsigned report_taken;
+  longint unsigned report_taken_late;
+  int skipped;
+  int deadlines;
+endclass
+
+typedef class cm_sound_set;
+
+// A write to a subband's V valid flag, known to a window of cycles. Write-backs
+// belong to the set whose job made them, clear events to none.
+class cm_sound_flag_write;
+  longint unsigned early;
+  longint unsigned late;
+  logic [3:0] mask;
+  bit value;
+  bit unknown;  // a clear event may or may not have landed inside the job
+  string what;
+  cm_sound_set owner;
 endclass
 
 // The jobs of one occasion and when the set goes live. Cycles are those of
@@ -44,6 +100,7 @@ class cm_sound_set;
   int partial_reports;  // jobs of an abandoned set that reported before the reset
   bit reported;  // reports already checked
   cm_sound_occasion source;
+  cm_sound_snapshot prior;  // model state when it was run
 
   // Sets that pulse their completion on the sequencer port
   function bit completes();
