@@ -18,9 +18,11 @@ package cm_tb_test_pkg;
   localparam logic [11:0] REG_STATUS = 12'h020;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h028;
+  localparam logic [11:0] REG_SHADOW2 = 12'h02C;
   localparam logic [11:0] REG_POSITION = 12'h030;
   localparam logic [11:0] REG_ABS_SLOT = 12'h034;
   localparam logic [11:0] REG_ALARM_COUNT = 12'h040;
+  localparam logic [11:0] REG_TRACK_LOSS_COUNT = 12'h0A0;  // counter of alarm 16
   localparam logic [11:0] REG_RING_BASE = 12'h090;
   localparam logic [11:0] REG_RING_SIZE = 12'h094;
   localparam logic [11:0] REG_RING_WR_PTR = 12'h098;
@@ -28,7 +30,7 @@ package cm_tb_test_pkg;
   localparam int RING_SLOTS = 16;
   localparam logic [11:0] REG_SYMTAB = 12'h100;
 
-  localparam logic [31:0] ID_VALUE = 32'h434D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_SOFT_RESET = 1;
   localparam int PULSE_TO_FRAME = 5;  // frame start is pulse + offset + 5
@@ -42,6 +44,13 @@ package cm_tb_test_pkg;
   localparam int ALARM_PULSE_EARLY = 7;
   localparam int ALARM_PULSE_LATE = 8;
   localparam int ALARM_PULSE_MISSING = 9;
+  localparam int ALARM_TRACK_LOSS = 16;
+
+  // SHADOW2 fields and their reset values
+  localparam int SHADOW2_RESTART = 1;
+  localparam int WARM_SWEEPS_RESET = 1;
+  localparam int REFRESH_RESET = 256;
+  localparam int ANGLE_THR_RESET = 715;  // about 10 degrees in units of 2^-12 rad
 
   // ---------------------------------------------------------------------------
   // TEST SETTINGS
@@ -59,6 +68,7 @@ package cm_tb_test_pkg;
     bit bursts = 1'b1;
     int lead = 16;  // first vector after the symbol start
     int overrate_vectors = 200;
+    bit track_shadow;  // write SHADOW2 with the other shadow registers
 
     function new();
       cfg.n_beam = 5'd16;
@@ -67,6 +77,9 @@ package cm_tb_test_pkg;
       cfg.k_forget = 4'd2;
       cfg.d_delay = 3'd2;
       cfg.out_shift = 3'd0;
+      cfg.warm_sweeps = 2'(WARM_SWEEPS_RESET);
+      cfg.refresh = TRK_REFRESH_W'(REFRESH_RESET);
+      cfg.angle_thr = TRK_THR_W'(ANGLE_THR_RESET);
       foreach (symbol_table[s, y]) symbol_table[s][y] = SYM_UL_DATA;
     endfunction
   endclass
@@ -309,12 +322,23 @@ package cm_tb_test_pkg;
       shadow1[10:8]  = settings.cfg.out_shift;
       write_reg(REG_SHADOW0, shadow0);
       write_reg(REG_SHADOW1, shadow1);
+      if (settings.track_shadow) write_reg(REG_SHADOW2, shadow2_value(settings.cfg));
       for (int s = 0; s < SLOTS_PER_FRAME_MAX; s++) begin
         logic [31:0] row = '0;
         for (int y = 0; y < SYMBOLS_PER_SLOT; y++) row[2*y+:2] = settings.symbol_table[s][y];
         write_reg(REG_SYMTAB + 12'(4 * s), row);
       end
     endtask
+
+    static function logic [31:0] shadow2_value(cm_epoch_cfg_t cfg);
+      logic [31:0] value = '0;
+      value[0] = cfg.track_en;
+      value[SHADOW2_RESTART] = cfg.restart;
+      value[5:4] = cfg.warm_sweeps;
+      value[16:8] = cfg.refresh;
+      value[31:20] = cfg.angle_thr;
+      return value;
+    endfunction
 
     function cm_model_epoch settings_epoch();
       cm_model_epoch epoch = new();

@@ -10,12 +10,22 @@ package cm_sound_test_pkg;
   // Averaging pass starts, which place the reset stimulus of the reset tests
   longint unsigned observed_avg_start[$];
 
+  // Job boundaries seen through probes of the testbench: averaging starts,
+  // weight writes, write-back starts and write-back ends. The cycle test
+  // measures jobs with them and the write-back reset test places its reset.
+  longint unsigned probe_avg_start[$];
+  longint unsigned probe_weight_write[$];
+  longint unsigned probe_wback_start[$];
+  longint unsigned probe_wback_done[$];
+
   localparam int FULL_SCALE = 32767;
   localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
   localparam int REPORT_BEATS_LAG = 64;  // address phase to the header beat
   localparam int WATCH_FAILURE_LIMIT = 4;  // later reports are shifted, so their failures say nothing new
   localparam int ALARM_NO_BANK = 5;
   localparam int ALARM_DEADLINE = 6;
+  localparam int HEADER_WARM = 51;
+  localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
 
   typedef enum int {
@@ -281,8 +291,9 @@ package cm_sound_test_pkg;
       set = sound.run_occasion(occasion, close);
       $display("model: %s", set.describe());
       if (set.live_slot < 0) return;
-      wait_for_slot(set.live_slot);
-      if (generation != my_generation || set.abandoned) return;
+      // a clear event that turns up later may run the set again and move it
+      while (set.live_slot >= 0 && sys.cycle < model.timing.slot_start(set.live_slot)) @(posedge sys.clk);
+      if (generation != my_generation || set.abandoned || set.live_slot < 0) return;
       sound.inject(model.weights, set);
       $display("model: set of occasion %0d live from slot %0d, cycle %0d", set.occasion, set.live_slot,
                model.timing.slot_start(set.live_slot));
@@ -447,21 +458,28 @@ package cm_sound_test_pkg;
       want[47:40] = 8'(jobs[index].shift);
       want[48] = jobs[index].no_energy;
       want[49] = jobs[index].restart;
+      want[HEADER_WARM] = jobs[index].warm;
+      want[HEADER_TRACK_LOSS] = jobs[index].loss;
       mask[15:0] = '1;
       mask[49:32] = '1;
+      mask[HEADER_TRACK_LOSS:HEADER_WARM] = '1;
       if ((header & mask) != want) begin
         watch_failures++;
         fail($sformatf(
-             "report %0d: occasion %0d subband %0d sweeps %0d shift %0d, the model expects occasion %0d subband %0d sweeps %0d shift %0d (%s)",
+             "report %0d: occasion %0d subband %0d sweeps %0d shift %0d warm %0b loss %0b, the model expects occasion %0d subband %0d sweeps %0d shift %0d warm %0b loss %0b (%s)",
              index,
              header[15:0],
              header[33:32],
              header[39:36],
              header[47:40],
+             header[HEADER_WARM],
+             header[HEADER_TRACK_LOSS],
              jobs[index].abs_slot,
              jobs[index].subband,
              jobs[index].sweeps,
              jobs[index].shift,
+             jobs[index].warm,
+             jobs[index].loss,
              owners[index].describe()
              ));
         return;
@@ -565,14 +583,15 @@ package cm_sound_test_pkg;
         want[47:40] = 8'(jobs[i].shift);
         want[48] = jobs[i].no_energy;
         want[49] = jobs[i].restart;
+        want[HEADER_WARM] = jobs[i].warm;
+        want[HEADER_TRACK_LOSS] = jobs[i].loss;
         checks++;
         // frame and slot fields are not predicted across a realignment
         if (realigned ? ({header[63:32], header[15:0]} != {want[63:32], want[15:0]}) : (header != want))
           fail($sformatf(
-               "report %0d (occasion %0d subband %0d): header %h, expected %h (no_energy %0b restart %0b shift %0d)",
+               "report %0d (%s): header %h, expected %h (no_energy %0b restart %0b shift %0d)",
                i,
-               jobs[i].abs_slot,
-               jobs[i].subband,
+               jobs[i].describe(),
                header,
                want,
                jobs[i].no_energy,
@@ -658,7 +677,40 @@ package cm_sound_test_pkg;
       model.events[EVENT_NO_BANK]  = sound.skipped;
       foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
       super.check_counters();
+      check_track_loss();
     endtask
+
+    // Alarm 16 sits outside the first sixteen counters
+    task check_track_loss();
+      logic [31:0] count;
+      logic [31:0] status;
+      int want = track_losses();
+      read_reg(REG_TRACK_LOSS_COUNT, count);
+      read_reg(REG_STATUS, status);
+      counters_checked += 2;
+      if (int'(count[15:0]) != want)
+        fail($sformatf(
+             "ALARM_COUNT[%0d] at %h: expected %0d track_loss events, read %0d",
+             ALARM_TRACK_LOSS,
+             REG_TRACK_LOSS_COUNT,
+             want,
+             count[15:0]
+             ));
+      if (status[ALARM_TRACK_LOSS] != (want != 0))
+        fail($sformatf("STATUS bit %0d reads %0b, expected %0b", ALARM_TRACK_LOSS, status[ALARM_TRACK_LOSS], want != 0
+             ));
+    endtask
+
+    // Losses of the jobs that ran up to jac done
+    function int track_losses();
+      int count = 0;
+      foreach (sound.sets[i]) begin
+        cm_sound_set set = sound.sets[i];
+        int ran = set.completes() ? set.jobs.size() : set.partial_reports;
+        for (int j = 0; j < ran && j < set.jobs.size(); j++) count += set.jobs[j].loss;
+      end
+      return count;
+    endfunction
 
     task check_sound_counters();
       // the stimulus keeps the upstream contract, so nothing may be dropped
@@ -752,6 +804,19 @@ package cm_sound_test_pkg;
         "sound_ingress_errors": ingress_errors();
         "sound_soft_reset_newest": soft_reset_newest();
         "sound_late_drain": late_drain();
+        "sound_track_warm": track_warm();
+        "sound_track_refresh": track_refresh();
+        "sound_track_restart": track_restart();
+        "sound_track_loss": track_loss();
+        "sound_track_ant_change": track_ant_change();
+        "sound_track_reset_wback": track_reset_wback();
+        "sound_track_reset_hw": track_reset_hw();
+        "sound_track_no_bank": track_no_bank();
+        "sound_track_no_energy": track_no_energy();
+        "sound_track_repeated": track_repeated();
+        "sound_track_enable_edge": track_enable_edge();
+        "sound_track_cycles": track_cycles();
+        "sound_track_deadline": track_deadline();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -784,8 +849,10 @@ package cm_sound_test_pkg;
       env.start_activation(abs_slot);
     endfunction
 
+    // The latest set of an occasion slot, because slot numbers restart after a reset
     function cm_sound_set set_of(int abs_slot);
-      foreach (env.sound.sets[i]) if (env.sound.sets[i].occasion == abs_slot) return env.sound.sets[i];
+      for (int i = env.sound.sets.size() - 1; i >= 0; i--)
+      if (env.sound.sets[i].occasion == abs_slot) return env.sound.sets[i];
       return null;
     endfunction
 
@@ -1091,7 +1158,7 @@ package cm_sound_test_pkg;
         env.sound.sets.push_back(partial);
       end
       if (in_jacobi) env.sound.average_only(cut, 1);
-      else env.sound.chain[1].average.valid = 1'b0;
+      else env.sound.avg_cleared(1, env.sys.cycle);
       env.soft_reset();
       $display("soft reset from cycle %0d, averaging pass of subband 1 began in %0d", env.soft_reset_access + 1,
                trigger);
@@ -1220,8 +1287,8 @@ package cm_sound_test_pkg;
       wait_done(3);
       expect_live(0, 2);
       env.checks++;
-      $display("report_stall: port stalled from %0d to %0d, %0d cycles offered into it",
-               close + job / 2, env.sound.report_closed_until, env.axi.stall_cycles);
+      $display("report_stall: port stalled from %0d to %0d, %0d cycles offered into it", close + job / 2,
+               env.sound.report_closed_until, env.axi.stall_cycles);
       if (env.axi.stall_cycles == 0) env.fail("no report was offered during the stall");
       env.check_sound_counters();
     endtask
@@ -1255,19 +1322,19 @@ package cm_sound_test_pkg;
       start_traffic();
 
       // stimulus in time order
-      env.inject[env.rng.range(4, run - 8)] = UL_ERR_SUBCARRIER;
-      env.inject[env.rng.range(run + 4, 2 * run - 8)] = UL_ERR_SUBBAND;
-      env.inject[env.rng.range(2 * run + 4, 3 * run - 8)] = UL_ERR_SYMBOL;
-      env.inject[env.rng.range(3 * run + 4, n_sc - 8)] = UL_ERR_SLOT;
+      env.inject[env.rng.range(4, run-8)] = UL_ERR_SUBCARRIER;
+      env.inject[env.rng.range(run+4, 2*run-8)] = UL_ERR_SUBBAND;
+      env.inject[env.rng.range(2*run+4, 3*run-8)] = UL_ERR_SYMBOL;
+      env.inject[env.rng.range(3*run+4, n_sc-8)] = UL_ERR_SLOT;
       foreach (env.inject[i]) $display("ingress_errors: slot 0 symbol 3 vector %0d %s", i, env.inject[i].name());
       env.plan_sound_symbol(0, 3);
       env.new_channel();
-      env.inject[env.rng.range(4, run - 8)] = UL_ERR_MISSING_BEAT;
-      env.inject[env.rng.range(run + 4, 2 * run - 8)] = UL_ERR_OVERRATE;
-      env.inject[env.rng.range(3 * run + 4, n_sc - 8)] = UL_ERR_TAG_MISMATCH;
+      env.inject[env.rng.range(4, run-8)] = UL_ERR_MISSING_BEAT;
+      env.inject[env.rng.range(run+4, 2*run-8)] = UL_ERR_OVERRATE;
+      env.inject[env.rng.range(3*run+4, n_sc-8)] = UL_ERR_TAG_MISMATCH;
       foreach (env.inject[i]) $display("ingress_errors: slot 1 symbol 3 vector %0d %s", i, env.inject[i].name());
       env.plan_sound_symbol(1, 3);
-      env.inject[env.rng.range(2 * run + 4, n_sc - 8)] = UL_ERR_SHORT_SYMBOL;
+      env.inject[env.rng.range(2*run+4, n_sc-8)] = UL_ERR_SHORT_SYMBOL;
       foreach (env.inject[i]) $display("ingress_errors: slot 1 symbol 4 vector %0d %s", i, env.inject[i].name());
       env.plan_sound_symbol(1, 4);
       data_around(2);
@@ -1372,8 +1439,11 @@ package cm_sound_test_pkg;
       dropped_runs = 2 * int'(env.settings.cfg.n_subband) + 2;
       env.checks++;
       if (env.sound.dropped_abandoned != dropped_runs)
-        env.fail($sformatf("%0d runs of slot 3 reach the store after the soft reset, expected %0d",
-                           env.sound.dropped_abandoned, dropped_runs));
+        env.fail($sformatf(
+                 "%0d runs of slot 3 reach the store after the soft reset, expected %0d",
+                 env.sound.dropped_abandoned,
+                 dropped_runs
+                 ));
       env.check_alarm_counts("end of run");
       env.check_counters();
       env.checks += env.counters_checked;
@@ -1428,8 +1498,8 @@ package cm_sound_test_pkg;
       int late_beats = 4 * words - 5;
       longint unsigned close;
       cm_sound_set set;
-      env.settings.cfg.d_delay = 3'd2;
-      env.settings.cfg.k_forget = 4'd1;
+      env.settings.cfg.d_delay   = 3'd2;
+      env.settings.cfg.k_forget  = 4'd1;
       env.settings.cfg.n_subband = 3'd1;
       env.sounding_at(0, 3);
       env.sounding_at(2, 3);
@@ -1446,8 +1516,11 @@ package cm_sound_test_pkg;
       env.wait_until(env.model.timing.symbol_start(1, 2));
       env.checks++;
       if (env.sound.drained_late != 1 || env.sound.straddled != 0) begin
-        env.fail($sformatf("the run of slot 0 symbol 12 gives %0d late drains, %0d of them across the close",
-                           env.sound.drained_late, env.sound.straddled));
+        env.fail($sformatf(
+                 "the run of slot 0 symbol 12 gives %0d late drains, %0d of them across the close",
+                 env.sound.drained_late,
+                 env.sound.straddled
+                 ));
         return;
       end
       latency = int'(env.sound.late_first_beat - (env.model.timing.symbol_start(1, 1) + env.settings.lead));
@@ -1495,8 +1568,11 @@ package cm_sound_test_pkg;
                env.sound.straddled, env.sound.late_beats);
       env.checks++;
       if (env.sound.drained_late != 4 || env.sound.straddled != 2)
-        env.fail($sformatf("%0d late drains and %0d across the close, the stimulus must give 4 and 2",
-                           env.sound.drained_late, env.sound.straddled));
+        env.fail($sformatf(
+                 "%0d late drains and %0d across the close, the stimulus must give 4 and 2",
+                 env.sound.drained_late,
+                 env.sound.straddled
+                 ));
 
       // slots 0 and 4 lose every beat, slot 2 keeps four and slot 6 keeps one
       env.checks++;
@@ -1504,8 +1580,11 @@ package cm_sound_test_pkg;
         env.fail($sformatf("%0d late beats dropped, the stimulus must give %0d", env.sound.late_beats, late_beats));
       env.checks++;
       if (env.model.events[EVENT_TAG] == 0 || env.model.events[EVENT_UNDERRUN] == 0)
-        env.fail($sformatf("the ingress model predicts tag %0d underrun %0d, the stimulus must give both",
-                           env.model.events[EVENT_TAG], env.model.events[EVENT_UNDERRUN]));
+        env.fail($sformatf(
+                 "the ingress model predicts tag %0d underrun %0d, the stimulus must give both",
+                 env.model.events[EVENT_TAG],
+                 env.model.events[EVENT_UNDERRUN]
+                 ));
       env.check_alarm_counts("end of run");
       env.check_counters();
       env.checks += env.counters_checked;
@@ -1594,7 +1673,7 @@ package cm_sound_test_pkg;
       for (int s = 0; s < SLOTS_PER_FRAME_MAX; s++) begin
         if (env.rng.chance(90)) env.settings.symbol_table[s][0] = SYM_UL_DATA;
         if (env.rng.chance(5)) env.settings.symbol_table[s][SYMBOLS_PER_SLOT-1] = SYM_UL_DATA;
-        if (env.rng.chance(35)) env.settings.symbol_table[s][env.rng.range(1, SYMBOLS_PER_SLOT - 2)] = SYM_UL_SOUND;
+        if (env.rng.chance(35)) env.settings.symbol_table[s][env.rng.range(1, SYMBOLS_PER_SLOT-2)] = SYM_UL_SOUND;
       end
       return env.settings_epoch();
     endfunction
@@ -1704,8 +1783,8 @@ package cm_sound_test_pkg;
         if (!pulse_kind.exists(next_frame))
           pulse_kind[next_frame] = (pulse_kind.num() == 0 || env.rng.chance(30)) ? env.rng.range(1, 3) : 0;
         quiet_commit = pulse_kind[next_frame] != 0 && next_frame - s < 10;
-        quiet_sound = pulse_kind[next_frame] != 0 && next_frame - s < 6;
-        if (pulse_kind.exists(s - 1) && pulse_kind[s - 1] != 0) quiet_sound = 1'b1;
+        quiet_sound  = pulse_kind[next_frame] != 0 && next_frame - s < 6;
+        if (pulse_kind.exists(s - 1) && pulse_kind[s-1] != 0) quiet_sound = 1'b1;
 
         // frame pulse for slot s when it starts a frame
         if (frame_slot == spf - 1) soak_pulse(pulse_kind[next_frame], s, skip_data);
@@ -1815,7 +1894,7 @@ package cm_sound_test_pkg;
       env.settings.ant64 = 1'b1;
       env.ul_driver.n_port_used = 4;
       env.ul_driver.junk_unused_ports = 1'b0;
-      env.sound.antenna_change();
+      env.sound.antenna_change(env.sys.cycle);
       // slot numbers restart with the new alignment, and the active banks stay live
       for (int s = 0; s < SUBBAND_MAX; s++) begin
         env.model.weights.live_slot[s].delete();
@@ -1839,6 +1918,615 @@ package cm_sound_test_pkg;
       data_around(second + 2);
       wait_done(second + 3);
       expect_live(second, second + 2);
+      env.check_sound_counters();
+    endtask
+    // -------------------------------------------------------------------------
+    // TRACKING
+    // -------------------------------------------------------------------------
+    // Tracking enabled from bring-up
+    function void track_on(int warm_sweeps = WARM_SWEEPS_RESET, int refresh = REFRESH_RESET);
+      env.settings.track_shadow = 1'b1;
+      env.settings.cfg.track_en = 1'b1;
+      env.settings.cfg.warm_sweeps = 2'(warm_sweeps);
+      env.settings.cfg.refresh = TRK_REFRESH_W'(refresh);
+    endfunction
+
+    // The model's jobs of an occasion, one letter a subband (c cold, w warm,
+    // l warm with tracking loss), must be those the test sets up
+    function void expect_jobs(int occasion_slot, string kinds);
+      cm_sound_set set = set_of(occasion_slot);
+      string seen = "";
+      env.checks++;
+      if (set == null) begin
+        env.fail($sformatf("no set of occasion %0d", occasion_slot));
+        return;
+      end
+      foreach (set.jobs[j]) seen = {seen, set.jobs[j].warm ? (set.jobs[j].loss ? "l" : "w") : "c"};
+      if (seen != kinds)
+        env.fail($sformatf(
+                 "occasion %0d: the model runs jobs %s, the tracking rules give %s", occasion_slot, seen, kinds));
+      else $display("occasion %0d: jobs %s", occasion_slot, seen);
+    endfunction
+
+    // Shadow registers written and committed. A restart request reaches the
+    // model as a clear event at the boundary that takes it.
+    task commit_track(int want_slot);
+      cm_model_epoch epoch;
+      int first;
+      env.write_shadow();
+      env.request_commit();
+      epoch = env.settings_epoch();
+      first = env.model.commit(env.apb.last_access, epoch);
+      if (epoch.cfg.restart) env.sound.restart_at(env.model.timing.slot_start(first));
+      env.settings.cfg.restart = 1'b0;
+      $display("commit: track_en %0b warm_sweeps %0d refresh %0d restart %0b, access %0d, from slot %0d",
+               epoch.cfg.track_en, epoch.cfg.warm_sweeps, epoch.cfg.refresh, epoch.cfg.restart, env.apb.last_access,
+               first);
+      env.checks++;
+      if (first != want_slot)
+        env.fail($sformatf("the commit is taken at slot %0d, the test needs slot %0d", first, want_slot));
+    endtask
+
+    task expect_shadow2(cm_epoch_cfg_t cfg, string when);
+      env.checks++;
+      env.expect_read(REG_SHADOW2, cm_tb_env::shadow2_value(cfg), 32'hFFFF_FFFF, $sformatf("SHADOW2 %s", when));
+    endtask
+
+    // Cold, then warm twice on the same channel. The warm sets go live at the
+    // boundaries the model gives, on its weights.
+    task track_warm();
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 4; s += 2) begin
+        occasion(s, 3, 1);
+        data_around(s + 2);
+      end
+      wait_done(7);
+      for (int s = 0; s <= 4; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      expect_jobs(4, "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // Refresh period 3 gives cold, warm, warm. The period is then lowered to
+    // 1, below the count of 2, so the next job is cold and the later ones
+    // alternate.
+    task track_refresh();
+      track_on(1, 3);
+      env.settings.cfg.d_delay   = 3'd2;
+      env.settings.cfg.n_subband = 3'd2;
+      for (int s = 0; s <= 10; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 4; s += 2) begin
+        occasion(s, 3, 1);
+        data_around(s + 2);
+      end
+      env.wait_for_slot(5);
+      env.settings.cfg.refresh = TRK_REFRESH_W'(1);
+      commit_track(6);
+      for (int s = 6; s <= 10; s += 2) begin
+        occasion(s, 3, 1);
+        data_around(s + 2);
+      end
+      wait_done(13);
+      for (int s = 0; s <= 10; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cc");
+      expect_jobs(2, "ww");
+      expect_jobs(4, "ww");
+      expect_jobs(6, "cc");
+      expect_jobs(8, "ww");
+      expect_jobs(10, "cc");
+      env.check_sound_counters();
+    endtask
+
+    // D = 4, so the warm first job of occasion 1 waits for its weight bank
+    // until set 0 goes live at slot 4. A restart committed at the boundary
+    // into slot 3 lands in that wait. Its write-back must leave V invalid, the
+    // later jobs of occasion 1 are cold, and occasion 5 is cold in subband 0
+    // only. The hardware clears the restart bit when it takes the commit.
+    task track_restart();
+      cm_sound_set set;
+      track_on();
+      env.settings.cfg.d_delay = 3'd4;
+      env.sounding_at(0, 3);
+      env.sounding_at(1, 3);
+      env.sounding_at(5, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      occasion(1, 3, 1);
+      data_around(4);
+      data_around(5);
+      env.wait_until(env.model.timing.slot_start(2) + SOUND_CLOSE_GUARD + 1000);
+      env.settings.cfg.restart = 1'b1;
+      commit_track(3);
+      begin
+        cm_epoch_cfg_t written = env.settings.cfg;
+        written.restart = 1'b1;
+        expect_shadow2(written, "before the commit is taken");
+      end
+      env.wait_until(env.model.timing.slot_start(3) + 10);
+      expect_shadow2(env.settings.cfg, "after the commit is taken");
+      occasion(5, 3, 1);
+      data_around(9);
+      wait_done(10);
+      expect_live(0, 4);
+      expect_live(1, 5);
+      expect_live(5, 9);
+      expect_jobs(0, "cccc");
+      expect_jobs(1, "wccc");
+      expect_jobs(5, "cwww");
+      set = set_of(1);
+      env.checks++;
+      if (set == null || !set.jobs[0].clear_pending)
+        env.fail("the restart does not land inside the first job of occasion 1 in the model");
+      env.check_sound_counters();
+    endtask
+
+    // Cold on one channel, then the channel is replaced. The first warm job of
+    // every subband loses track, which raises the alarm and its interrupt, and
+    // the next jobs are cold, then warm again.
+    task track_loss();
+      logic [31:0] value;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 6; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      env.write_reg(REG_IRQ_ENABLE, 32'h1 << ALARM_TRACK_LOSS);
+      occasion(0, 3, 1);
+      data_around(2);
+      env.new_channel();
+      for (int s = 2; s <= 6; s += 2) begin
+        occasion(s, 3, 1);
+        data_around(s + 2);
+      end
+      env.wait_for_slot(3);
+      env.checks++;
+      if (env.sys.irq !== 1'b0) env.fail("irq is high before any job lost track");
+      env.wait_for_slot(4);
+      env.checks += 2;
+      if (env.sys.irq !== 1'b1) env.fail("irq is low after the jobs of occasion 2 lost track");
+      env.read_reg(REG_IRQ_STATUS, value);
+      if (value !== (32'h1 << ALARM_TRACK_LOSS)) env.fail($sformatf("IRQ_STATUS reads %h after the loss", value));
+      wait_done(9);
+      for (int s = 0; s <= 6; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "llll");
+      expect_jobs(4, "cccc");
+      expect_jobs(6, "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // Two occasions, cold and warm, then the block is disabled, STATIC0.ANT64
+    // changed and the block enabled again. At 64 antennas the first job after
+    // the change is cold and bit-exact, and the next one warm. UL16 ignores
+    // ANT64, so its jobs stay warm.
+    task track_ant_change();
+      int second = 4;
+      bit wide = (n_ant_build == 64);
+      track_on();
+      env.settings.ant64 = !wide;
+      env.settings.cfg.k_forget = 4'd2;
+      env.settings.cfg.n_subband = 3'd2;
+      env.settings.cfg.d_delay = 3'd2;
+      if (wide) begin
+        env.ul_driver.n_port_used = 2;
+        env.ul_driver.junk_unused_ports = 1'b1;
+      end
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      wait_done(5);
+      expect_live(0, 2);
+      expect_live(2, 4);
+      expect_jobs(0, "cc");
+      expect_jobs(2, "ww");
+
+      // the ring pointers restart with the new static settings, so phase one is checked now
+      env.check_reports();
+      foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
+      env.axi.headers.delete();
+      env.axi.burst_addresses.delete();
+      env.axi.address_cycles.delete();
+      env.ul_monitor.enabled = 1'b0;
+      env.enable(1'b0);
+      env.wait_cycles(20);
+      env.settings.ant64 = wide;
+      if (wide) begin
+        env.ul_driver.n_port_used = 4;
+        env.ul_driver.junk_unused_ports = 1'b0;
+      end
+      env.sound.antenna_change(env.sys.cycle);
+      // slot numbers restart with the new alignment, and the active banks stay live
+      for (int s = 0; s < SUBBAND_MAX; s++) begin
+        env.model.weights.live_slot[s].delete();
+        env.model.weights.live_bank[s].delete();
+        env.model.weights.live_slot[s].push_back(-1000000);
+        env.model.weights.live_bank[s].push_back(env.model.weights.active[s]);
+      end
+      env.model.epochs.delete();
+      env.model.last_commit_valid = 1'b0;
+      env.model.reset();
+      env.sound.sequencer_free = 0;
+      env.sound.sequencer_free_late = 0;
+      env.realigned = 1'b1;
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      env.settings.symbol_table[2][3] = SYM_UL_DATA;
+      env.sounding_at(second, 3);
+      env.sounding_at(second + 2, 3);
+      start_traffic();
+      env.wait_for_slot(second - 1);
+      data_around(second);
+      occasion(second, 3, 1);
+      data_around(second + 2);
+      occasion(second + 2, 3, 1);
+      data_around(second + 4);
+      wait_done(second + 5);
+      expect_live(second, second + 2);
+      expect_live(second + 2, second + 4);
+      expect_jobs(second, wide ? "cc" : "ww");
+      expect_jobs(second + 2, "ww");
+      env.check_sound_counters();
+    endtask
+
+    // Occasion 2 is warm. A soft reset lands near the end of the write-back of
+    // its second job and abandons the occasion with two reports written.
+    // Occasion 5 must be cold in subband 1 and warm in the others.
+    task track_reset_wback();
+      cm_sound_set cut;
+      longint unsigned wback_start;
+      longint unsigned reset_cycle;
+      int guard = 0;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      // the report of the cut job must be written before the reset
+      env.axi.ready_percent = 100;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.sounding_at(5, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      env.wait_for_slot(3);
+      probe_wback_start.delete();
+      probe_wback_done.delete();
+      while (probe_wback_start.size() < 2 && guard++ < 400000) @(posedge env.sys.clk);
+      if (probe_wback_start.size() < 2) begin
+        env.fail("occasion 2 gives no second write-back");
+        return;
+      end
+      wback_start = probe_wback_start[1];
+      env.soft_reset(wback_start + n_ant_build - 5);
+      reset_cycle = env.soft_reset_access + 1;
+      $display("soft reset from cycle %0d, write-back of the second job began in %0d", reset_cycle, wback_start);
+      env.checks++;
+      foreach (probe_wback_done[i])
+        if (probe_wback_done[i] > wback_start && probe_wback_done[i] <= reset_cycle)
+          env.fail($sformatf("the write-back ended in cycle %0d, before the soft reset", probe_wback_done[i]));
+      cut = set_of(2);
+      env.checks++;
+      if (cut == null || !cut.abandoned || cut.jobs.size() < 2)
+        env.fail("the model has no abandoned set of occasion 2");
+      else env.sound.writeback_cut(cut, 1, reset_cycle);
+      env.axi.ready_percent = 80;
+
+      occasion(5, 3, 1);
+      data_around(7);
+      wait_done(8);
+      expect_live(0, 2);
+      expect_live(5, 7);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      expect_jobs(5, "wcww");
+      env.check_sound_counters();
+    endtask
+
+    // Hardware reset inside the first warm job of occasion 2. After a new
+    // bring-up every V is invalid, so the jobs are cold, then warm.
+    task track_reset_hw();
+      longint unsigned trigger;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      env.plan_sound_symbol(2, 3);
+      env.wait_for_slot(3);
+      wait_avg_start(0, trigger);
+      env.checks++;
+      if (!env.sound.would_be_warm(0, env.model.epoch_of(2).cfg, trigger))
+        env.fail("the first job of occasion 2 would not be warm");
+      env.wait_until(trigger + env.sound.avg_cycles() + env.sound.transform_cycles() / 2);
+      $display("hardware reset at cycle %0d, averaging pass of subband 0 began in %0d", env.sys.cycle, trigger);
+      expect_live(0, 2);
+      expect_jobs(0, "cccc");
+      env.check_reports();
+      foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
+      env.generation++;
+      env.ul_monitor.enabled = 1'b0;
+      env.sys.rst_n <= 1'b0;
+      env.wait_cycles(8);
+      env.sys.rst_n <= 1'b1;
+      env.model.reset();
+      env.model.weights.reset();
+      env.model.epochs.delete();
+      env.model.last_commit_valid = 1'b0;
+      env.model.timing.aligned = 1'b0;
+      env.sound.hardware_reset(env.sys.cycle);
+      env.axi.headers.delete();
+      env.axi.burst_addresses.delete();
+      env.axi.address_cycles.delete();
+      env.model.clear_counts();
+      env.wait_cycles(4);
+
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      wait_done(5);
+      expect_live(0, 2);
+      expect_live(2, 4);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // The no_bank case of D = 4 with tracking. Occasion 3 finds no bank while
+    // the warm first job of occasion 1 waits for its weight bank, so that
+    // job's write-back leaves V invalid and the later jobs of occasion 1 are
+    // cold. Occasion 2 runs after them: cold in subband 0, warm in the others.
+    task track_no_bank();
+      cm_sound_set set;
+      track_on();
+      env.settings.cfg.d_delay  = 3'd4;
+      env.settings.cfg.k_forget = 4'd1;
+      for (int s = 0; s < 4; s++) env.sounding_at(s, 6);
+      env.sounding_at(8, 6);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 8; s++) begin
+        if (s >= 3) data_symbols(s, 0, 1);
+        if (s < 4) occasion(s, 6, 1);
+      end
+      env.wait_for_slot(7);
+      occasion(8, 6, 1);
+      data_around(12);
+      wait_done(13);
+      expect_live(0, 4);
+      expect_live(1, 5);
+      expect_live(2, 6);
+      expect_live(8, 12);
+      set = set_of(3);
+      env.checks++;
+      if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
+      expect_jobs(0, "cccc");
+      expect_jobs(1, "wccc");
+      expect_jobs(2, "cwww");
+      expect_jobs(8, "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // Subband 2 has no energy in the warm occasion 2. Its stored V and flag
+    // stay as occasion 0 left them, so occasion 4 is warm from that V.
+    task track_no_energy();
+      cm_sound_set set;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 5);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 5, 1);
+      data_around(2);
+      env.silent[2] = 1'b1;
+      occasion(2, 5, 1);
+      data_around(4);
+      env.silent[2] = 1'b0;
+      occasion(4, 5, 1);
+      data_around(6);
+      wait_done(7);
+      for (int s = 0; s <= 4; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      expect_jobs(4, "wwww");
+      set = set_of(2);
+      env.checks++;
+      if (set == null || set.keep != 4'b0100) env.fail("the model does not keep subband 2 in occasion 2");
+      env.check_sound_counters();
+    endtask
+
+    // Two equal eigenvalues: the warm jobs rotate the pair freely, which the
+    // 3 dB gate must not take for a loss. The dump compares the projector.
+    task track_repeated();
+      env.channel = CHANNEL_REPEATED;
+      env.settings.cfg.n_beam = 5'd2;
+      track_warm();
+    endtask
+
+    // Tracking off at bring-up. A commit request waits for the boundary into
+    // slot 2 when TRACK_EN is written in the cycle before it, so the epoch of
+    // slot 2 still has tracking off and occasion 2 is cold. The next commit,
+    // at slot 10, turns it on for occasion 10.
+    task track_enable_edge();
+      longint unsigned boundary;
+      logic error;
+      env.settings.track_shadow = 1'b1;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.sounding_at(10, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      env.wait_for_slot(1);
+      commit_track(2);
+      boundary = env.model.timing.slot_start(2);
+      env.settings.cfg.track_en = 1'b1;
+      env.apb.write_at(boundary - 1, REG_SHADOW2, cm_tb_env::shadow2_value(env.settings.cfg), error);
+      env.checks++;
+      if (error || env.apb.last_access != boundary - 1)
+        env.fail($sformatf(
+                 "SHADOW2 access in cycle %0d, error %b, wanted cycle %0d", env.apb.last_access, error, boundary - 1));
+      expect_shadow2(env.settings.cfg, "after the write before the boundary");
+      occasion(2, 3, 1);
+      data_around(4);
+      env.wait_for_slot(9);
+      commit_track(10);
+      occasion(10, 3, 1);
+      data_around(12);
+      wait_done(13);
+      expect_live(0, 2);
+      expect_live(2, 4);
+      expect_live(10, 12);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "cccc");
+      expect_jobs(10, "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // Cycles of cold jobs at 8 sweeps, warm jobs at one sweep and, after a
+    // commit, at three, from the averaging start to the later of the last
+    // weight write and the last V word written (one cycle before the
+    // write-back's done pulse)
+    task track_cycles();
+      track_on(1);
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.sweeps  = 4'd8;
+      for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      env.wait_for_slot(3);
+      env.settings.cfg.warm_sweeps = 2'd3;
+      commit_track(4);
+      occasion(4, 3, 1);
+      data_around(6);
+      wait_done(7);
+      for (int s = 0; s <= 4; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      expect_jobs(4, "wwww");
+      check_job_cycles();
+      env.check_sound_counters();
+    endtask
+
+    function void check_job_cycles();
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      int warm_total[int];  // by sweep count
+      int sweep = env.sound.sweep_cycles();
+      env.expected_reports(jobs, owners);
+      env.checks++;
+      if (probe_avg_start.size() != jobs.size()) begin
+        env.fail($sformatf("%0d averaging passes seen, the model runs %0d jobs", probe_avg_start.size(), jobs.size()));
+        return;
+      end
+      foreach (jobs[i]) begin
+        longint unsigned start = probe_avg_start[i];
+        longint unsigned stop = (i + 1 < probe_avg_start.size()) ? probe_avg_start[i+1] : env.sys.cycle;
+        longint unsigned weights_end = 0;
+        longint unsigned wback_end = 0;
+        int weights;
+        int total;
+        foreach (probe_weight_write[w]) begin
+          if (probe_weight_write[w] >= start && probe_weight_write[w] < stop) weights_end = probe_weight_write[w];
+        end
+        foreach (probe_wback_done[w]) begin
+          if (probe_wback_done[w] > start && probe_wback_done[w] <= stop) wback_end = probe_wback_done[w] - 1;
+        end
+        weights = int'(weights_end - start);
+        total   = int'(((wback_end > weights_end) ? wback_end : weights_end) - start);
+        if (wback_end != 0)
+          $display(
+              "cycles: %s: last weight write %0d, last V word %0d", jobs[i].describe(), weights, int'(wback_end - start)
+          );
+        env.checks++;
+        if (weights_end == 0 || wback_end == 0) begin
+          env.fail($sformatf("%s: no weight write or no write-back seen", jobs[i].describe()));
+          continue;
+        end
+        if (!jobs[i].warm) begin
+          env.checks += 2;
+          if (weights != env.sound.job_cycles(jobs[i].sweeps))
+            env.fail($sformatf(
+                     "%s: last weight write after %0d cycles, the specification gives %0d",
+                     jobs[i].describe(),
+                     weights,
+                     env.sound.job_cycles(
+                         jobs[i].sweeps
+                     )
+                     ));
+          if (n_ant_build == 64 && total > 50000)
+            env.fail($sformatf("%s: %0d cycles, over the budget of 50,000", jobs[i].describe(), total));
+          continue;
+        end
+        env.checks++;
+        if (!warm_total.exists(jobs[i].sweeps)) warm_total[jobs[i].sweeps] = total;
+        else if (warm_total[jobs[i].sweeps] != total)
+          env.fail($sformatf(
+                   "%s: %0d cycles, an earlier warm job of %0d sweeps took %0d",
+                   jobs[i].describe(),
+                   total,
+                   jobs[i].sweeps,
+                   warm_total[jobs[i].sweeps]
+                   ));
+      end
+      env.checks += 2;
+      if (!warm_total.exists(1) || !warm_total.exists(3)) begin
+        env.fail("no warm job of one or of three sweeps was measured");
+        return;
+      end
+      $display("cycles: warm job of one sweep %0d, of three sweeps %0d, one sweep is %0d", warm_total[1],
+               warm_total[3], sweep);
+      if (n_ant_build == 64 && warm_total[1] > 16000)
+        env.fail($sformatf("a warm job of one sweep takes %0d cycles, over the target of 16,000", warm_total[1]));
+      if (warm_total[3] - warm_total[1] != 2 * sweep)
+        env.fail($sformatf("two more sweeps add %0d cycles, not %0d", warm_total[3] - warm_total[1], 2 * sweep));
+    endfunction
+
+    // D = 2 with 10 sweeps and sounding in every slot, refresh period 1, so
+    // cold and warm occasions alternate. The deadline table gives D = 2 for
+    // the uplink at every sweep count, so no deadline alarm may come.
+    task track_deadline();
+      track_on(1, 1);
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.settings.cfg.sweeps   = 4'd10;
+      for (int s = 0; s < 4; s++) env.sounding_at(s, 13);
+      env.new_channel();
+      start_traffic();
+      for (int s = 0; s <= 6; s++) begin
+        if (s >= 2) data_symbols(s, 0, 1);
+        if (s < 4) occasion(s, 13, 1);
+      end
+      wait_done(7);
+      for (int s = 0; s < 4; s++) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(1, "wwww");
+      expect_jobs(2, "cccc");
+      expect_jobs(3, "wwww");
+      env.checks++;
+      if (env.sound.deadlines != 0) env.fail($sformatf("the model predicts %0d deadline alarms", env.sound.deadlines));
       env.check_sound_counters();
     endtask
   endclass

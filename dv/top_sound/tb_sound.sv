@@ -21,6 +21,20 @@ module tb_sound #(
   end
 
   // ---------------------------------------------------------------------------
+  // JOB PROBES
+  // ---------------------------------------------------------------------------
+  // Internal job boundaries for the cycle test and the write-back reset. No
+  // port shows them, and they are measured or used to place stimulus only.
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1) begin
+      if (dut.seq_cov_avg_start === 1'b1) probe_avg_start.push_back(sys.cycle);
+      if (dut.sel_ws_wr_valid === 1'b1) probe_weight_write.push_back(sys.cycle);
+      if (dut.seq_trk_wb_start === 1'b1) probe_wback_start.push_back(sys.cycle);
+      if (dut.trk_seq_wb_done === 1'b1) probe_wback_done.push_back(sys.cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PORT RULES
   // ---------------------------------------------------------------------------
   property p_hold_until_taken(logic valid, logic ready, logic [BEAT_W+TAG_W:0] payload);
