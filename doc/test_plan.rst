@@ -288,6 +288,82 @@ It observes the design at its ports and registers, with one exception. The reset
 averaging pass, which lasts ``W + 12`` cycles (21 at 16 antennas) and whose start no port shows, so the
 testbench reads ``seq_cov_avg_start`` to place the reset. That read never gives an expected value.
 
+Tracking tests
+~~~~~~~~~~~~~~
+
+The sounding model keeps, per subband, the V valid flag, the count of warm jobs since the last cold job and the V
+that the last job with energy wrote back. It takes the cold or warm decision at the end of each averaging pass,
+runs a warm job through the reference model's warm run and expects the warm and loss bits of the report header, the
+``track_loss`` counter at 0x0A0 and ``STATUS`` bit 16. Every write of a V valid flag is known to a window of
+cycles: a write-back, a tracking loss, or a clear event (restart pulse, AVG valid clear, ``no_bank``, soft reset in
+a write-back). A clear event inside a job sets that job's clear-pending bit. A ``no_bank`` is only known when the
+skipped occasion closes, which can be after the model has computed jobs that it changes, so the model then runs
+those occasions again from its state before the first of them. A run fails when a flag write falls inside the
+window of a decision that it would change.
+
+The model places a warm job between a lower bound (averaging pass, ``N^2`` cycles of the first transform phase,
+``4(P+1)N`` of the second, the Jacobi sweeps and the selector) and an upper bound that adds the normalizer beats
+the transform absorbs and 256 cycles of transform pipeline. The write-back adds ``N`` to ``N + 24`` cycles to every
+job with energy. A cold job keeps its count to the last weight write.
+
+Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
+the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI. The cycle test runs on
+UL64 in CI as well, and the tests marked UL64 or TRX64 run there in the regression.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Also on
+   * - ``sound_track_warm``
+     - cold, then two warm occasions on the same channel, each set live on its predicted cycle
+     - UL64, TRX64
+   * - ``sound_track_refresh``
+     - refresh period 3, then lowered to 1 below the count of 2, so the next job is cold
+     - UL64
+   * - ``sound_track_restart``
+     - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
+       Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
+     - UL64, TRX64
+   * - ``sound_track_loss``
+     - the channel is replaced after a cold occasion. Every first warm job loses track (report, ``STATUS``,
+       counter, ``irq``) and the next jobs are cold
+     - UL64, TRX64
+   * - ``sound_track_ant_change``
+     - ``ANT64`` changed while disabled. At 64 antennas the next job is cold and bit-exact, on UL16 it stays warm
+     - UL64, TRX64
+   * - ``sound_track_reset_wback``
+     - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
+     -
+   * - ``sound_track_reset_hw``
+     - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
+     -
+   * - ``sound_track_no_bank``
+     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, and the jobs after it are cold
+     -
+   * - ``sound_track_no_energy``
+     - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
+     -
+   * - ``sound_track_repeated``
+     - two equal eigenvalues in warm jobs, no loss, projector compared with ``eigh`` from the dump
+     -
+   * - ``sound_track_enable_edge``
+     - ``TRACK_EN`` written in the cycle before the boundary that takes a pending commit stays out of that epoch
+     -
+   * - ``sound_track_cycles``
+     - job cycles from the averaging start to the later of the last weight write and the last V word. A cold job
+       must keep the specification's count, a warm job of one sweep must take at most 16,000 cycles at 64
+       antennas and the same for every matrix, and two more sweeps must add exactly two sweeps
+     - UL64
+   * - ``sound_track_deadline``
+     - ``D = 2``, 10 sweeps, sounding in every slot, cold and warm occasions in turn, with no deadline alarm
+     - UL64
+
+The cycle test and the write-back reset read four strobes inside the block through probes of the testbench
+(``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
+place stimulus, and never give an expected value.
+
 Soak
 ----
 

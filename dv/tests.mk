@@ -1131,3 +1131,27 @@ CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
 
 # The whole regression, each test once: every entry of TESTS and of test-trx-full
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
+
+# TOP LEVEL, WARM-STARTED TRACKING
+# Every case on UL16 in CI. The main ones run again on UL64 and TRX64 in the regression, except the cycle count at
+# 64 antennas, which stays in CI because the one-sweep target is set there.
+TRACK_CASES := warm refresh restart loss ant_change reset_wback reset_hw no_bank no_energy repeated enable_edge \
+  cycles deadline
+TRACK_UL64_CASES := warm refresh restart loss ant_change cycles deadline
+TRACK_TRX64_CASES := warm restart loss ant_change
+define track_test
+TESTS += sound_track_$(1)_$(2)
+sound_track_$(1)_$(2)_FILES := $(if $(filter trx64,$(2)),dv/top_trx/tb_sound_trx.f,dv/top_sound/tb_sound.f)
+sound_track_$(1)_$(2)_TOP := $(if $(filter trx64,$(2)),tb_sound_trx,tb_sound)
+sound_track_$(1)_$(2)_SEED := 1
+sound_track_$(1)_$(2)_ARGS := $(if $(filter ul16,$(2)),$(call SIM_PARAM,N_ANT=16))$(if $(filter ul64,$(2)),\
+  $(call SIM_PARAM,N_ANT=64)) +TEST=sound_track_$(1) +SEED=$(3)
+endef
+$(foreach c,$(TRACK_CASES),$(eval $(call track_test,$(c),ul16,amber)))
+$(foreach c,$(TRACK_UL64_CASES),$(eval $(call track_test,$(c),ul64,amber)))
+$(foreach c,$(TRACK_TRX64_CASES),$(eval $(call track_test,$(c),trx64,amber)))
+sound_track_repeated_ul16_ARGS += +DUMP=$(BUILD)/test/sound_track_repeated_ul16.dump
+sound_track_repeated_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_track_repeated_ul16.dump
+REGRESS_ONLY_TESTS += $(filter-out sound_track_cycles_ul64,$(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64)) \
+  $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
+TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
