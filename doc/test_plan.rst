@@ -307,8 +307,9 @@ the transform absorbs and 256 cycles of transform pipeline. The write-back adds 
 job with energy. A cold job keeps its count to the last weight write.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
-the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI. The cycle test runs on
-UL64 in CI as well, and the tests marked UL64 or TRX64 run there in the regression.
+the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64
+or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks the one-sweep target, which is set at
+64 antennas.
 
 .. list-table::
    :header-rows: 1
