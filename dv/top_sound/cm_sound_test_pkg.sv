@@ -1923,10 +1923,14 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // TRACKING
     // -------------------------------------------------------------------------
-    // Tracking enabled from bring-up
+    // Tracking enabled from bring-up. With k = 0 every AVG is a new sample
+    // covariance of 72 vectors a subband, whose noise positions move by 10 to
+    // 15 degrees between occasions and trip the loss. k = 3 moves AVG slowly,
+    // as tracking assumes.
     function void track_on(int warm_sweeps = WARM_SWEEPS_RESET, int refresh = REFRESH_RESET);
       env.settings.track_shadow = 1'b1;
       env.settings.cfg.track_en = 1'b1;
+      env.settings.cfg.k_forget = 4'd3;
       env.settings.cfg.warm_sweeps = 2'(warm_sweeps);
       env.settings.cfg.refresh = TRK_REFRESH_W'(refresh);
     endfunction
@@ -2074,6 +2078,10 @@ package cm_sound_test_pkg;
     task track_loss();
       logic [31:0] value;
       track_on();
+      // k = 0 gives AVG to the new channel at once, and the full band keeps the
+      // sample noise of later warm jobs below the threshold
+      env.settings.cfg.k_forget = 4'd0;
+      env.settings.n_prb = PRB_MAX;
       env.settings.cfg.d_delay = 3'd2;
       for (int s = 0; s <= 6; s += 2) env.sounding_at(s, 3);
       env.new_channel();
@@ -2112,7 +2120,6 @@ package cm_sound_test_pkg;
       bit wide = (n_ant_build == 64);
       track_on();
       env.settings.ant64 = !wide;
-      env.settings.cfg.k_forget = 4'd2;
       env.settings.cfg.n_subband = 3'd2;
       env.settings.cfg.d_delay = 3'd2;
       if (wide) begin
@@ -2295,8 +2302,7 @@ package cm_sound_test_pkg;
     task track_no_bank();
       cm_sound_set set;
       track_on();
-      env.settings.cfg.d_delay  = 3'd4;
-      env.settings.cfg.k_forget = 4'd1;
+      env.settings.cfg.d_delay = 3'd4;
       for (int s = 0; s < 4; s++) env.sounding_at(s, 6);
       env.sounding_at(8, 6);
       env.new_channel();
@@ -2328,6 +2334,10 @@ package cm_sound_test_pkg;
     task track_no_energy();
       cm_sound_set set;
       track_on();
+      // a silent subband has a zero AVG only with k = 0, and the full band keeps
+      // the sample noise of the other warm jobs below the threshold
+      env.settings.cfg.k_forget = 4'd0;
+      env.settings.n_prb = PRB_MAX;
       env.settings.cfg.d_delay = 3'd2;
       for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 5);
       env.new_channel();
@@ -2366,7 +2376,8 @@ package cm_sound_test_pkg;
     task track_enable_edge();
       longint unsigned boundary;
       logic error;
-      env.settings.track_shadow = 1'b1;
+      track_on();
+      env.settings.cfg.track_en = 1'b0;
       env.settings.cfg.d_delay  = 3'd2;
       env.sounding_at(0, 3);
       env.sounding_at(2, 3);
@@ -2413,13 +2424,13 @@ package cm_sound_test_pkg;
       env.new_channel();
       start_traffic();
       occasion(0, 3, 1);
-      data_around(2);
       occasion(1, 3, 1);
-      data_around(3);
+      data_around(2);
       env.wait_for_slot(1);
       env.settings.cfg.warm_sweeps = 2'd3;
       commit_track(2);
       occasion(2, 3, 1);
+      data_around(3);
       data_around(4);
       wait_done(5);
       for (int s = 0; s <= 2; s++) expect_live(s, s + 2);
@@ -2509,9 +2520,8 @@ package cm_sound_test_pkg;
     // the uplink at every sweep count, so no deadline alarm may come.
     task track_deadline();
       track_on(1, 1);
-      env.settings.cfg.d_delay  = 3'd2;
-      env.settings.cfg.k_forget = 4'd1;
-      env.settings.cfg.sweeps   = 4'd10;
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.sweeps  = 4'd10;
       for (int s = 0; s < 4; s++) env.sounding_at(s, 13);
       env.new_channel();
       start_traffic();
