@@ -306,6 +306,12 @@ The model places a warm job between a lower bound (averaging pass, ``N^2`` cycle
 the transform absorbs and 256 cycles of transform pipeline. The write-back adds ``N`` to ``N + 24`` cycles to every
 job with energy. A cold job keeps its count to the last weight write.
 
+The tests run with ``k = 3``, so that AVG moves slowly between warm jobs as tracking assumes. With ``k = 0`` every
+AVG is a new sample covariance of 72 vectors a subband (24 PRBs in four subbands), and its noise positions move by
+10 to 15 degrees between occasions, which trips the loss threshold. The loss and no-energy tests need AVG replaced,
+so they run with ``k = 0`` on the full band of 273 PRBs, where the warm jobs of a fixed channel stay below 4
+degrees.
+
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
 the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64
 or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks the one-sweep target, which is set at
@@ -332,7 +338,8 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
        counter, ``irq``) and the next jobs are cold
      - UL64, TRX64
    * - ``sound_track_ant_change``
-     - ``ANT64`` changed while disabled. At 64 antennas the next job is cold and bit-exact, on UL16 it stays warm
+     - ``ANT64`` cleared while disabled after a warm 64-antenna occasion. At 64 antennas the next job is cold and
+       bit-exact, on UL16 it stays warm
      - UL64, TRX64
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
