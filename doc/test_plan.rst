@@ -308,9 +308,10 @@ job with energy. A cold job keeps its count to the last weight write.
 
 The tests run with ``k = 3``, so that AVG moves slowly between warm jobs as tracking assumes. With ``k = 0`` every
 AVG is a new sample covariance of 72 vectors a subband (24 PRBs in four subbands), and its noise positions move by
-10 to 15 degrees between occasions, which trips the loss threshold. The loss and no-energy tests need AVG replaced,
-so they run with ``k = 0`` on the full band of 273 PRBs, where the warm jobs of a fixed channel stay below 4
-degrees.
+10 to 15 degrees between occasions, which trips the loss threshold. At 64 antennas 72 vectors also leave
+eigenvalues near zero that move as much, so the UL64 and TRX64 runs sound the full band of 273 PRBs. The loss and
+no-energy tests need AVG replaced, so they run with ``k = 0`` on the full band in every build, where the warm jobs
+of a fixed channel stay below 4 degrees.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
 the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64

@@ -1926,11 +1926,13 @@ package cm_sound_test_pkg;
     // Tracking enabled from bring-up. With k = 0 every AVG is a new sample
     // covariance of 72 vectors a subband, whose noise positions move by 10 to
     // 15 degrees between occasions and trip the loss. k = 3 moves AVG slowly,
-    // as tracking assumes.
+    // as tracking assumes. At 64 antennas 72 vectors leave eigenvalues near
+    // zero that move as much, so the full band is sounded there.
     function void track_on(int warm_sweeps = WARM_SWEEPS_RESET, int refresh = REFRESH_RESET);
       env.settings.track_shadow = 1'b1;
       env.settings.cfg.track_en = 1'b1;
       env.settings.cfg.k_forget = 4'd3;
+      if (n_ant_build == 64) env.settings.n_prb = PRB_MAX;
       env.settings.cfg.warm_sweeps = 2'(warm_sweeps);
       env.settings.cfg.refresh = TRK_REFRESH_W'(refresh);
     endfunction
