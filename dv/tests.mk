@@ -81,6 +81,17 @@ jacobi_core_ul64_SEED := 1
 jacobi_core_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +stress=2 +dump=$(BUILD)/test/jacobi_core_ul64.dump
 jacobi_core_ul64_POST := python3 dv/scripts/check_eigen.py $(BUILD)/test/jacobi_core_ul64.dump
 
+# WARM JACOBI JOBS (rows of V loaded and read back, warm start, loss flag, bit-exact against the model)
+TESTS += jacobi_warm_ul16 jacobi_warm_ul64
+jacobi_warm_ul16_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_warm_ul16_TOP := tb
+jacobi_warm_ul16_SEED := 1
+jacobi_warm_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +warm +only=jacobi_n16_gate
+jacobi_warm_ul64_FILES := dv/jacobi/cm_jacobi_sim.f
+jacobi_warm_ul64_TOP := tb
+jacobi_warm_ul64_SEED := 1
+jacobi_warm_ul64_ARGS := $(call SIM_PARAM,N_ANT=64) +warm +only=jacobi_n64_lowrank
+
 # COVARIANCE STORE, NORMALIZER, SELECTOR, JOB CHAIN
 TESTS += covariance_ul64 covariance_ul16 covariance_random_state
 covariance_ul64_FILES := dv/covariance/tb_cov_store.f
@@ -103,6 +114,54 @@ normalizer_ul16_FILES := dv/normalizer/tb_normalizer.f
 normalizer_ul16_TOP := tb_normalizer
 normalizer_ul16_SEED := 2
 normalizer_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+
+# TRACKING TRANSFORM (model against real arithmetic, unit bit-exact against the model)
+TESTS += track_model track_ul64_random_alder track_ul64_random_birch track_ul64_directed track_ul64_active_32 \
+  track_ul64_subbands track_ul64_soft_reset track_ul64_extreme_v track_ul16 track_ul16_random_cedar \
+  track_ul16_random_state
+track_model_FILES := dv/track/tb_track_model.f
+track_model_TOP := tb_track_model
+track_model_SEED := 1
+track_ul64_random_alder_FILES := dv/track/tb_track.f
+track_ul64_random_alder_TOP := tb_track
+track_ul64_random_alder_SEED := 11
+track_ul64_random_alder_ARGS := +case=random +random=8
+track_ul64_random_birch_FILES := dv/track/tb_track.f
+track_ul64_random_birch_TOP := tb_track
+track_ul64_random_birch_SEED := 12
+track_ul64_random_birch_ARGS := +case=random +random=8
+track_ul64_directed_FILES := dv/track/tb_track.f
+track_ul64_directed_TOP := tb_track
+track_ul64_directed_SEED := 13
+track_ul64_directed_ARGS := +case=directed
+track_ul64_active_32_FILES := dv/track/tb_track.f
+track_ul64_active_32_TOP := tb_track
+track_ul64_active_32_SEED := 14
+track_ul64_active_32_ARGS := +case=active_32
+track_ul64_subbands_FILES := dv/track/tb_track.f
+track_ul64_subbands_TOP := tb_track
+track_ul64_subbands_SEED := 15
+track_ul64_subbands_ARGS := +case=subbands
+track_ul64_soft_reset_FILES := dv/track/tb_track.f
+track_ul64_soft_reset_TOP := tb_track
+track_ul64_soft_reset_SEED := 16
+track_ul64_soft_reset_ARGS := +case=soft_reset
+track_ul64_extreme_v_FILES := dv/track/tb_track.f
+track_ul64_extreme_v_TOP := tb_track
+track_ul64_extreme_v_SEED := 17
+track_ul64_extreme_v_ARGS := +case=extreme_v
+track_ul16_FILES := dv/track/tb_track.f
+track_ul16_TOP := tb_track
+track_ul16_SEED := 18
+track_ul16_ARGS := $(call SIM_PARAM,N_ANT=16)
+track_ul16_random_cedar_FILES := dv/track/tb_track.f
+track_ul16_random_cedar_TOP := tb_track
+track_ul16_random_cedar_SEED := 19
+track_ul16_random_cedar_ARGS := $(call SIM_PARAM,N_ANT=16) +case=random +random=40
+track_ul16_random_state_FILES := dv/track/tb_track.f
+track_ul16_random_state_TOP := tb_track
+track_ul16_random_state_SEED := 20
+track_ul16_random_state_ARGS := $(call SIM_PARAM,N_ANT=16) +case=subbands $(call SIM_RANDOM_INIT,cm_track,20)
 
 TESTS += selector_ul64 selector_ul16
 selector_ul64_FILES := dv/selector/tb_subspace_sel.f
@@ -1124,7 +1183,7 @@ test-trx-full:
 # where another CI test runs the same stimulus with more checks. New tests join CI when they are added to TESTS.
 REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   sound_symbol13_ul64 sound_prb24_full_ul64 sound_every_slot_ul64 \
-  sound_soft_reset_newest_ul64 sound_late_drain_ul64 \
+  sound_soft_reset_newest_ul64 sound_late_drain_ul64 sound_ingress_errors_ul64 \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
