@@ -522,13 +522,13 @@ class cm_sound_model extends cm_sounding_sink;
       job.loss   = chain[s].loss;
       job.sweeps = int'(occasion.cfg.warm_sweeps);
     end else begin
-      warm_count[s] = 0;
       chain[s].run(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget), int'(occasion.cfg.sweeps),
                    int'(occasion.cfg.n_beam));
       job.loss   = 1'b0;
       job.sweeps = int'(occasion.cfg.sweeps);
     end
     job.warm_count = warm_count[s];
+    job.warm_count_before = warm_count[s] - ((job.warm && warm_count[s] > 0) ? 1 : 0);
     job.shift = chain[s].normalizer.shift;
     job.no_energy = chain[s].normalizer.no_energy;
     job.restart = chain[s].restart;
@@ -546,13 +546,15 @@ class cm_sound_model extends cm_sounding_sink;
 
   // A job with energy writes its V back and sets the flag unless it lost
   // track or a clear event fell inside it. A lost job clears the flag at
-  // jac done even without energy.
+  // jac done even without energy. Only a cold job that writes its V back
+  // restarts the warm count, so a cold job without energy leaves it.
   function void write_back(cm_sound_job_result job, cm_sound_set set);
     int s = job.subband;
     bit unknown;
     job.clear_pending = clear_inside(s, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
     if (job.loss) add_write(s, job.decide_early, job.wback_late, 1'b0, 1'b0, "tracking loss", set);
     if (job.no_energy) return;
+    if (!job.warm) warm_count[s] = 0;
     v_store_re[s] = chain[s].jacobi.v_re;
     v_store_im[s] = chain[s].jacobi.v_im;
     add_write(s, job.wback_early, job.wback_late, !job.loss && !job.clear_pending, unknown, "write-back", set);
@@ -652,8 +654,10 @@ class cm_sound_model extends cm_sounding_sink;
       v_store_re[s] = set.prior.v_re[s];
       v_store_im[s] = set.prior.v_im[s];
     end
-    for (int w = flag_writes.size() - 1; w >= 0; w--)
-    if (flag_writes[w].owner == set && (flag_writes[w].mask & later) != 0) flag_writes.delete(w);
+    for (int w = flag_writes.size() - 1; w >= 0; w--) begin
+      if (flag_writes[w].owner == set && (flag_writes[w].mask & later) != 0) flag_writes.delete(w);
+    end
+    if (!set.jobs[cut].warm) warm_count[set.jobs[cut].subband] = set.jobs[cut].warm_count_before;
     set.partial_reports = cut + 1;
     add_clear(cycle, cycle, 4'b1 << set.jobs[cut].subband, "soft reset in the write-back");
   endfunction

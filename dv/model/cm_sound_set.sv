@@ -22,6 +22,7 @@ class cm_sound_job_result;
   bit clear_pending;  // a clear event fell inside the job
   bit v_valid_before;  // V valid flag at the decision
   int warm_count;  // jobs since the last cold one, after the decision
+  int warm_count_before;
   longint unsigned start_early;  // averaging pass start
   longint unsigned start_late;
   longint unsigned decide_early;  // end of the averaging pass
