@@ -575,8 +575,11 @@ no fault:
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
        instead of ``8N``. The noise eigenvalues spread over about 12 dB, so pairs of noise positions whose
        diagonals differ by just over 3 dB pass the gate, and their angles reached 14.4 degrees. Tracking loss was
-       flagged at ``ANGLE_THR = 715`` on 5 of 256 warm jobs.
+       flagged at ``ANGLE_THR = 715`` on 5 of 256 warm jobs. The top-level tests met the same with ``k = 0``,
+       where each AVG is a new sample covariance of 72 vectors a subband and its noise positions move by 10 to 15
+       degrees between occasions.
      - medium
      - Not fixed. The threshold, the gate or the stimulus of the accuracy target must be decided. The tracking
        section states the target at ``8N`` snapshots, the floor of the other accuracy runs.
-     - ``track_study_sweep3_sample_2n``, a known failure.
+     - ``track_study_sweep3_sample_2n``, a known failure. The top-level tracking tests run with ``k = 3``, and on
+       the full band of 273 PRBs at 64 antennas, to stay clear of it.
