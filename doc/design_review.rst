@@ -492,7 +492,8 @@ no fault:
      - low
      - The deadline covers every mix of cold and warm jobs with their write-backs (selector section, Deadline with
        tracking). Phase 2 keeps every accumulator busy as ``N/8`` rows of 8 lanes and takes ``N(N+8)/2`` cycles,
-       2,304 at 64 antennas.
+       2,304 at 64 antennas. A warm job of one sweep meets the 16,000-cycle target with its write-back (tracking
+       section, Cycle counts).
      - The warm job's cycles in ``track_ul64_*`` and ``track_ul16*``, the same for every matrix.
        ``sound_track_cycles_ul64`` (a warm job at one and three sweeps and a cold job at 64 antennas) and
        ``sound_track_deadline_ul64`` (cold and warm occasions in turn at ``D`` = 2 and 10 sweeps, no deadline

@@ -339,8 +339,8 @@ on the matrix. A warm job at 64 antennas and one sweep must take at most 16,000 
 ``C_trk`` and the write-back were measured in ``track_ul64_directed`` and ``track_ul16``, which gave 6,714 and 492
 cycles from the first normalizer beat to ``trk_jac_start`` (the 288 and 24 beats come first) and a write-back of
 68 and 20 cycles from ``seq_trk_wb_start`` to ``trk_seq_wb_done``, the same in every job. The job counts follow
-from the formulas, and ``sound_track_cycles_ul16`` measured the three at 16 antennas exactly, with the last weight
-write ``C_wb`` cycles before the last V store write.
+from the formulas, and ``sound_track_cycles_ul64`` and ``sound_track_cycles_ul16`` measured all six exactly, with
+the last weight write ``C_wb`` cycles before the last V store write.
 
 Accuracy and unitarity
 ~~~~~~~~~~~~~~~~~~~~~~
