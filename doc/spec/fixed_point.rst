@@ -200,3 +200,47 @@ entry therefore lies within
 LSBs (2^-31) of the exact ``Vt^H Rn Vt`` of the stored V and the loaded Rn,
 the first term being the rounding of A0 itself. For a unit column that is
 1.21 LSBs at 64 antennas and 0.85 at 16.
+
+The study runs the bit-exact job model alone (``tb_track_study``) over one cold job and 256 warm jobs on the
+moving channels of the accuracy targets (tracking section), with ``REFRESH = 256``, and ``track_study.py``
+compares every ``A0`` with ``Vt^H Rn Vt`` in float64 and checks every stored ``V``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Warm sweeps and move
+     - Floor
+     - Worst ``| ||v|| - 1 |``
+     - Worst off-diagonal of ``V^H V``
+     - Worst ``A0`` error (LSB)
+   * - ``track_study_sweep1_flat``
+     - 1, 0.5 degrees
+     - flat
+     - 4.0e-4
+     - 8.9e-6
+     - 0.62
+   * - ``track_study_sweep1_sample``
+     - 1, 0.5 degrees
+     - ``8N`` snapshots
+     - 4.9e-4
+     - 2.6e-5
+     - 0.61
+   * - ``track_study_sweep3_flat``
+     - 3, 2 degrees
+     - flat
+     - 1.08e-3
+     - 4.7e-5
+     - 0.61
+   * - ``track_study_sweep3_sample``
+     - 3, 2 degrees
+     - ``8N`` snapshots
+     - 1.30e-3
+     - 7.4e-5
+     - 0.60
+
+Random matrices with a random unitary ``V`` gave at most 0.60 LSB of ``A0`` error, within the bound above. With
+``V`` rounded to 24 bits before the transform the error grew to 10.6 LSBs, which is why the full word is used.
+The unitarity bound of the tracking section (2^-9 on the column norms, 2^-12 on the coupling) leaves a margin of
+1.5 and 3.3 over the worst run. The norm error grows about linearly with the warm sweeps, as the design review
+(W5) expects, and a refresh period of 256 keeps it within the bound.

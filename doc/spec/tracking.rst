@@ -372,11 +372,10 @@ only ``2N`` snapshots spreads the noise eigenvalues far enough for noise pairs t
 sweeps at 2 degrees a move then flag tracking loss at ``ANGLE_THR = 715`` (design review, W13).
 
 The stored ``V`` is exactly the ``V`` the eigenvector array left, and the transform only reads it, so its loss of
-unitarity comes from the rotations alone. It grows with every sweep since the last cold job loaded the identity. We
-extend the bound of the fixed-point study (Invariants) to ``s`` counted over the cold job and every warm job since:
-the largest ``|Re| + |Im|`` of an entry of ``V^H V - I`` stays within ``(N - 1) * s * eps + 2^-26``, with
-``eps = 2^-20``. Over a cold job of 10 sweeps and 256 warm jobs of 3 sweeps at 64 antennas that is
-``63 * 778 * 2^-20 + 2^-26``, about 0.047.
+unitarity comes from the rotations alone and grows with every sweep since the last cold job loaded the identity.
+Over 256 warm jobs of up to three sweeps after a cold job, every column of the stored ``V`` must keep its norm
+within 2^-9 of 1, and every off-diagonal entry of ``V^H V`` must stay below 2^-12 in magnitude. The fixed-point
+study (Tracking transform) gives the figures behind the bound.
 
 Ports of the transform
 ~~~~~~~~~~~~~~~~~~~~~~
