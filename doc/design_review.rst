@@ -30,15 +30,15 @@ S22.
 Warm-started tracking was reviewed as a change of the architecture by a reviewer who had no part in its plan. The
 review worked cases through the plan with a floating-point model of the ordering (inner angle only, every pair
 once in 63 steps) and found W1 to W6. While we wrote the tracking section of the specification, we worked further
-cases through its rules and found W7 to W12. The fixed-point study of the job model then showed W13. The angles of W7 were shown on a scratch testbench of the present
+cases through its rules and found W7 to W12. The angles of W7 were shown on a scratch testbench of the present
 diagonal processor that is not part of the project, and the reference model of the top-level tests gave the same
-trips. The other rows come from the rules alone. Four cases gave
-no fault:
+trips. The unit test of the transform reached W10, and W8, W9, W11 and W12 come from the rules alone. The
+fixed-point study of the job model then showed W13. Four cases gave no fault:
 
 * A committed restart and a tracking loss in one warm job both clear V valid of the subband. The loss raises one
   alarm and flags the report, the write-back leaves V valid clear, and the next job is cold.
 * A soft reset in the cycle in which the write-back ends (the cycle of ``trk_seq_wb_done``) finds the sequencer
-  still in ``WBACK``, so V valid stays clear (W11 gives the rule for that cycle). The V store may then be part
+  still in ``WBACK``, so V valid of the subband is cleared (W11 gives the rule for that cycle). The V store may then be part
   old and part new, but it is read again only after a cold job has rewritten it. A soft reset one cycle later finds
   the whole ``V`` written and V valid set, which is correct.
 * A ``REFRESH`` lowered below the count of a subband makes its next job cold, whose write-back sets the count to
