@@ -936,7 +936,8 @@ expected values that never come from the design. The top-level tracking tests ar
 * ``tb_track`` (``dv/track``) drives ``cm_track`` alone, with the normalizer's beats in their order and a
   testbench array in place of the eigenvector array, with two cycles of read latency. The model
   (``cm_track_model``) computes ``A0`` exactly as the tracking section gives it, and ``track_model`` compares it
-  with ``Vt^H Rn Vt`` in real arithmetic within the bound of the fixed-point study.
+  with ``Vt^H Rn Vt`` in real arithmetic, within half an LSB of ``A0`` plus the rounding of ``T`` summed over the
+  column of ``V``.
 * The Jacobi benches run warm jobs from a ``V`` loaded by rows, bit-exact against the Jacobi model, and the
   diagonal processor bench checks every trip.
 * ``tb_track_chain`` (``dv/track_chain``) runs the real normalizer, transform, Jacobi array, eigenvector array and
