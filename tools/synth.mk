@@ -19,13 +19,15 @@ ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fak
 
 # UNITS
 # Every unit is synthesized alone at UL64 sizes, from the same constraints as the top. The MAC,
-# Jacobi and eigenvector arrays are synthesized as their shell (sequencing, exchange, scheduler and
-# drain) with the repeated element as a black box, and each element on its own. The top is
+# Jacobi and eigenvector arrays and the tracking transform are synthesized as their shell
+# (sequencing, exchange, scheduler, drain and RAMs) with the repeated element as a black box, and
+# each element on its own. The top is
 # synthesized as glue, with the units as black boxes.
-UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_mac_col cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc
+UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_mac_col cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc \
+  cm_track_mac
 UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_seq \
   cm_normalizer cm_cov_store cm_subspace_sel cm_weight_store
-UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array
+UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array cm_track
 UNITS_ul64 := $(UNITS_WHOLE) $(UNITS_SHELL) $(UNITS_ARRAY_ELEMENTS) cm_top
 
 # The TRX64 set holds the downlink units and the units whose logic changes with TRX_EN.
@@ -46,6 +48,7 @@ UNIT_TAKES_cm_dl_egress := N_ANT
 UNIT_TAKES_cm_mac_array := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_jacobi_array := N_ANT
 UNIT_TAKES_cm_eigvec_array := N_ANT
+UNIT_TAKES_cm_track := N_ANT
 UNIT_TAKES_cm_mac_cell := N_ANT
 UNIT_TAKES_cm_mac_col := N_BEAM
 UNIT_TAKES_cm_top := N_ANT N_BEAM TRX_EN
@@ -64,6 +67,7 @@ UNIT_FIXED_cm_mac_row = N_COL=$(UNIT_N_COL_$(1))
 UNIT_BOXES_cm_mac_array := cm_mac_cell cm_mac_row cm_mac_col
 UNIT_BOXES_cm_jacobi_array := cm_jacobi_proc cm_jacobi_proc_pair
 UNIT_BOXES_cm_eigvec_array := cm_eigvec_proc
+UNIT_BOXES_cm_track := cm_track_mac
 UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
 
 # $(1) unit, $(2) build
@@ -173,7 +177,7 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 # their repeated processors.
 PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_axi cm_egress cm_ingress \
   cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_jacobi_proc_pair \
-  cm_eigvec_proc cm_jacobi_proc
+  cm_eigvec_proc cm_jacobi_proc cm_track
 PARAMS_trx16 := N_ANT=16 N_BEAM=4 TRX_EN=1
 PNR_UNITS_trx16 := cm_dl_ingress cm_dl_egress cm_weight_store cm_mac_array
 
