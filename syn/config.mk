@@ -23,10 +23,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
 # The RAM wrappers pick these for the UL16 build (elastic buffer, egress buffer, covariance
-# banks) and the TRX16 set, where the DL egress playout buffer takes nine fakeregfile_128x64.
-# The DL ingress buffer, weight store and MAC array of TRX16 are flops. The macros have one
-# Liberty corner only.
-CM_MACROS = fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46
+# banks, tracking RAMs) and the TRX16 set, where the DL egress playout buffer takes nine
+# fakeregfile_128x64. The tracking transform takes six fakeram7_64x256 for its V store and Rn
+# buffer and 26 fakeram_32x46 for its T buffer. The DL ingress buffer, weight store and MAC array
+# of TRX16 are flops. The macros have one Liberty corner only.
+CM_MACROS = fakeram7_64x256 fakeram_32x46 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CM_MACROS),$(CM_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
