@@ -85,6 +85,7 @@ module cm_top
     SRC_WEIGHTS,
     SRC_EGRESS,
     SRC_COVARIANCE,
+    SRC_SEQUENCER,
     SRC_REPORT,
     SRC_DL_INGRESS,
     SRC_DL_EGRESS,
@@ -100,6 +101,7 @@ module cm_top
     QUIET_COVARIANCE,
     QUIET_SEQUENCER,
     QUIET_NORMALIZER,
+    QUIET_TRACK,
     QUIET_JACOBI,
     QUIET_EIGVEC,
     QUIET_SELECTOR,
@@ -222,6 +224,9 @@ module cm_top
   logic cov_seq_avg_done;
   logic cov_seq_avg_restart;
   logic signed [TRACE_W-1:0] cov_seq_trace;
+  logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
+  logic cov_seq_no_bank;
+  logic tim_seq_restart;
   logic nrm_cov_rd_valid;
   logic [SUBBAND_W-1:0] nrm_cov_rd_subband;
   logic [7:0] nrm_cov_rd_word;
@@ -234,15 +239,33 @@ module cm_top
   logic nrm_seq_done;
   logic signed [6:0] nrm_seq_shift;
   logic nrm_seq_no_energy;
-  logic nrm_jac_load_valid;
-  cm_jac_load_t nrm_jac_load;
-  logic nrm_jac_start;
-  logic [3:0] nrm_jac_sweeps;
+  logic nrm_trk_load_valid;
+  cm_jac_load_t nrm_trk_load;
+  logic nrm_trk_start;
+  logic [3:0] nrm_trk_sweeps;
+  logic trk_jac_load_valid;
+  cm_jac_load_t trk_jac_load;
+  logic trk_jac_start;
+  logic [3:0] trk_jac_sweeps;
+  logic trk_jac_warm;
+  logic trk_eig_load_valid;
+  logic [5:0] trk_eig_load_row;
+  cm_jac_cpx_t [N_ANT-1:0] trk_eig_load_data;
+  logic [5:0] trk_eig_rd_row;
+  cm_jac_cpx_t [N_ANT-1:0] eig_trk_row;
 
   logic jac_busy;
+  logic jac_seq_loss;
+  logic [TRK_THR_W-1:0] seq_jac_threshold;
+  logic seq_trk_warm;
+  logic [SUBBAND_W-1:0] seq_trk_subband;
+  logic [1:0] seq_trk_sweeps;
+  logic seq_trk_wb_start;
+  logic trk_seq_wb_done;
   logic jac_sel_done;
   logic [N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
   logic jac_eig_start;
+  logic jac_eig_warm;
   logic jac_eig_rot_valid;
   cm_jac_rot_t [N_ANT/2-1:0] jac_eig_rot;
   logic eig_jac_step_done;
@@ -270,7 +293,10 @@ module cm_top
   logic [3:0] seq_sel_sweeps;
   logic seq_sel_no_energy;
   logic seq_sel_restart;
+  logic seq_sel_warm;
+  logic seq_sel_loss;
   logic sel_seq_done;
+  logic seq_ctl_track_loss;
 
   logic sel_ws_wr_valid;
   logic [SUBBAND_W-1:0] sel_ws_wr_subband;
@@ -373,6 +399,7 @@ module cm_top
       .tim_all_ul_epoch_next(tim_all_ul_epoch_next),
       .tim_ws_epoch_commit  (tim_ws_epoch_commit),
       .tim_ws_epoch_retire  (tim_ws_epoch_retire),
+      .tim_seq_restart      (tim_seq_restart),
       .tim_ctl_ul_valid     (tim_ctl_ul_valid),
       .tim_ctl_ul_slot      (tim_ctl_ul_slot),
       .tim_ctl_ul_symbol    (tim_ctl_ul_symbol),
@@ -574,6 +601,7 @@ module cm_top
       .cov_seq_avg_done        (cov_seq_avg_done),
       .cov_seq_avg_restart     (cov_seq_avg_restart),
       .cov_seq_trace           (cov_seq_trace),
+      .cov_seq_avg_clear       (cov_seq_avg_clear),
       .nrm_cov_rd_valid        (nrm_cov_rd_valid),
       .nrm_cov_rd_subband      (nrm_cov_rd_subband),
       .nrm_cov_rd_word         (nrm_cov_rd_word),
@@ -603,6 +631,9 @@ module cm_top
       .cov_seq_avg_done    (cov_seq_avg_done),
       .cov_seq_avg_restart (cov_seq_avg_restart),
       .cov_seq_trace       (cov_seq_trace),
+      .cov_seq_avg_clear   (cov_seq_avg_clear),
+      .cov_seq_no_bank     (cov_seq_no_bank),
+      .tim_seq_restart     (tim_seq_restart),
       .seq_nrm_start       (seq_nrm_start),
       .seq_nrm_subband     (seq_nrm_subband),
       .seq_nrm_trace       (seq_nrm_trace),
@@ -611,6 +642,13 @@ module cm_top
       .nrm_seq_shift       (nrm_seq_shift),
       .nrm_seq_no_energy   (nrm_seq_no_energy),
       .jac_seq_done        (jac_sel_done),
+      .jac_seq_loss        (jac_seq_loss),
+      .seq_jac_threshold   (seq_jac_threshold),
+      .seq_trk_warm        (seq_trk_warm),
+      .seq_trk_subband     (seq_trk_subband),
+      .seq_trk_sweeps      (seq_trk_sweeps),
+      .seq_trk_wb_start    (seq_trk_wb_start),
+      .trk_seq_wb_done     (trk_seq_wb_done),
       .seq_ws_job_valid    (seq_ws_job_valid),
       .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
       .seq_ws_job_d_delay  (seq_ws_job_d_delay),
@@ -631,9 +669,19 @@ module cm_top
       .seq_sel_sweeps      (seq_sel_sweeps),
       .seq_sel_no_energy   (seq_sel_no_energy),
       .seq_sel_restart     (seq_sel_restart),
+      .seq_sel_warm        (seq_sel_warm),
+      .seq_sel_loss        (seq_sel_loss),
       .sel_seq_done        (sel_seq_done),
+      .seq_ctl_track_loss  (seq_ctl_track_loss),
       .seq_ctl_quiet       (all_ctl_quiet[QUIET_SEQUENCER])
   );
+
+  always_comb begin
+    all_ctl_alarm[SRC_SEQUENCER]            = '0;
+    all_ctl_alarm[SRC_SEQUENCER].track_loss = seq_ctl_track_loss;
+  end
+
+  assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
 
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER
@@ -652,14 +700,45 @@ module cm_top
       .nrm_cov_rd_subband(nrm_cov_rd_subband),
       .nrm_cov_rd_word   (nrm_cov_rd_word),
       .cov_nrm_rd_data   (cov_nrm_rd_data),
-      .nrm_jac_load_valid(nrm_jac_load_valid),
-      .nrm_jac_load      (nrm_jac_load),
-      .nrm_jac_start     (nrm_jac_start),
-      .nrm_jac_sweeps    (nrm_jac_sweeps),
+      .nrm_jac_load_valid(nrm_trk_load_valid),
+      .nrm_jac_load      (nrm_trk_load),
+      .nrm_jac_start     (nrm_trk_start),
+      .nrm_jac_sweeps    (nrm_trk_sweeps),
       .nrm_seq_done      (nrm_seq_done),
       .nrm_seq_shift     (nrm_seq_shift),
       .nrm_seq_no_energy (nrm_seq_no_energy),
       .nrm_ctl_quiet     (all_ctl_quiet[QUIET_NORMALIZER])
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRACKING TRANSFORM
+  // ---------------------------------------------------------------------------
+  cm_track #(
+      .N_ANT(N_ANT)
+  ) u_track (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .trk_ctl_quiet     (all_ctl_quiet[QUIET_TRACK]),
+      .seq_trk_warm      (seq_trk_warm),
+      .seq_trk_subband   (seq_trk_subband),
+      .seq_trk_sweeps    (seq_trk_sweeps),
+      .nrm_trk_load_valid(nrm_trk_load_valid),
+      .nrm_trk_load      (nrm_trk_load),
+      .nrm_trk_start     (nrm_trk_start),
+      .nrm_trk_sweeps    (nrm_trk_sweeps),
+      .trk_jac_load_valid(trk_jac_load_valid),
+      .trk_jac_load      (trk_jac_load),
+      .trk_jac_start     (trk_jac_start),
+      .trk_jac_sweeps    (trk_jac_sweeps),
+      .trk_jac_warm      (trk_jac_warm),
+      .trk_eig_load_valid(trk_eig_load_valid),
+      .trk_eig_load_row  (trk_eig_load_row),
+      .trk_eig_load_data (trk_eig_load_data),
+      .seq_trk_wb_start  (seq_trk_wb_start),
+      .trk_eig_rd_row    (trk_eig_rd_row),
+      .eig_trk_row       (eig_trk_row),
+      .trk_seq_wb_done   (trk_seq_wb_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -673,14 +752,18 @@ module cm_top
       .ctl_all_enable    (ctl_all_enable),
       .ctl_all_soft_reset(ctl_all_soft_reset),
       .jac_ctl_quiet     (all_ctl_quiet[QUIET_JACOBI]),
-      .nrm_jac_load_valid(nrm_jac_load_valid),
-      .nrm_jac_load      (nrm_jac_load),
-      .nrm_jac_start     (nrm_jac_start),
-      .nrm_jac_sweeps    (nrm_jac_sweeps),
+      .nrm_jac_load_valid(trk_jac_load_valid),
+      .nrm_jac_load      (trk_jac_load),
+      .nrm_jac_start     (trk_jac_start),
+      .nrm_jac_sweeps    (trk_jac_sweeps),
+      .trk_jac_warm      (trk_jac_warm),
+      .seq_jac_threshold (seq_jac_threshold),
       .jac_busy          (jac_busy),
       .jac_sel_done      (jac_sel_done),
       .jac_sel_diag      (jac_sel_diag),
+      .jac_seq_loss      (jac_seq_loss),
       .jac_eig_start     (jac_eig_start),
+      .jac_eig_warm      (jac_eig_warm),
       .jac_eig_rot_valid (jac_eig_rot_valid),
       .jac_eig_rot       (jac_eig_rot),
       .eig_jac_step_done (eig_jac_step_done)
@@ -694,11 +777,17 @@ module cm_top
       .ctl_all_soft_reset(ctl_all_soft_reset),
       .eig_ctl_quiet     (all_ctl_quiet[QUIET_EIGVEC]),
       .jac_eig_start     (jac_eig_start),
+      .jac_eig_warm      (jac_eig_warm),
       .jac_eig_rot_valid (jac_eig_rot_valid),
       .jac_eig_rot       (jac_eig_rot),
       .eig_jac_step_done (eig_jac_step_done),
       .sel_eig_rd_col    (sel_eig_rd_col),
-      .eig_sel_col       (eig_sel_col)
+      .eig_sel_col       (eig_sel_col),
+      .trk_eig_load_valid(trk_eig_load_valid),
+      .trk_eig_load_row  (trk_eig_load_row),
+      .trk_eig_load_data (trk_eig_load_data),
+      .trk_eig_rd_row    (trk_eig_rd_row),
+      .eig_trk_row       (eig_trk_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -708,34 +797,36 @@ module cm_top
       .N_ANT (N_ANT),
       .N_BEAM(N_BEAM)
   ) u_subspace_sel (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .ctl_all_soft_reset        (ctl_all_soft_reset),
-      .seq_sel_start             (seq_sel_start),
-      .seq_sel_subband           (seq_sel_subband),
-      .seq_sel_bank              (seq_sel_bank),
-      .seq_sel_n_beam            (seq_sel_n_beam),
-      .seq_sel_write             (seq_sel_write),
-      .seq_sel_abs_slot          (seq_sel_abs_slot),
-      .seq_sel_shift             (seq_sel_shift),
-      .seq_sel_sweeps            (seq_sel_sweeps),
-      .seq_sel_no_energy         (seq_sel_no_energy),
-      .seq_sel_restart           (seq_sel_restart),
-      .sel_seq_done              (sel_seq_done),
-      .jac_sel_done              (jac_sel_done),
-      .jac_sel_diag              (jac_sel_diag),
-      .sel_eig_rd_col            (sel_eig_rd_col),
-      .eig_sel_col               (eig_sel_col),
-      .sel_ws_wr_valid           (sel_ws_wr_valid),
-      .sel_ws_wr_subband         (sel_ws_wr_subband),
-      .sel_ws_wr_bank            (sel_ws_wr_bank),
-      .sel_ws_wr_beam            (sel_ws_wr_beam),
-      .sel_ws_wr_weights         (sel_ws_wr_weights),
-      .sel_ctl_rpt_valid         (sel_rpt_valid),
-      .ctl_sel_rpt_ready         (rpt_sel_ready),
-      .sel_ctl_rpt_header        (sel_rpt_header),
-      .sel_ctl_rpt_eigen         (sel_rpt_eigenvalues),
-      .sel_ctl_quiet             (all_ctl_quiet[QUIET_SELECTOR])
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .seq_sel_start     (seq_sel_start),
+      .seq_sel_subband   (seq_sel_subband),
+      .seq_sel_bank      (seq_sel_bank),
+      .seq_sel_n_beam    (seq_sel_n_beam),
+      .seq_sel_write     (seq_sel_write),
+      .seq_sel_abs_slot  (seq_sel_abs_slot),
+      .seq_sel_shift     (seq_sel_shift),
+      .seq_sel_sweeps    (seq_sel_sweeps),
+      .seq_sel_no_energy (seq_sel_no_energy),
+      .seq_sel_restart   (seq_sel_restart),
+      .seq_sel_warm      (seq_sel_warm),
+      .seq_sel_loss      (seq_sel_loss),
+      .sel_seq_done      (sel_seq_done),
+      .jac_sel_done      (jac_sel_done),
+      .jac_sel_diag      (jac_sel_diag),
+      .sel_eig_rd_col    (sel_eig_rd_col),
+      .eig_sel_col       (eig_sel_col),
+      .sel_ws_wr_valid   (sel_ws_wr_valid),
+      .sel_ws_wr_subband (sel_ws_wr_subband),
+      .sel_ws_wr_bank    (sel_ws_wr_bank),
+      .sel_ws_wr_beam    (sel_ws_wr_beam),
+      .sel_ws_wr_weights (sel_ws_wr_weights),
+      .sel_ctl_rpt_valid (sel_rpt_valid),
+      .ctl_sel_rpt_ready (rpt_sel_ready),
+      .sel_ctl_rpt_header(sel_rpt_header),
+      .sel_ctl_rpt_eigen (sel_rpt_eigenvalues),
+      .sel_ctl_quiet     (all_ctl_quiet[QUIET_SELECTOR])
   );
 
   // ---------------------------------------------------------------------------
