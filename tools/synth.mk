@@ -52,7 +52,7 @@ UNIT_TAKES_cm_track := N_ANT
 UNIT_TAKES_cm_mac_cell := N_ANT
 UNIT_TAKES_cm_mac_col := N_BEAM
 UNIT_TAKES_cm_top := N_ANT N_BEAM TRX_EN
-UNIT_FIXED_cm_control := N_ALARM_SRC=9 N_QUIET=14
+UNIT_FIXED_cm_control := N_ALARM_SRC=10 N_QUIET=15
 UNIT_FIXED_cm_mac_cell = ROW=$(UNIT_LAST_ROW_$(1)) COL=$(UNIT_LAST_COL_$(1))
 UNIT_FIXED_cm_jacobi_proc := ROW_BLOCK=0 COL_BLOCK=1
 UNIT_FIXED_cm_eigvec_proc := ROW_BLOCK=0 COL_BLOCK=1
