@@ -79,6 +79,50 @@ Unit                     Cells     Slack (ps) Worst path
 ``cm_mac_col`` (1 of 32) 11,766    +312.5     cal_s6[17]$_DFFE_PP_/CLK to cal_prod_im_s7[31]$_DFFE_PP_/D
 ======================== ========= ========== ==========================================================
 
+Warm tracking units
+~~~~~~~~~~~~~~~~~~~
+
+The tracking transform is synthesized like the arrays. Its shell, ``cm_track``, holds the job sequence, the operand
+selects, the A0 beats and the three RAMs, and its 64 multiply-accumulators (``cm_track_mac``) are black boxes. One
+accumulator is synthesized on its own. At UL64 the RAM wrapper builds the V store from 16 fakeram7_256x256 and the
+Rn and T buffers from 28 fakeram7_64x256.
+
+We synthesized the two tracking units and the units that the tracking work changed, each by its own target
+(``make build/synth/ul64/UNIT/sta.rpt``), on the RTL of commit d4b54be. The sequencer, the top glue and the control
+unit, which now takes ten alarm sources and fifteen quiet inputs, were synthesized on commit c077826, after the
+sequencer's tracking changes. The other units of the table read one changed constant there (``TRK_ACC_W``), which
+only ``cm_track_mac`` uses and whose value it already had. ``make synth-report`` printed the table below for these
+units and passed. No unit relaxed the clock. The estimate is the synthesis estimate of the layout after buffering.
+That of the Jacobi shell lies on its exchange path from one processor's output pins to another processor's inputs.
+In netlist timing recovery fails in ``cm_control`` (-1369.0 ps), ``cm_timing`` (-2437.0 ps) and ``cm_cov_store``
+(-2588.4 ps), as in the release, and is left out of the figure. The remaining units and the TRX64 set were not run
+again.
+
+================================ ======= ========== ============= =================================================================================================
+Unit                             Cells   Slack (ps) Estimate (ps) Worst path
+================================ ======= ========== ============= =================================================================================================
+``cm_control``                   4,790   +296.4     37            apb_paddr[10] to apb_prdata[9]
+``cm_timing``                    5,168   +656.7     258           ctl_all_enable to epoch_next[17]$_DFFE_PN0P_/D
+``cm_cov_store``                 137,874 +596.8     45            mac_cov_drain_abs_slot[0] to queue_tag[1][0]$_DFFE_PN0P_/D
+``cm_job_seq``                   757     +997.6     914           ctl_all_soft_reset to seq_ctl_quiet
+``cm_subspace_sel``              249,867 +654.5     340           product_s2[0][1][16]$_DFFE_PP_/CLK to sel_ws_wr_weights[1028]$_DFFE_PP_/D
+``cm_jacobi_array`` (shell)      8,599   +1338.9    0             ctl_all_soft_reset to sweep_q[3]$_DFFE_PN0P_/D
+``cm_eigvec_array`` (shell)      62,036  +1566.2    386           trk_eig_load_valid to load_valid_q$_DFF_PN0_/D
+``cm_track`` (shell)             54,069  +753.5     179           seq_trk_warm to trk_jac_load[100]
+``cm_jacobi_diag`` (in a pair)   26,609  +261.3     55            g_trig[1].u_theta.out_z[2]$_DFFE_PP_/CLK to g_trig[2].u_theta.out_y[27]$_DFFE_PP_/D
+``cm_jacobi_proc_pair`` (1 of 8) 28,183  +212.6     18            u_diag.g_trig[6].u_theta.out_z[9]$_DFFE_PP_/CLK to u_diag.g_trig[7].u_theta.out_x[27]$_DFFE_PP_/D
+``cm_eigvec_proc`` (1 of 64)     51,020  +480.5     9             u_rot.g_mul[3].u_mul.p_s3[2]$_DFFE_PP_/CLK to u_rot.y1_im_s4[57]$_DFFE_PP_/D
+``cm_track_mac`` (1 of 64)       13,346  +337.9     17            a_ii_s3[2]$_DFFE_PP_/CLK to g_mul[1].u_mul.low_cross_s4[32]$_DFFE_PP_/D
+``cm_top`` (glue)                2,169   +2562.9    221           u_reset_sync.stage[0]$_DFF_PN0_/CLK to u_reset_sync.stage[1]$_DFF_PN0_/D
+================================ ======= ========== ============= =================================================================================================
+
+The black boxes hide the paths from the shell's operand selects into the accumulators. To time them we also
+synthesized the whole UL64 transform once, by the same target with ``UNIT_BOXES_cm_track=`` on the make command
+line and a build folder of its own. It has 899,285 cells and met the clock by 411.9 ps in netlist timing
+(estimate 7 ps), on the worst path of an accumulator multiplier. That run used the RTL of commit 66299c9, which
+differs from d4b54be only in the transform's beat row counter. It took 23 minutes of wall time and
+5.2 GB.
+
 Large units
 ~~~~~~~~~~~
 
@@ -187,6 +231,28 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``trx16/cm_dl_egress``       36,360    0   0        +681.5   +39.1   +1710.8     +76.6      +843.7   +15.8   +1734.5     +89.3
 ``trx16/cm_weight_store``    222,180   0   0        +471.4   +27.2   +1114.8     +61.1      +1115.6  +27.6   +1421.0     +100.2
 ``trx16/cm_mac_array``       632,862   0   0        +58.5    +61.3   +1054.2     +94.1      +496.4   +28.6   +1318.5     +138.2
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
+Tracking transform
+~~~~~~~~~~~~~~~~~~
+
+``make pnr`` also lays out the UL16 transform whole, with its 16 accumulators. Its synthesis gives 228,383 cells,
+which meet the clock by 358.2 ps in netlist timing (estimate 4 ps), and 32 macros. The V store (depth 64, 1,024
+bits) takes four fakeram7_64x256, the Rn buffer (depth 24, 512 bits) two more, and the T buffer (depth 16, 1,152
+bits) 26 fakeram_32x46, which ``syn/config.mk`` now lists. The stock macro placer and the default utilization of
+45% served, on a die of 317.6 um square. The global router left 61 gcell edges one track over their adjusted
+capacity, most of them in the upper fifth of the die, and the detailed router cleared them.
+
+``make pnr-cm_track`` on commit d4b54be passed at its first attempt, in 24 minutes of wall time and 4.4 GB on three
+cores. ``make equivalence-cm_track`` then proved the routed netlist equivalent to its RTL in 4.7 minutes, in
+5.1 GB. A check of the routed power grid with ``check_power_grid``, outside the make targets, found every shape of
+VDD and VSS connected, although the macro placer had warned that one piece of rows between macros might be out of
+reach of the straps.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_track``            630,848   0   0        +150.6   +52.9   +1504.1     +106.3     +518.1   +17.1   +1569.1     +121.2
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
 Run times
