@@ -1108,15 +1108,20 @@ module tb_track;
     $display("tb_track: %0d warm jobs, %0d cold jobs, %0d write-backs of %0d cycles, N_ANT %0d",
              warm_jobs, cold_jobs, write_backs, wb_cycles, N_ANT);
     if (warm_jobs == 0 || cold_jobs == 0 || write_backs == 0 || checks == 0) begin
+      $display("TEST FAILED tb_track checked nothing");
       $fatal(1, "tb_track checked nothing");
     end
-    if (errors != 0) $fatal(1, "tb_track FAILED: %0d errors", errors);
+    if (errors != 0) begin
+      $display("TEST FAILED tb_track errors=%0d", errors);
+      $fatal(1, "tb_track FAILED: %0d errors", errors);
+    end
     $display("TEST PASSED tb_track checks=%0d", checks);
     $finish;
   end
 
   initial begin
     #200000000;
+    $display("TEST FAILED tb_track timed out");
     $fatal(1, "tb_track timed out");
   end
 
