@@ -88,10 +88,10 @@ accumulator is synthesized on its own. At UL64 the RAM wrapper builds the V stor
 Rn and T buffers from 28 fakeram7_64x256.
 
 We synthesized the two tracking units and the units that the tracking work changed, each by its own target
-(``make build/synth/ul64/UNIT/sta.rpt``), on the RTL of commit d4b54be. The sequencer, the top glue and the control
-unit, which now takes ten alarm sources and fifteen quiet inputs, were synthesized on commit c077826, after the
-sequencer's tracking changes. The other units of the table read one changed constant there (``TRK_ACC_W``), which
-only ``cm_track_mac`` uses and whose value it already had. ``make synth-report`` printed the table below for these
+(``make build/synth/ul64/UNIT/sta.rpt``), on the RTL of commit d4b54be. The top glue was synthesized on commit
+c077826, after the sequencer's tracking changes, and the sequencer and the control unit, which now takes ten alarm
+sources and fifteen quiet inputs, on commit eb29ecb. The other units of the table read one changed constant there
+(``TRK_ACC_W``), which only ``cm_track_mac`` uses and whose value it already had. ``make synth-report`` printed the table below for these
 units and passed. No unit relaxed the clock. The estimate is the synthesis estimate of the layout after buffering.
 That of the Jacobi shell lies on its exchange path from one processor's output pins to another processor's inputs.
 In netlist timing recovery fails in ``cm_control`` (-1369.0 ps), ``cm_timing`` (-2437.0 ps) and ``cm_cov_store``
@@ -101,10 +101,10 @@ again.
 ================================ ======= ========== ============= =================================================================================================
 Unit                             Cells   Slack (ps) Estimate (ps) Worst path
 ================================ ======= ========== ============= =================================================================================================
-``cm_control``                   4,790   +296.4     37            apb_paddr[10] to apb_prdata[9]
+``cm_control``                   4,791   +296.4     37            apb_paddr[10] to apb_prdata[9]
 ``cm_timing``                    5,168   +656.7     258           ctl_all_enable to epoch_next[17]$_DFFE_PN0P_/D
 ``cm_cov_store``                 137,874 +596.8     45            mac_cov_drain_abs_slot[0] to queue_tag[1][0]$_DFFE_PN0P_/D
-``cm_job_seq``                   757     +997.6     914           ctl_all_soft_reset to seq_ctl_quiet
+``cm_job_seq``                   750     +993.5     907           ctl_all_soft_reset to seq_ctl_quiet
 ``cm_subspace_sel``              249,867 +654.5     340           product_s2[0][1][16]$_DFFE_PP_/CLK to sel_ws_wr_weights[1028]$_DFFE_PP_/D
 ``cm_jacobi_array`` (shell)      8,599   +1338.9    0             ctl_all_soft_reset to sweep_q[3]$_DFFE_PN0P_/D
 ``cm_eigvec_array`` (shell)      62,036  +1566.2    386           trk_eig_load_valid to load_valid_q$_DFF_PN0_/D
@@ -245,14 +245,33 @@ capacity, most of them in the upper fifth of the die, and the detailed router cl
 
 ``make pnr-cm_track`` on commit d4b54be passed at its first attempt, in 24 minutes of wall time and 4.4 GB on three
 cores. ``make equivalence-cm_track`` then proved the routed netlist equivalent to its RTL in 4.7 minutes, in
-5.1 GB. A check of the routed power grid with ``check_power_grid``, outside the make targets, found every shape of
-VDD and VSS connected, although the macro placer had warned that one piece of rows between macros might be out of
-reach of the straps.
+5.1 GB, and a second run on commit c077826 proved the same netlist equivalent to the RTL of that commit in 4.4
+minutes. The transform's RTL has not changed since. A check of the routed power grid with ``check_power_grid``,
+outside the make targets, found every shape of VDD and VSS connected, although the macro placer had warned that
+one piece of rows between macros might be out of reach of the straps.
 
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 ``ul16/cm_track``            630,848   0   0        +150.6   +52.9   +1504.1     +106.3     +518.1   +17.1   +1569.1     +121.2
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
+The UL16 units that the tracking work changed were laid out again, each by ``make pnr-UNIT`` followed by ``make
+equivalence-UNIT``. ``cm_control`` and ``cm_job_seq`` ran on commit eb29ecb and the others on commit c077826, whose
+RTL for them is the same. Every layout passed and every routed netlist was proved equivalent to its RTL. The
+covariance store's recovery margin at WC fell from +1176.8 ps in the release to +555.4 ps, for a reason we have
+not looked into. The other UL16 layouts and the TRX16 set were not run again.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_control``          14,259    0   0        +177.1   +43.3   +1634.1     +69.3      +623.3   +18.0   +1707.9     +82.0
+``ul16/cm_timing``           15,940    0   0        +1054.5  +26.5   +1562.2     +46.4      +1428.6  +21.9   +1681.9     +67.6
+``ul16/cm_job_seq``          2,377     0   0        +905.3   +26.9   +1702.2     +57.8      +979.4   +20.6   +1761.9     +69.0
+``ul16/cm_subspace_sel``     176,788   0   0        +593.9   +51.1   +1526.7     +57.9      +829.1   +17.5   +1630.5     +90.4
+``ul16/cm_cov_store``        563,271   0   0        +163.9   +39.4   +555.4      +111.7     +543.5   +16.3   +1074.0     +137.8
+``ul16/cm_jacobi_proc_pair`` 69,562    0   0        +230.1   +58.4   +1633.4     +77.6      +1500.5  +27.9   +1692.2     +88.8
+``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
 Run times
