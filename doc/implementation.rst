@@ -95,8 +95,9 @@ sources and fifteen quiet inputs, on commit eb29ecb. The other units of the tabl
 units and passed. No unit relaxed the clock. The estimate is the synthesis estimate of the layout after buffering.
 That of the Jacobi shell lies on its exchange path from one processor's output pins to another processor's inputs.
 In netlist timing recovery fails in ``cm_control`` (-1369.0 ps), ``cm_timing`` (-2437.0 ps) and ``cm_cov_store``
-(-2588.4 ps), as in the release, and is left out of the figure. The remaining units and the TRX64 set were not run
-again.
+(-2588.4 ps), as in the release, and is left out of the figure. In the TRX64 set, also on commit eb29ecb, the
+control unit met the clock by 305.2 ps (4,774 cells) and the timing unit by 863.4 ps (7,115 cells), with netlist
+recovery at -1372.1 and -2830.6 ps. The remaining units and the rest of the TRX64 set were not run again.
 
 ================================ ======= ========== ============= =================================================================================================
 Unit                             Cells   Slack (ps) Estimate (ps) Worst path
