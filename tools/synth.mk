@@ -21,8 +21,7 @@ ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fak
 # Every unit is synthesized alone at UL64 sizes, from the same constraints as the top. The MAC,
 # Jacobi and eigenvector arrays and the tracking transform are synthesized as their shell
 # (sequencing, exchange, scheduler, drain and RAMs) with the repeated element as a black box, and
-# each element on its own. The top is
-# synthesized as glue, with the units as black boxes.
+# each element on its own. The top is synthesized as glue, with the units as black boxes.
 UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_mac_col cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc \
   cm_track_mac
 UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_seq \
@@ -174,7 +173,7 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 # Every UL16 unit and the TRX16 downlink set are laid out alone from syn/config.mk, with the unit
 # named by PNR_UNIT and its build by PNR_BUILD. The netlist and constraints go in as the flow's
 # synthesis results, so that no stage is redone. The Jacobi and eigenvector arrays are laid out as
-# their repeated processors.
+# their repeated processors, and the tracking transform whole.
 PNR_UNITS := cm_control cm_timing cm_job_seq cm_report_axi cm_egress cm_ingress \
   cm_normalizer cm_weight_store cm_subspace_sel cm_cov_store cm_mac_array cm_jacobi_proc_pair \
   cm_eigvec_proc cm_jacobi_proc cm_track
