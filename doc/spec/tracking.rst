@@ -144,8 +144,8 @@ Phase 1 starts after the normalizer's last beat, and phase 2 after the last ``T`
 finished row of ``T`` is written in a cycle in which no row of ``T`` is read, because phase 2 reads only after
 phase 1 ends. The write-back runs only in the sequencer's ``WBACK`` state, which never overlaps ``LOAD`` or
 ``DECOMP`` of any job. The transform fills the Rn buffer in ``LOAD`` of a warm job and runs both phases in its
-``DECOMP``, before the Jacobi start. The transform's checker
-(``cm_track_chk``) asserts that the V store is accessed only as the table gives.
+``DECOMP``, before the Jacobi start. The transform's checker (``cm_track_chk``) asserts that the V store is
+accessed only as the table gives.
 
 Write-back
 ~~~~~~~~~~
@@ -164,8 +164,8 @@ Cold or warm
 ~~~~~~~~~~~~
 
 The sequencer keeps, for every subband ``s``, a V valid flag ``vvalid[s]`` and a count ``count[s]`` of warm jobs
-since the last cold job. It decides in the cycle the averaging pass of the job ends (``cov_seq_avg_done``), before
-the normalizer starts. The job is warm when all of these hold, and cold otherwise:
+since the last cold job that wrote its ``V`` back. It decides in the cycle the averaging pass of the job ends
+(``cov_seq_avg_done``), before the normalizer starts. The job is warm when all of these hold, and cold otherwise:
 
 - ``TRACK_EN`` is set in the occasion's epoch,
 - ``vvalid[s]`` is set,
@@ -177,8 +177,8 @@ energy, or one that a soft reset abandons before its write-back ends, leaves the
 has not been refreshed, so the next job is cold again once the count has reached ``REFRESH``. ``REFRESH`` runs
 from 1 to 256 with no setting that never refreshes, because only a cold job removes the small loss of unitarity
 that every warm sweep adds. A ``REFRESH`` lowered below the count of a subband makes its next job cold. With
-``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when it opened (covariance section,
-Occasions), so every job of one occasion uses the same ones.
+``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when
+it opened (covariance section, Occasions), so every job of one occasion uses the same ones.
 
 The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes
 every clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event
