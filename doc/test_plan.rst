@@ -373,6 +373,39 @@ The cycle test and the write-back reset read four strobes inside the block throu
 (``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
 place stimulus, and never give an expected value.
 
+On the integrated design every tracking test passes its own checks, 13 on UL16, 7 on UL64 and 4 on TRX64. Each run
+still exits 1, because a ``SHADOW2`` write at bring-up leaves the restart bit of the epoch configuration unknown
+and the timing checker fails (known issue). The repeated-eigenvalue dump passes the ``eigh`` check in all 12 jobs.
+The measured job cycles, from the averaging start, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - UL16, last weight
+     - UL16, last V word
+     - UL64, last weight
+     - UL64, last V word
+   * - cold, 8 sweeps
+     - 7,746
+     - 7,767
+     - 32,754
+     - 32,823
+   * - warm, 1 sweep
+     - 1,599
+     - 1,620
+     - 11,397
+     - 11,466
+   * - warm, 3 sweeps
+     - 3,489
+     - 3,510
+     - 19,335
+     - 19,404
+
+A cold job keeps the specification's count to its last weight write, and the write-back adds ``N + 5`` cycles. A
+warm job is the same for every subband and matrix, and two more sweeps add exactly two sweeps (1,890 and 7,938
+cycles). The warm job of one sweep at 64 antennas is 4,534 cycles under the target of 16,000.
+
 Soak
 ----
 
