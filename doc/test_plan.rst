@@ -373,10 +373,9 @@ The cycle test and the write-back reset read four strobes inside the block throu
 (``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
 place stimulus, and never give an expected value.
 
-On the integrated design every tracking test passes its own checks, 13 on UL16, 7 on UL64 and 4 on TRX64. Each run
-still exits 1, because a ``SHADOW2`` write at bring-up leaves the restart bit of the epoch configuration unknown
-and the timing checker fails (known issue). The repeated-eigenvalue dump passes the ``eigh`` check in all 12 jobs.
-The measured job cycles, from the averaging start, are:
+On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
+in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. The measured job cycles, from
+the averaging start, are:
 
 .. list-table::
    :header-rows: 1
