@@ -102,6 +102,14 @@ cov_jacobi_array_ul16_FILES := -f dv/jacobi_array/files.f
 cov_jacobi_array_ul16_TOP := tb_jacobi_array
 cov_jacobi_array_ul16_OPTS := -GN_ANT=16
 
+# The testbench's stimulus and checks become one coroutine of 10 MB of C++, which takes over 15 minutes at -O1.
+# At -O0 the build is quick and the runs stay short at 16 antennas.
+COV_FULL_BUILDS += track_ul16
+cov_track_ul16_FILES := -f dv/track/tb_track.f
+cov_track_ul16_TOP := tb_track
+cov_track_ul16_OPTS := -GN_ANT=16
+cov_track_ul16_OPT_FAST := -O0
+
 COV_FULL_BUILDS += top_ul16
 cov_top_ul16_FILES := $(COV_TOP_F)
 cov_top_ul16_TOP := tb
@@ -182,6 +190,10 @@ $(call cov_run,job_chain_ul16,job_chain_ul16,)
 $(call cov_run,jacobi_diag_seed_one,jacobi_diag,)
 $(call cov_run,jacobi_core_ul16,jacobi_core_ul16,+stress=8)
 $(call cov_run,jacobi_array_ul16,jacobi_array_ul16,)
+$(call cov_run,jacobi_warm_ul16,jacobi_core_ul16,+warm +only=jacobi_n16_gate)
+$(call cov_run,track_ul16,track_ul16,,18)
+$(call cov_run,track_ul16_random_cedar,track_ul16,+case=random +random=40,19)
+$(call cov_run,track_ul16_random_state,track_ul16,+case=subbands +verilator+rand+reset+2,20)
 $(call cov_run,dl_ingress_seed_one,dl_ingress,)
 $(call cov_run,dl_ingress_seed_two,dl_ingress,,2)
 $(call cov_run,dl_egress_ant64,dl_egress,)
@@ -268,7 +280,7 @@ $(COV_DIR)/%/sim: cov-force $$(if $$(filter $(COV_RUNTIME_BUILD),$$*),,$(COV_DIR
 	    [ $(@D)/$$object -nt $(@D)/V$(cov_$*_TOP).mk ] || cp $(COV_DIR)/$(COV_RUNTIME_BUILD)/$$object $(@D)/ || exit 1; \
 	  done; fi
 	+@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW) \
+	  $(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(or $(cov_$*_OPT_FAST),$(COV_OPT_FAST)) OPT_SLOW=$(COV_OPT_SLOW) \
 	  >> $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }; \
 	  echo "compiled $* in $$(( $$(date +%s) - start )) s" >> $(COV_DIR)/$*.build.log; \
 	  times >> $(COV_DIR)/$*.cpu
