@@ -9,6 +9,9 @@ COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --cover
 
 COV_TOP_F := -f rtl/cm_macros_sim.f -f rtl/cm_top.f -f rtl/cm_chk.f -f dv/top/cm_tb.f
 
+# The tracking cover points are bound into the sequencer, so every build that holds it collects them
+COV_TRACK_F := dv/coverage/cm_track_cov.sv
+
 # BUILDS
 # The run-time library is compiled once, in the common build, and copied into the others, because it takes longer
 # than most unit testbenches. Every build has the same Verilator options, so the objects match. A build that
@@ -84,7 +87,7 @@ cov_selector_ul16_TOP := tb_subspace_sel
 cov_selector_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
 
 COV_FULL_BUILDS += job_chain_ul16
-cov_job_chain_ul16_FILES := -f dv/selector/tb_job_chain.f
+cov_job_chain_ul16_FILES := -f dv/selector/tb_job_chain.f $(COV_TRACK_F)
 cov_job_chain_ul16_TOP := tb_job_chain
 cov_job_chain_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
 
@@ -111,12 +114,12 @@ cov_track_ul16_OPTS := -GN_ANT=16
 cov_track_ul16_OPT_FAST := -O0
 
 COV_FULL_BUILDS += top_ul16
-cov_top_ul16_FILES := $(COV_TOP_F)
+cov_top_ul16_FILES := $(COV_TOP_F) $(COV_TRACK_F)
 cov_top_ul16_TOP := tb
 cov_top_ul16_OPTS := +define+CM_N_ANT=16
 
 COV_FULL_BUILDS += top_sound_ul16
-cov_top_sound_ul16_FILES := -f dv/top_sound/tb_sound.f
+cov_top_sound_ul16_FILES := -f dv/top_sound/tb_sound.f $(COV_TRACK_F)
 cov_top_sound_ul16_TOP := tb_sound
 cov_top_sound_ul16_OPTS := -GN_ANT=16
 
@@ -136,7 +139,7 @@ cov_mac_trx16_OPTS := -GN_ANT=16 -GN_BEAM=4 -GTRX_EN=1
 # The TRX testbench runs at 16 antennas here. At 64 antennas Verilator takes 12 minutes and writes 410 MB of C++
 # in 370 files, which we estimate at two CPU hours to compile.
 COV_FULL_BUILDS += top_trx16
-cov_top_trx16_FILES := -f dv/top_trx/tb_trx.f
+cov_top_trx16_FILES := -f dv/top_trx/tb_trx.f $(COV_TRACK_F)
 cov_top_trx16_TOP := tb_trx
 cov_top_trx16_OPTS := +define+CM_N_ANT=16
 
