@@ -105,8 +105,7 @@ cov_jacobi_array_ul16_FILES := -f dv/jacobi_array/files.f
 cov_jacobi_array_ul16_TOP := tb_jacobi_array
 cov_jacobi_array_ul16_OPTS := -GN_ANT=16
 
-# The testbench's stimulus and checks become one coroutine of 10 MB of C++, which takes over 15 minutes at -O1.
-# At -O0 the build is quick and the runs stay short at 16 antennas.
+# At -O0 this build takes 80 CPU seconds against 130 at -O1, which outweighs a run of 6 s instead of 0.5 s.
 COV_FULL_BUILDS += track_ul16
 cov_track_ul16_FILES := -f dv/track/tb_track.f
 cov_track_ul16_TOP := tb_track
