@@ -101,7 +101,15 @@ package cm_track_chain_pkg;
     // Gram-Schmidt of a complex Gaussian matrix, by columns
     function void haar(ref real q_re[][], ref real q_im[][]);
       for (int i = 0; i < n; i++) begin
-        for (int j = 0; j < n; j++) random.gauss_pair(q_re[i][j], q_im[i][j]);
+        // The pair goes through locals, because Verilator cannot pass an element of a nested dynamic
+        // array as an output argument.
+        for (int j = 0; j < n; j++) begin
+          real x;
+          real y;
+          random.gauss_pair(x, y);
+          q_re[i][j] = x;
+          q_im[i][j] = y;
+        end
       end
       for (int j = 0; j < n; j++) begin
         real norm = 0.0;
@@ -190,7 +198,14 @@ package cm_track_chain_pkg;
         foreach (x_re[i]) begin
           x_re[i] = new[snapshots];
           x_im[i] = new[snapshots];
-          for (int t = 0; t < snapshots; t++) random.gauss_pair(x_re[i][t], x_im[i][t]);
+          // Through locals, as in haar
+          for (int t = 0; t < snapshots; t++) begin
+            real x;
+            real y;
+            random.gauss_pair(x, y);
+            x_re[i][t] = x;
+            x_im[i][t] = y;
+          end
         end
         for (int i = 0; i < size; i++) begin
           for (int j = 0; j < size; j++) begin
