@@ -112,6 +112,12 @@ cov_track_ul16_TOP := tb_track
 cov_track_ul16_OPTS := -GN_ANT=16
 cov_track_ul16_OPT_FAST := -O0
 
+COV_FULL_BUILDS += track_chain_ul16
+cov_track_chain_ul16_FILES := -f dv/track_chain/tb_track_chain.f
+cov_track_chain_ul16_TOP := tb_track_chain
+cov_track_chain_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
+cov_track_chain_ul16_OPT_FAST := -O0
+
 COV_FULL_BUILDS += top_ul16
 cov_top_ul16_FILES := $(COV_TOP_F) $(COV_TRACK_F)
 cov_top_ul16_TOP := tb
@@ -196,6 +202,8 @@ $(call cov_run,jacobi_warm_ul16,jacobi_core_ul16,+warm +only=jacobi_n16_gate)
 $(call cov_run,track_ul16,track_ul16,,18)
 $(call cov_run,track_ul16_random_cedar,track_ul16,+case=random +random=40,19)
 $(call cov_run,track_ul16_random_state,track_ul16,+case=subbands +verilator+rand+reset+2,20)
+$(call cov_run,track_chain_replaced_ul16,track_chain_ul16,+seed=chain_aspen +occasions=8 +replace=4 +sweeps=1 +move=0.5 \
+  +floor=sample)
 $(call cov_run,dl_ingress_seed_one,dl_ingress,)
 $(call cov_run,dl_ingress_seed_two,dl_ingress,,2)
 $(call cov_run,dl_egress_ant64,dl_egress,)
