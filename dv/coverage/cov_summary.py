@@ -11,7 +11,8 @@ import sys
 LIMIT_PERCENT = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-PLAN_GROUPS = ("cg_symbol", "cg_error", "cg_backpressure", "cg_commit", "cg_reset", "cg_dl_error", "cg_dl_ready")
+PLAN_GROUPS = ("cg_symbol", "cg_error", "cg_backpressure", "cg_commit", "cg_reset", "cg_dl_error", "cg_dl_ready",
+               "cg_track")
 
 
 class InputError(Exception):
