@@ -218,12 +218,31 @@ The cover points are covergroups of the environment, collected in Verilator, whi
        missed (2 before), within one cycle of it, further ahead
    * - ``cg_reset``
      - hardware and soft reset, each idle and in mid-traffic
+   * - ``cg_track``
+     - the cold or warm decision of every job: warm, or cold with ``TRACK_EN`` clear, after an AVG restart, with
+       V valid clear, or at the refresh count. Every V valid clear event that clears a set flag: hardware reset,
+       AVG valid clear, skipped occasion, soft reset in a write-back, restart, tracking loss
 
 ``make coverage`` hits these bins with one UL16 top-level run for each error kind, for each commit phase
 (``commit_before``, ``commit_late``, ``commit_live_near``, ``commit_gap``) and for each ``full_load`` pattern of
 ``tready``, with ``reset_hw_idle`` and ``reset_soft_idle``. The TRX16 runs ``trx_reset_hw`` and
 ``trx_reset_soft`` give the two resets in mid-traffic. A new bin needs a run of the CI set
 (``COV_RUNS`` in ``dv/coverage/coverage.mk``) that hits it.
+
+``cg_track`` is bound into the job sequencer (``dv/coverage/cm_track_cov.sv``), so every coverage build that holds
+the sequencer collects it from the design's own decision and clear signals. A cold job counts under the first reason
+in the order of the table. The hardware reset bin compares with the flags of the cycle before the reset, because the
+reset clears them at once.
+
+The top-level runs of the CI set leave tracking disabled. The tracking transform and the warm paths of the Jacobi
+and eigenvector arrays are therefore covered by two unit runs in the CI set, ``track_ul16`` and ``jacobi_warm_ul16``.
+The other transform runs and ``track_chain_replaced_ul16`` add no line or branch to that set and run only in
+``make coverage-full``. The control unit's run ``control_trx64`` is in the CI set for ``SHADOW2``, alarm 16 and the
+registers that no top-level run writes.
+
+No run of the CI set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
+``TRACK_EN`` clear, and the hardware reset. ``make coverage`` fails on the other nine until a run with tracking
+enabled joins the set.
 
 Sounding tests
 --------------
