@@ -180,6 +180,11 @@ COV_SOUND_TESTS := sound_reset_soft_jacobi sound_d_lowered sound_repeated sound_
 $(foreach t,$(COV_SOUND_TESTS),$(call cov_run,top_sound_ul16_$(t),top_sound_ul16,+TEST=$(t) +SEED=amber))
 # Named as in the regression, so that its entry in the known failures applies here as well
 $(call cov_run,sound_soak_ul16_short,top_sound_ul16,+TEST=sound_soak +SEED=quince +SLOTS=60)
+# The top-level tracking tests reach the warm decisions and the clear events of the tracking cover points. In a -O0
+# build of this testbench sound_track_warm alone took 685 CPU seconds, so they stay out of the CI set.
+COV_TRACK_TESTS := warm refresh restart loss reset_wback reset_hw no_bank enable_edge
+$(foreach t,$(COV_TRACK_TESTS),$(call cov_run,top_sound_ul16_sound_track_$(t),top_sound_ul16,\
+  +TEST=sound_track_$(t) +SEED=amber))
 
 $(call cov_run,common_blocks,common,)
 $(call cov_run,control_trx64,control_trx64,+seed=2)
