@@ -2,22 +2,22 @@
 module cm_track_cov
   import cm_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     ctl_all_soft_reset,
-    input logic                     decision,
-    input logic                     track_en,
-    input logic                     cov_seq_avg_restart,
-    input logic                     vvalid_now,          // V valid of the job's subband, after this cycle's clears
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_all_soft_reset,
+    input logic decision,
+    input logic track_en,
+    input logic cov_seq_avg_restart,
+    input logic vvalid_now,  // V valid of the job's subband, after this cycle's clears
     input logic [TRK_REFRESH_W-1:0] count_now,
     input logic [TRK_REFRESH_W-1:0] refresh,
-    input logic                     warm_now,
-    input logic [  SUBBAND_MAX-1:0] vvalid,
-    input logic [  SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input logic                     cov_seq_no_bank,
-    input logic                     tim_seq_restart,
-    input logic                     state_wback,
-    input logic                     seq_ctl_track_loss
+    input logic warm_now,
+    input logic [SUBBAND_MAX-1:0] vvalid,
+    input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear,
+    input logic cov_seq_no_bank,
+    input logic tim_seq_restart,
+    input logic state_wback,
+    input logic seq_ctl_track_loss
 );
 
   typedef enum int {
