@@ -9,6 +9,9 @@ COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --cover
 
 COV_TOP_F := -f rtl/cm_macros_sim.f -f rtl/cm_top.f -f rtl/cm_chk.f -f dv/top/cm_tb.f
 
+# The tracking cover points are bound into the sequencer, so every build that holds it collects them
+COV_TRACK_F := dv/coverage/cm_track_cov.sv
+
 # BUILDS
 # The run-time library is compiled once, in the common build, and copied into the others, because it takes longer
 # than most unit testbenches. Every build has the same Verilator options, so the objects match. A build that
@@ -84,7 +87,7 @@ cov_selector_ul16_TOP := tb_subspace_sel
 cov_selector_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
 
 COV_FULL_BUILDS += job_chain_ul16
-cov_job_chain_ul16_FILES := -f dv/selector/tb_job_chain.f
+cov_job_chain_ul16_FILES := -f dv/selector/tb_job_chain.f $(COV_TRACK_F)
 cov_job_chain_ul16_TOP := tb_job_chain
 cov_job_chain_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
 
@@ -102,13 +105,26 @@ cov_jacobi_array_ul16_FILES := -f dv/jacobi_array/files.f
 cov_jacobi_array_ul16_TOP := tb_jacobi_array
 cov_jacobi_array_ul16_OPTS := -GN_ANT=16
 
+# At -O0 this build takes 80 CPU seconds against 130 at -O1, which outweighs a run of 6 s instead of 0.5 s.
+COV_FULL_BUILDS += track_ul16
+cov_track_ul16_FILES := -f dv/track/tb_track.f
+cov_track_ul16_TOP := tb_track
+cov_track_ul16_OPTS := -GN_ANT=16
+cov_track_ul16_OPT_FAST := -O0
+
+COV_FULL_BUILDS += track_chain_ul16
+cov_track_chain_ul16_FILES := -f dv/track_chain/tb_track_chain.f
+cov_track_chain_ul16_TOP := tb_track_chain
+cov_track_chain_ul16_OPTS := -GN_ANT=16 -GN_BEAM=4
+cov_track_chain_ul16_OPT_FAST := -O0
+
 COV_FULL_BUILDS += top_ul16
-cov_top_ul16_FILES := $(COV_TOP_F)
+cov_top_ul16_FILES := $(COV_TOP_F) $(COV_TRACK_F)
 cov_top_ul16_TOP := tb
 cov_top_ul16_OPTS := +define+CM_N_ANT=16
 
 COV_FULL_BUILDS += top_sound_ul16
-cov_top_sound_ul16_FILES := -f dv/top_sound/tb_sound.f
+cov_top_sound_ul16_FILES := -f dv/top_sound/tb_sound.f $(COV_TRACK_F)
 cov_top_sound_ul16_TOP := tb_sound
 cov_top_sound_ul16_OPTS := -GN_ANT=16
 
@@ -128,7 +144,7 @@ cov_mac_trx16_OPTS := -GN_ANT=16 -GN_BEAM=4 -GTRX_EN=1
 # The TRX testbench runs at 16 antennas here. At 64 antennas Verilator takes 12 minutes and writes 410 MB of C++
 # in 370 files, which we estimate at two CPU hours to compile.
 COV_FULL_BUILDS += top_trx16
-cov_top_trx16_FILES := -f dv/top_trx/tb_trx.f
+cov_top_trx16_FILES := -f dv/top_trx/tb_trx.f $(COV_TRACK_F)
 cov_top_trx16_TOP := tb_trx
 cov_top_trx16_OPTS := +define+CM_N_ANT=16
 
@@ -164,6 +180,11 @@ COV_SOUND_TESTS := sound_reset_soft_jacobi sound_d_lowered sound_repeated sound_
 $(foreach t,$(COV_SOUND_TESTS),$(call cov_run,top_sound_ul16_$(t),top_sound_ul16,+TEST=$(t) +SEED=amber))
 # Named as in the regression, so that its entry in the known failures applies here as well
 $(call cov_run,sound_soak_ul16_short,top_sound_ul16,+TEST=sound_soak +SEED=quince +SLOTS=60)
+# The top-level tracking tests reach the warm decisions and the clear events of the tracking cover points. In a -O0
+# build of this testbench sound_track_warm alone took 685 CPU seconds, so they stay out of the CI set.
+COV_TRACK_TESTS := warm refresh restart loss reset_wback reset_hw no_bank enable_edge
+$(foreach t,$(COV_TRACK_TESTS),$(call cov_run,top_sound_ul16_sound_track_$(t),top_sound_ul16,\
+  +TEST=sound_track_$(t) +SEED=amber))
 
 $(call cov_run,common_blocks,common,)
 $(call cov_run,control_trx64,control_trx64,+seed=2)
@@ -182,6 +203,12 @@ $(call cov_run,job_chain_ul16,job_chain_ul16,)
 $(call cov_run,jacobi_diag_seed_one,jacobi_diag,)
 $(call cov_run,jacobi_core_ul16,jacobi_core_ul16,+stress=8)
 $(call cov_run,jacobi_array_ul16,jacobi_array_ul16,)
+$(call cov_run,jacobi_warm_ul16,jacobi_core_ul16,+warm +only=jacobi_n16_gate)
+$(call cov_run,track_ul16,track_ul16,,18)
+$(call cov_run,track_ul16_random_cedar,track_ul16,+case=random +random=40,19)
+$(call cov_run,track_ul16_random_state,track_ul16,+case=subbands +verilator+rand+reset+2,20)
+$(call cov_run,track_chain_replaced_ul16,track_chain_ul16,+seed=chain_aspen +occasions=8 +replace=4 +sweeps=1 +move=0.5 \
+  +floor=sample)
 $(call cov_run,dl_ingress_seed_one,dl_ingress,)
 $(call cov_run,dl_ingress_seed_two,dl_ingress,,2)
 $(call cov_run,dl_egress_ant64,dl_egress,)
@@ -192,7 +219,9 @@ $(call cov_run,mac_trx16,mac_trx16,,6)
 # CI SET
 # make coverage runs the subset below, which still meets every rule of the summary, and make coverage-full runs
 # them all. The top-level runs hit every bin of the test plan, the TRX16 build reaches every design file, and the
-# unit runs add the directed cases of the ingress, the job chain and the 64-antenna covariance store.
+# unit runs add the directed cases of the ingress, the job chain and the 64-antenna covariance store. The top level
+# runs only cold jobs, so the warm jobs of the tracking transform and the Jacobi arrays come from their unit runs.
+# The control unit's run adds the registers that no top-level run writes, SHADOW2 among them.
 COV_RUNS := top_ul16_commit_gap_hazel top_ul16_commit_live_near_heath top_trx16_trx_dl_errors \
   top_ul16_full_load_stalls_cedar top_ul16_commit_late_heath top_ul16_full_load_random_ready_birch \
   top_ul16_full_load_amber top_ul16_commit_before_heath top_ul16_err_subcarrier_iris \
@@ -200,7 +229,7 @@ COV_RUNS := top_ul16_commit_gap_hazel top_ul16_commit_live_near_heath top_trx16_
   top_ul16_err_subband_iris top_ul16_err_missing_beat_iris top_ul16_err_short_symbol_iris \
   top_ul16_reset_hw_idle_juniper top_ul16_reset_soft_idle_kestrel top_trx16_trx_dl_random_ready \
   top_trx16_trx_dl_port_stalls top_trx16_trx_reset_hw top_trx16_trx_reset_soft top_trx16_trx_dl_overflow \
-  covariance_ul64 job_chain_ul16 ingress_cases
+  covariance_ul64 job_chain_ul16 ingress_cases track_ul16 jacobi_warm_ul16 control_trx64
 
 COV_BUILDS := $(COV_RUNTIME_BUILD) $(sort $(filter-out $(COV_RUNTIME_BUILD),$(foreach run,$(COV_RUNS),$(covrun_$(run)_BUILD))))
 
@@ -268,7 +297,7 @@ $(COV_DIR)/%/sim: cov-force $$(if $$(filter $(COV_RUNTIME_BUILD),$$*),,$(COV_DIR
 	    [ $(@D)/$$object -nt $(@D)/V$(cov_$*_TOP).mk ] || cp $(COV_DIR)/$(COV_RUNTIME_BUILD)/$$object $(@D)/ || exit 1; \
 	  done; fi
 	+@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW) \
+	  $(MAKE) --no-print-directory -C $(@D) -f V$(cov_$*_TOP).mk OPT_FAST=$(or $(cov_$*_OPT_FAST),$(COV_OPT_FAST)) OPT_SLOW=$(COV_OPT_SLOW) \
 	  >> $(COV_DIR)/$*.build.log 2>&1 || { tail -n 20 $(COV_DIR)/$*.build.log; exit 1; }; \
 	  echo "compiled $* in $$(( $$(date +%s) - start )) s" >> $(COV_DIR)/$*.build.log; \
 	  times >> $(COV_DIR)/$*.cpu
