@@ -26,6 +26,14 @@ for name in "$@"; do
 
     # A row writes its files below its own folder, by their paths from the working folder
     [ -d "$out/rows/$row/files" ] && cp -a "$out/rows/$row/files/." .
+
+    # A file written by its absolute path lands below root. It is copied back file by file, because a copy of
+    # the whole tree would give folders such as /tmp the modes of the row's own.
+    if [ -d "$out/rows/$row/root" ]; then
+      (cd "$out/rows/$row/root" && find . -type f) | while read -r file; do
+        mkdir -p "/$(dirname "${file#./}")" && cp -p "$out/rows/$row/root/$file" "/${file#./}"
+      done
+    fi
     born=$(stat -c %W "$out/rows/$row")
     ended=$(stat -c %Y "$out/rows/$row/stdout" 2>/dev/null || echo "$born")
     echo $((ended - born)) > "$test_dir/$name.time"
