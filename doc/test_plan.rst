@@ -1083,6 +1083,31 @@ with those changes in the release's ``make ci``, and ``sound_late_drain_ul64`` a
 passed with them on their own. The other UL64 and TRX64 entries that only the regression runs were not run
 again with them.
 
+After the tracking change, which touched the job sequencer, the covariance store, control, timing and the
+selector, we ran the eleven regression-only entries below on commit 7a01a43. They ran as ``make test-groups`` with
+``TEST_LIST`` set to their names and ``TEST_GROUP_SECONDS=100000``, so that each of their four builds compiled
+once, with two jobs on a machine shared at a load of 18 to 56. All eleven passed. A wall time is that of the
+test's row in its batch, and the first row of a batch includes the compile of its build. The three entries with a
+check after the run first failed that check, because the batch runner left a dump written by an absolute path
+inside its own folder. With the runner fixed they ran again in a folder of their own and passed, and the table
+gives that run. The other entries that only the regression runs were not part of this run.
+
+======================================== ======= ======
+Entry                                    Result  Wall s
+======================================== ======= ======
+``sound_symbol13_ul64``                  pass    158
+``sound_prb24_full_ul64``                pass    426
+``sound_every_slot_ul64``                pass    624
+``sound_soft_reset_newest_ul64``         pass    296
+``sound_late_drain_ul64``                pass    168
+``sound_ingress_errors_ul64``            pass    464
+``sound_accuracy_trx64``                 pass    422
+``top_err_tag_mismatch_trx64``           pass    322
+``top_reset_hw_traffic_trx64``           pass    393
+``timing_trx_seed_one``                  pass    285
+``timing_trx_seed_seven``                pass    192
+======================================== ======= ======
+
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
 regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
@@ -1118,7 +1143,7 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports
    * - ``sound_symbol13_ul64``, ``sound_prb24_full_ul64``, ``sound_every_slot_ul64``,
-       ``sound_soft_reset_newest_ul64``, ``sound_late_drain_ul64``
+       ``sound_soft_reset_newest_ul64``, ``sound_late_drain_ul64``, ``sound_ingress_errors_ul64``
      - the UL16 entries of the same scenarios
    * - ``top_err_tag_mismatch_trx64``, ``top_reset_hw_traffic_trx64``, ``sound_accuracy_trx64``
      - ``top_err_tag_mismatch_ul16``, ``top_reset_hw_traffic_ul16`` and ``sound_accuracy_ul64``, with
