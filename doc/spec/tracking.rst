@@ -2,9 +2,9 @@ Warm-started tracking
 ---------------------
 
 A warm job refines the eigenvectors of a subband's previous job instead of starting the Jacobi array from the
-identity. We keep ``V_s``, the full ``N x N`` eigenvector matrix of the last completed job of subband ``s``, in a V
-store. A warm job transforms the new normalized average into the basis of ``V_s``, loads ``V_s`` into the
-eigenvector array and runs 1 to 3 sweeps. Tracking is a run-time mode of every build, with ``N = N_ANT`` and
+identity. We keep ``V_s``, the full ``N x N`` eigenvector matrix of the last job of subband ``s`` that wrote it
+back, in a V store. A warm job transforms the new normalized average into the basis of ``V_s``, loads ``V_s`` into
+the eigenvector array and runs 1 to 3 sweeps. Tracking is a run-time mode of every build, with ``N = N_ANT`` and
 ``P = N/8`` as in the Jacobi array section. A cold job computes exactly what it computed before tracking existed,
 bit for bit and cycle for cycle up to its last weight write, and then writes its V back to the store.
 
@@ -22,7 +22,8 @@ A warm job of subband ``s`` runs these steps:
    of ``V`` belong to the same basis.
 4. The Jacobi array runs ``WARM_SWEEPS`` sweeps (1 to 3) from a warm start, which keeps the loaded ``V`` instead
    of loading the identity.
-5. The selector runs as in a cold job, and the report carries the ``warm`` flag.
+5. The selector runs as in a cold job. The report has the ``warm`` bit (header bit 51) set and carries
+   ``WARM_SWEEPS`` in its sweeps field.
 6. The write-back copies the final ``V`` into the store for subband ``s``.
 
 Weights from a warm job go live exactly like weights from a cold one. One sweep is the tracking mode. Two or three
@@ -32,8 +33,8 @@ Tracking transform
 ~~~~~~~~~~~~~~~~~~
 
 The transform sits between the normalizer and the Jacobi array in every build. In a cold job it passes the
-normalizer's ``nrm_trk_*`` signals to its ``trk_jac_*`` outputs through wires only, with ``trk_jac_warm`` low, so
-the Jacobi array sees the same beats in the same cycles as before.
+normalizer's ``nrm_trk_*`` signals to its ``trk_jac_*`` outputs through a multiplexer with no register, with
+``trk_jac_warm`` low, so the Jacobi array sees the same beats in the same cycles as before.
 
 In a warm job every value is an exact integer until one of the two roundings below. ``Rn[r][c]`` is a loaded entry
 (Q1.31). For ``c < r`` it is the conjugate of the loaded ``Rn[c][r]``, formed by negating the sign-extended
@@ -54,10 +55,10 @@ so ``T`` has 36 bits with its LSB at 2^-34 (``TRK_T_W``, ``TRK_T_FRAC``).
 
 which is Q1.31 again. The imaginary part of a diagonal entry is forced to 0, because for a Hermitian ``Rn`` it is
 only rounding noise. Each sum runs over ``r`` or ``c`` from 0 to ``N - 1``. Every complex product is exact (LSB
-2^-64) and each of its parts is summed exactly in a 75-bit signed accumulator (``TRK_ACC_W``). A phase 1 sum
-stays within 2^72. A phase 2 sum reaches 2^73 when every term is 2^67, which needs both parts of ``V[r][i]`` at
--2^31 in every row and ``T`` saturated low, so 75 bits are needed for every sum to be exact for any input (design
-review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not
+2^-64, ``TRK_ACC_FRAC``) and each of its parts is summed exactly in a 75-bit signed accumulator (``TRK_ACC_W``). A
+phase 1 sum stays within 2^72. A phase 2 sum reaches 2^73 when every term is 2^67, which needs both parts of
+``V[r][i]`` at -2^31 in every row and ``T`` saturated low, so 75 bits are needed for every sum to be exact for any
+input (design review, W10). Lanes below the diagonal carry 0, as in the normalizer's beats. The transform does not
 renormalize, so ``A0`` keeps the exponent of ``Rn``.
 
 The unit has ``N`` complex multiply-accumulators.
@@ -75,8 +76,10 @@ The unit has ``N`` complex multiply-accumulators.
 The order of the beats into the Jacobi array is free, because the array writes each beat where its row and
 column group say. ``trk_jac_start`` follows the last beat, with ``trk_jac_sweeps = WARM_SWEEPS`` and
 ``trk_jac_warm`` high. The rows of ``Vt`` that phase 1 reads for ``T`` row 0 are rows 0 to ``N - 1`` in order, and
-the unit passes them to the eigenvector array on ``trk_eig_load_*`` in the same cycles, so the load costs no extra
-read.
+the unit passes each of them to the eigenvector array on ``trk_eig_load_*`` two cycles after its read (the RAM and
+one register), so the load costs no extra read. The array registers the row once more and holds it in ``V`` from
+the second cycle after ``trk_eig_load_valid`` (Jacobi array section, Row load). Every row is in place long before
+the Jacobi start, and the warm start keeps ``V`` as loaded.
 
 RAMs
 ~~~~
@@ -112,7 +115,10 @@ The three RAMs are one-port (``cm_ram_1p``, read latency 1, no write mask).
      - 16 x 1,152 bits
 
 A V store row is ``V[row][0]`` to ``V[row][N-1]`` of one subband, exactly as the eigenvector array holds it
-(``V[row][col]`` is element ``(row % 8, col % 8)`` of processor ``(row/8, col/8)``).
+(``V[row][col]`` is element ``(row % 8, col % 8)`` of processor ``(row/8, col/8)``). The Rn buffer is written in
+arrival order and read at the index that the normalizer's fixed beat order gives a row and column group
+(normalizer section, Load sequence). The transform therefore depends on that order, and its checker flags a beat
+that arrives out of it.
 
 The accesses follow one order, and no two of them meet on one RAM in one cycle:
 
@@ -123,49 +129,55 @@ The accesses follow one order, and no two of them meet on one RAM in one cycle:
      - V store
      - Rn buffer
      - T buffer
-   * - ``LOAD`` of a warm job
+   * - ``SEQ_LOAD`` of a warm job
      - none
      - one write for every normalizer beat
      - none
-   * - ``DECOMP`` of a warm job, phase 1
+   * - ``SEQ_DECOMP`` of a warm job, phase 1
      - one row read a cycle, ``N^2`` in all (the first ``N`` also load the eigenvector array)
      - one read a cycle
      - one write every ``N`` cycles
-   * - ``DECOMP`` of a warm job, phase 2
+   * - ``SEQ_DECOMP`` of a warm job, phase 2
      - one row read a cycle, ``N`` for each pass
      - none
      - one row read a cycle
-   * - ``WBACK`` of a job with energy
+   * - ``SEQ_WBACK`` of a job with energy
      - one row write a cycle, ``N`` in all
      - none
      - none
 
-Phase 1 starts after the normalizer's last beat, and phase 2 after the last ``T`` row has been written. A
-finished row of ``T`` is written in a cycle in which no row of ``T`` is read, because phase 2 reads only after
-phase 1 ends. The write-back runs only in the sequencer's ``WBACK`` state, which never overlaps ``LOAD`` or
-``DECOMP`` of any job. The transform fills the Rn buffer in ``LOAD`` of a warm job and runs both phases in its
-``DECOMP``, before the Jacobi start. The transform's checker (``cm_track_chk``) asserts that the V store is
+Phase 1 starts after the normalizer's last beat, and phase 2 after the last ``T`` row has been written. A finished
+row of ``T`` is written in a cycle in which no row of ``T`` is read, because phase 2 reads only after phase 1 ends.
+The write-back runs only in the sequencer's ``SEQ_WBACK`` state, which never overlaps ``SEQ_LOAD`` or ``SEQ_DECOMP``
+of any job. The transform fills the Rn buffer in ``SEQ_LOAD`` of a warm job and runs both phases in its
+``SEQ_DECOMP``, before the Jacobi start. The transform's checker (``cm_track_chk``) asserts that the V store is
 accessed only as the table gives.
 
 Write-back
 ~~~~~~~~~~
 
-After the selector has written the last beam (``sel_seq_done``), a job with energy enters ``WBACK``. The sequencer
-pulses ``seq_trk_wb_start`` with the job's subband on ``seq_trk_subband``. The transform reads rows 0 to ``N - 1``
-of the eigenvector array on ``trk_eig_rd_row`` (data on ``eig_trk_row`` two cycles later), writes each into the V
-store row of that subband and pulses ``trk_seq_wb_done`` one cycle after the last write. The row read does not
-disturb the array and is independent of the selector's column read.
+After the selector has written the last beam (``sel_seq_done``), a job with energy enters ``SEQ_WBACK``. The
+sequencer pulses ``seq_trk_wb_start`` with the job's subband on ``seq_trk_subband``. The transform reads rows 0 to
+``N - 1`` of the eigenvector array on ``trk_eig_rd_row``, one a cycle from the cycle after the start. Each row
+arrives on ``eig_trk_row`` two cycles after its address and is written into the V store row of that subband in
+the next cycle. ``trk_seq_wb_done`` pulses one cycle after the last write. The row read does not disturb the
+array and is independent of the selector's column read.
 
-Cold jobs write back too, so that a subband can turn warm on its next job. A no-energy job skips ``WBACK`` and
+The sequencer sends the set record before the write-back. In the job of the last subband of an occasion,
+``seq_ws_set_valid`` pulses in the same cycle as ``seq_trk_wb_start``, so the write-back never delays the
+activation of a set, and only the next job waits for it.
+
+Cold jobs write back too, so that a subband can turn warm on its next job. A no-energy job skips ``SEQ_WBACK`` and
 leaves the stored ``V_s`` and its V valid flag as they are, because its ``V`` comes from an all-zero matrix. The
-end of ``WBACK`` sets or clears the flag as given under V valid. The sequencer then starts the next job.
+end of ``SEQ_WBACK`` sets or clears the flag as given under V valid. The sequencer then starts the next job.
 
 Cold or warm
 ~~~~~~~~~~~~
 
-The sequencer keeps, for every subband ``s``, a V valid flag ``vvalid[s]`` and a count ``count[s]`` of warm jobs
-since the last cold job that wrote its ``V`` back. It decides in the cycle the averaging pass of the job ends
-(``cov_seq_avg_done``), before the normalizer starts. The job is warm when all of these hold, and cold otherwise:
+The sequencer keeps, for every subband ``s``, a V valid flag ``vvalid[s]`` and a 9-bit count ``count[s]``
+(``TRK_REFRESH_W``) of warm jobs since the last cold job that wrote its ``V`` back. It decides in the cycle the
+averaging pass of the job ends (``cov_seq_avg_done``), before the normalizer starts. The job is warm when all of
+these hold, and cold otherwise:
 
 - ``TRACK_EN`` is set in the occasion's epoch,
 - ``vvalid[s]`` is set,
@@ -173,24 +185,25 @@ since the last cold job that wrote its ``V`` back. It decides in the cycle the a
 - ``count[s]`` is below ``REFRESH`` of the occasion's epoch.
 
 A warm decision adds one to ``count[s]``, and the end of a cold job's write-back sets it to 0. A cold job with no
-energy, or one that a soft reset abandons before its write-back ends, leaves the count, because the stored ``V``
-has not been refreshed, so the next job is cold again once the count has reached ``REFRESH``. ``REFRESH`` runs
-from 1 to 256 with no setting that never refreshes, because only a cold job removes the small loss of unitarity
-that every warm sweep adds. A ``REFRESH`` lowered below the count of a subband makes its next job cold. With
-``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when
-it opened (covariance section, Occasions), so every job of one occasion uses the same ones.
+energy, or one that a soft reset abandons before its write-back ends, leaves the count as it was, because the stored
+``V`` has not been refreshed. The next job is then cold again if the count has reached ``REFRESH``. ``REFRESH`` runs
+from 1 to 256 with no setting that never refreshes, because only a cold job removes the small loss of unitarity that
+every warm sweep adds. A ``REFRESH`` lowered below the count of a subband makes its next job cold. With
+``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when it
+opened (covariance section, Occasions), so every job of one occasion uses the same ones.
 
-The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes
-every clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event
-has already declared stale. The normalizer's first beat comes after the decision, and ``seq_trk_warm``,
-``seq_trk_subband`` and ``seq_trk_sweeps`` hold from then until the job's Jacobi start has been given.
+The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes every
+clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event has
+already declared stale. The normalizer's first beat comes after the decision. ``seq_trk_warm`` is high in
+``SEQ_LOAD`` and ``SEQ_DECOMP`` of a warm job and low in every other state, and ``seq_trk_subband`` and
+``seq_trk_sweeps`` hold for the whole job and its write-back.
 
 V valid
 ~~~~~~~
 
 The write-back of a job sets ``vvalid[s]`` when the job lost no track and its clear-pending bit is clear, and
 clears it otherwise. The clear-pending bit belongs to the running job. The job's decision clears it, and every
-clear event of the job's subband from the next cycle until the job's ``WBACK`` ends sets it. An event before the
+clear event of the job's subband from the next cycle until the job's ``SEQ_WBACK`` ends sets it. An event before the
 decision has already made the job cold, so the bit need not keep it. A bit per subband would reduce to this one
 bit, because only one job runs at a time and the bit of every other subband would always be clear when it could
 matter.
@@ -207,13 +220,14 @@ seen:
    * - hardware reset
      - ``rst_n``
      - all
-   * - any clear of AVG valid (a soft reset in the subband's averaging pass, a change of ``ANT64``)
+   * - a clear of AVG valid that the covariance store announces (a soft reset in the subband's averaging pass, a
+       change of ``ANT64``)
      - ``cov_seq_avg_clear[s]``
      - those pulsed
    * - an occasion skipped for want of a bank
      - ``cov_seq_no_bank``
      - all
-   * - a soft reset while the sequencer is in ``WBACK`` of ``s``
+   * - a soft reset while the sequencer is in ``SEQ_WBACK`` of ``s``
      - ``ctl_all_soft_reset``
      - ``s``
    * - a restart (``RESTART`` in ``SHADOW2``) committed while the block is enabled
@@ -238,8 +252,8 @@ as it is.
 Tracking loss
 ~~~~~~~~~~~~~
 
-In every job each diagonal processor compares the inner angle of each pair with the threshold ``ANGLE_THR``
-(registers section, ``SHADOW2``). A pair trips when
+In every job each diagonal processor compares the inner angle of each pair with the 12-bit threshold
+``ANGLE_THR`` (``TRK_THR_W``, registers section, ``SHADOW2``). A pair trips when
 
 ``(b != 0) and (|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
 
@@ -267,7 +281,7 @@ When a warm job ends its Jacobi run with the flag set, the sequencer:
 
 - clears ``vvalid[s]``, so the next job of ``s`` is cold,
 - pulses the ``track_loss`` alarm once (alarm 16, registers section),
-- sets the ``track_loss`` bit of the job's report header.
+- sets the ``track_loss`` bit (header bit 52) of the job's report.
 
 The job keeps its sweep count and its cycles, and its weights go live as usual.
 
@@ -291,7 +305,7 @@ after the reset is cold.
 A soft reset abandons the transform or the write-back at once, and no V store write happens after the cycle of the
 reset. ``trk_ctl_quiet`` follows the same rule as the normalizer's quiet output. The soft reset keeps the V store,
 every ``vvalid`` and every count, with two exceptions that the V valid table gives. A soft reset in the averaging
-pass clears AVG valid and so ``vvalid`` of that subband, and one during ``WBACK`` of ``s`` clears ``vvalid[s]``,
+pass clears AVG valid and so ``vvalid`` of that subband, and one during ``SEQ_WBACK`` of ``s`` clears ``vvalid[s]``,
 because the stored ``V_s`` may then be part old and part new. A soft reset elsewhere in a warm job leaves
 ``vvalid[s]`` set, because the job wrote nothing to the store, and the count keeps that job.
 
@@ -374,7 +388,7 @@ sweeps at 2 degrees a move then flag tracking loss at ``ANGLE_THR = 715`` (desig
 The stored ``V`` is exactly the ``V`` the eigenvector array left, and the transform only reads it, so its loss of
 unitarity comes from the rotations alone and grows with every sweep since the last cold job loaded the identity.
 Over 256 warm jobs of up to three sweeps after a cold job, every column of the stored ``V`` must keep its norm
-within 2^-9 of 1, and every off-diagonal entry of ``V^H V`` must stay below 2^-12 in magnitude. The fixed-point
+within 2^-9 of 1, and no off-diagonal entry of ``V^H V`` may exceed 2^-12 in magnitude. The fixed-point
 study (Tracking transform) gives the figures behind the bound.
 
 Ports of the transform
@@ -396,8 +410,8 @@ Ports of the transform
    * - ``seq_trk_warm``, ``seq_trk_subband``, ``seq_trk_sweeps``
      - in
      - 1, 2, 2
-     - the job is warm, its subband and its warm sweep count, held from before the first beat to the Jacobi start
-       (the subband also through a write-back)
+     - the job is warm (high in ``SEQ_LOAD`` and ``SEQ_DECOMP`` of a warm job), its subband and its warm sweep
+       count (held for the job and its write-back)
    * - ``nrm_trk_load_valid``, ``nrm_trk_load``, ``nrm_trk_start``, ``nrm_trk_sweeps``
      - in
      - 1, ``cm_jac_load_t``, 1, 4
@@ -455,7 +469,7 @@ The sequencer gains these ports:
    * - ``seq_sel_warm``, ``seq_sel_loss``
      - out
      - 1, 1
-     - report header bits, taken by the selector with its start
+     - report header bits 51 and 52, taken by the selector with its start
    * - ``seq_ctl_track_loss``
      - out
      - 1
