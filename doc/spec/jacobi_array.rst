@@ -141,7 +141,10 @@ Interfaces
 ----------
 
 Both arrays run on ``clk`` with the synchronized ``rst_n``. A job is loaded,
-started, and read out after ``jac_sel_done``.
+started, and read out after ``jac_sel_done``. The load and start inputs of
+the Jacobi array (``nrm_jac_*``) are driven by the tracking transform's
+``trk_jac_*`` outputs, which pass the normalizer through in a cold job
+(tracking section).
 
 ``cm_jacobi_array`` ports (parameter ``N_ANT``, 16 or 64):
 
@@ -156,7 +159,7 @@ port                       dir    type                                    meanin
 ``nrm_jac_start``          in     logic                                   start pulse
 ``nrm_jac_sweeps``         in     logic [3:0]                             sweep count, sampled with the start
 ``trk_jac_warm``           in     logic                                   warm start, sampled with the start
-``seq_jac_threshold``      in     logic [11:0]                            ``ANGLE_THR``, held for the job
+``seq_jac_threshold``      in     logic [11:0]                            ``ANGLE_THR``, sampled with the start
 ``jac_seq_loss``           out    logic                                   tracking loss of the job
 ``jac_busy``               out    logic                                   job running
 ``jac_sel_done``           out    logic                                   one-cycle pulse, A and V final
@@ -253,17 +256,22 @@ rotations, the diagonal and V of a cold job are unchanged by it.
 Row load
 ~~~~~~~~
 
-A cycle with ``trk_eig_load_valid`` high writes row ``trk_eig_load_row`` of V:
+A cycle with ``trk_eig_load_valid`` high loads row ``trk_eig_load_row`` of V:
 processor (row/8, J) writes its element row (row % 8), columns 0 to 7, from
-``trk_eig_load_data[8J]`` to ``trk_eig_load_data[8J + 7]``. Rows are loaded
-only between the end of one job and the start of the next, and a checker
-assertion flags a load while the array runs a job.
+``trk_eig_load_data[8J]`` to ``trk_eig_load_data[8J + 7]``. The array
+registers the row before it fans out to the processors, so a row given in
+cycle t is held in V from cycle t + 2, and a row or column read from that
+cycle returns it. One row can be loaded every cycle. Rows are loaded only
+between the end of one job and the start of the next, and a checker
+assertion flags a load while the array runs a job. A warm start keeps every
+loaded row, which the checker also asserts.
 
 Row read
 ~~~~~~~~
 
-``eig_trk_row[c]`` in cycle t + 2 is V[r][c] for the row r given on
-``trk_eig_rd_row`` in cycle t. The read does not change V and is independent
+``eig_trk_row[c]`` in cycle t + 2 is V[r][c], as V stood in cycle t, for the
+row r given on ``trk_eig_rd_row`` in cycle t (the low log2(N) bits are used).
+A row can be read every cycle. The read does not change V and is independent
 of the column read, so both can run in the same cycle.
 
 Column read
