@@ -81,7 +81,7 @@ Register map
    * - 0x02C
      - ``SHADOW2``
      - RW, shadow
-     - tracking enable, restart request, warm sweeps, refresh period, angle threshold
+     - tracking enable, restart request, warm sweeps, refresh period, angle threshold, reset 0x2CB1_0010
    * - 0x030
      - ``POSITION``
      - RO
@@ -254,7 +254,7 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
      - [1]
      - ``RESTART``
      - 0
-     - restart request, cleared by the commit that carries it (see Commit)
+     - restart request, cleared by the next commit taken while ``CTRL.ENABLE`` is set (see Commit)
    * - ``SHADOW2``
      - [5:4]
      - ``WARM_SWEEPS``
@@ -264,7 +264,9 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
      - [16:8]
      - ``REFRESH``
      - 256
-     - 1 to 256, at most this many warm jobs of a subband follow a cold one
+     - 1 to 256, warm jobs a subband may run after its last cold write-back. Only the end of a cold job's
+       write-back restarts the count, and a cold job with no energy or one abandoned by a soft reset leaves it
+       (tracking section, Cold or warm)
    * - ``SHADOW2``
      - [31:20]
      - ``ANGLE_THR``
@@ -323,13 +325,14 @@ bit ``i`` of ``cm_alarm_t``. The counters of alarms 0 to 15 are at 0x040 + 4i, a
      -
 
 Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. Bit 16 is raised in every build by a
-warm job that loses track. The interface specification lists the condition behind each alarm.
+warm job that loses track (tracking section, Tracking loss). The unit sections give the condition behind each
+alarm.
 
 An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
 visible from cycle ``t + 1``. Counters saturate at 0xFFFF. ``irq`` is the OR of ``IRQ_STATUS`` delayed by one
 register, so it follows ``STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
-Where an APB write meets a hardware update of the same bit in the same cycle, the hardware update wins:
+Where an APB write meets a hardware update of the same bit in the same cycle, the outcome is as follows:
 
 * a ``STATUS`` write of 1 (clear) in the cycle of a new pulse of that alarm leaves the bit set,
 * a write to ``ALARM_COUNT[i]`` in the cycle of a new pulse leaves the counter at 1,
@@ -347,7 +350,8 @@ and, in TRX64, the calibration table) to be committed at a slot boundary. The bi
 has taken the request. The section on timing gives the boundary and the cycles.
 
 ``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and
-it is cleared by the commit that carries it, so a later commit does not restart again. With ``B`` the boundary of
+it is cleared by the commit that carries it when that commit is taken while ``CTRL.ENABLE`` is set, so a later
+commit does not restart again. With ``B`` the boundary of
 a commit taken while ``CTRL.ENABLE`` is set (timing section, Configuration epochs):
 
 * a commit whose epoch has ``restart`` = 1 gives one pulse of ``tim_seq_restart`` in cycle ``B - 1``, beside
@@ -431,7 +435,7 @@ received), and W beats of a burst follow its address handshake.
    * - [33:32]
      - subband
    * - [39:36]
-     - sweeps
+     - sweeps, ``SWEEPS`` in a cold job and ``WARM_SWEEPS`` in a warm one
    * - [47:40]
      - exponent, the normalizer shift of the job, two's complement
    * - [48]
