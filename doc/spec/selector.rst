@@ -153,21 +153,51 @@ Job sequence
 ~~~~~~~~~~~~
 
 The job sequencer runs one job at a time. It takes the oldest closed occasion from the covariance store and runs
-its subbands 0 to ``n_subband - 1``:
+its subbands 0 to ``n_subband - 1``, each through the states below. A soft reset returns it to ``SEQ_IDLE`` from
+every state.
 
-1. averaging pass (the last subband's pass releases the bank), at whose end the job is decided cold or warm,
-2. normalization and load, then the Jacobi decomposition with the occasion's sweep count, or in a warm job the
-   tracking transform and the warm sweeps,
-3. on ``jac_sel_done``, a request for the subband's free weight bank (``seq_ws_job_valid``). The sequencer
-   waits while ``ws_seq_bank_free`` is low, because a bank that is active or pending must never be written.
-   A no-energy job writes nothing and does not wait,
-4. the selector's beam schedule and report,
-5. the write-back of ``V`` into the V store (state ``WBACK``), except in a no-energy job.
+.. list-table::
+   :header-rows: 1
 
-The tracking section gives the decision, the write-back and the sequencer's tracking ports.
+   * - State
+     - Work
+     - Left on
+   * - ``SEQ_IDLE``
+     - waits for a closed occasion while the block is enabled and takes it
+     - the take
+   * - ``SEQ_START``
+     - pulses ``seq_ws_job_valid`` and ``seq_cov_avg_start`` for the subband
+     - the next cycle
+   * - ``SEQ_AVG``
+     - averaging pass (the last subband's pass releases the bank). Its end decides the job cold or warm and starts
+       the normalizer
+     - ``cov_seq_avg_done``
+   * - ``SEQ_LOAD``
+     - normalization and load, into the Jacobi array or, in a warm job, into the tracking transform
+     - ``nrm_seq_done``
+   * - ``SEQ_DECOMP``
+     - the Jacobi decomposition with the occasion's sweep count, or in a warm job the tracking transform and the
+       warm sweeps
+     - ``jac_seq_done``
+   * - ``SEQ_BANK``
+     - waits while ``ws_seq_bank_free`` of the subband is low, because a bank that is active or pending must never
+       be written. A no-energy job writes nothing and does not wait. Then starts the selector
+     - the selector start
+   * - ``SEQ_SELECT``
+     - the selector's beam schedule and report
+     - ``sel_seq_done``
+   * - ``SEQ_WBACK``
+     - the write-back of ``V`` into the V store. A no-energy job skips this state
+     - ``trk_seq_wb_done``
 
-After the last subband it pulses ``seq_ws_set_valid`` with the occasion's absolute slot, the mask of the subbands
-that ran and the keep mask of those that had no energy. The weight set is then complete.
+A job ends with ``SEQ_WBACK``, or with ``SEQ_SELECT`` when it has no energy. After the job of the last subband the
+sequencer returns to ``SEQ_IDLE``, and after any other it starts the next subband in ``SEQ_START``. The tracking
+section gives the decision, the write-back and the sequencer's tracking ports.
+
+In the cycle after ``sel_seq_done`` of the last subband the sequencer pulses ``seq_ws_set_valid`` with the
+occasion's absolute slot, the mask of the subbands that ran and the keep mask of those that had no energy. The
+weight set is then complete. When the last job has energy, the pulse comes in the same cycle as
+``seq_trk_wb_start``, so the set record goes out before that job's write-back.
 
 The sequencer has these ports besides those of the covariance store, normalizer and selector sections:
 
@@ -227,14 +257,15 @@ kHz. An occasion in slot ``n`` closes 2,048 cycles after the UL boundary into sl
 sounding symbol (covariance section), and its four jobs then run back to back. The set completes 162,931 cycles
 after the close at 10 sweeps in the design before tracking (``sound_sweeps10_ul64``), which is ``4 C_job`` and 163
 cycles. We take the same 163 cycles at the other sweep counts. With tracking, each job but the last adds its
-write-back (below), and the figures here include those of four cold jobs. The UL boundary into slot ``n + 2`` comes 184,320 cycles after the UL boundary
-into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before that.
+write-back (below), and the figures here include those of four cold jobs. The UL boundary into slot ``n + 2`` comes
+184,320 cycles after the UL boundary into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before
+that.
 
 * UL: the set completes by 165,186 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
   UL at every sweep count.
 * DL in TRX64: ``D`` = 2 holds for ``DL_ADVANCE`` up to the value in the table below, which also gives the margin
-  before the DL boundary at that value. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every ``DL_ADVANCE``. Fewer subbands
-  complete earlier.
+  before the DL boundary at that value. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every
+  ``DL_ADVANCE``. Fewer subbands complete earlier.
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +366,7 @@ report writer is longer by the wait, as before.
 Soft reset
 ~~~~~~~~~~
 
-The selector and the sequencer drop their job at once. The write strobe falls, and the weight store abandons a
-set that is live in no direction once the boundary pulses of the first soft reset cycle are taken. A report record that is already held stays offered, and the report writer takes and discards
-it. ``seq_ctl_quiet`` follows the soft reset one cycle later, and ``sel_ctl_quiet`` one cycle later and once no
-record is held.
+The selector and the sequencer drop their job at once. The write strobe falls, and the weight store abandons a set
+that is live in no direction once the boundary pulses of the first soft reset cycle are taken. A report record that
+is already held stays offered, and the report writer takes and discards it. ``seq_ctl_quiet`` follows the soft reset
+one cycle later, and ``sel_ctl_quiet`` one cycle later and once no record is held.
