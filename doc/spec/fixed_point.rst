@@ -241,6 +241,6 @@ compares every ``A0`` with ``Vt^H Rn Vt`` in float64 and checks every stored ``V
 
 Random matrices with a random unitary ``V`` gave at most 0.60 LSB of ``A0`` error, within the bound above. With
 ``V`` rounded to 24 bits before the transform the error grew to 10.6 LSBs, which is why the full word is used.
-The unitarity bound of the tracking section (2^-9 on the column norms, 2^-12 on the coupling) leaves a margin of
-1.5 and 3.3 over the worst run. The norm error grows about linearly with the warm sweeps, as the design review
+The worst run stays inside the unitarity bound of the tracking section (Accuracy and unitarity) by a factor of 1.5
+on the column norms and 3.3 on the coupling. The norm error grows about linearly with the warm sweeps, as the design review
 (W5) expects, and a refresh period of 256 keeps it within the bound.
