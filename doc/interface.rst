@@ -5,9 +5,9 @@ Coleraine-MIMO reduces the frequency-domain resource elements of up to 64 antenn
 to four subbands. In sounding symbols it accumulates each subband's covariance, averages it across occasions, and
 finds the dominant subspace by two-sided cyclic Jacobi on a folded Brent-Luk array. The selected eigenvectors become
 the combining weights of a later slot, switched in band on an exact slot boundary. With tracking enabled, a job can
-instead refine the subband's previous eigenvectors with one to three sweeps. Everything at the ports and
-registers that a user or a testbench can observe is specified here and in the sections included below. Where this
-document and a unit's behaviour disagree, this document decides.
+instead refine the subband's previous eigenvectors with one to three sweeps (see Tracking). Everything at the ports
+and registers that a user or a testbench can observe is specified here and in the sections included below. Where
+this document and a unit's behaviour disagree, this document decides.
 
 Builds
 ------
@@ -72,8 +72,8 @@ starts it until the first cycle after it ends.
 Top-level ports
 ---------------
 
-``N_PORT`` is ``N_ANT/16``. ``TAG_W`` is the width of the stream tag, 23 bits. Tracking adds no port. It is
-controlled through ``SHADOW2`` and seen in the report header and the ``track_loss`` alarm (registers section).
+``N_PORT`` is ``N_ANT/16``. ``TAG_W`` is the width of the stream tag, 23 bits. Tracking adds no port (see
+Tracking).
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +281,17 @@ DL errors
 
 Each event gives one alarm pulse and one count. The checks follow the UL tag-check rules with one port and no
 deskew, as the ingress section (DL tag checks) states.
+
+Tracking
+--------
+
+Every build can run a job warm. A warm job transforms the new average into the basis of the subband's stored
+eigenvectors and starts the Jacobi array from them, with one to three sweeps instead of the occasion's sweep count.
+Software enables tracking and sets its sweep count, refresh period and loss threshold in ``SHADOW2``, and forces
+cold jobs with ``SHADOW2.RESTART`` (registers section). The report header of each job shows whether the job was warm
+and whether it lost track, and a lost track also raises the ``track_loss`` alarm. The tracking section (Warm-started
+tracking) gives the cold or warm rule, the V valid flags, the tracking-loss test, the cycle counts and the accuracy
+targets.
 
 Unit sections
 -------------
