@@ -206,8 +206,9 @@ commit that sets cur equal to next. They are never high together. The weight sto
 table on ``tim_ws_epoch_commit`` at the end of that cycle, so a ``CAL_DATA`` write follows the same cycle rule as
 the other shadow writes above. Only a boundary taken while the enable bit is set gives a pulse.
 
-A commit whose epoch has ``restart`` set also gives a pulse of ``tim_seq_restart`` to the job sequencer, which
-then clears every V valid flag of tracking (registers section, Commit, and tracking section).
+A commit whose epoch has ``restart`` set also gives a pulse of ``tim_seq_restart`` to the job sequencer in cycle
+``B - 1``, which then clears every V valid flag of tracking (registers section, Commit, and tracking section). Like
+the other two pulses it is given only for a commit taken while the enable bit is set.
 
 While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
 commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The
