@@ -240,7 +240,7 @@ compares every ``A0`` with ``Vt^H Rn Vt`` in float64 and checks every stored ``V
      - 0.60
 
 Random matrices with a random unitary ``V`` gave at most 0.60 LSB of ``A0`` error, within the bound above. With
-``V`` rounded to 24 bits before the transform the error grew to 10.6 LSBs, which is why the full word is used.
-The worst run stays inside the unitarity bound of the tracking section (Accuracy and unitarity) by a factor of 1.5
-on the column norms and 3.3 on the coupling. The norm error grows about linearly with the warm sweeps, as the design review
-(W5) expects, and a refresh period of 256 keeps it within the bound.
+``V`` rounded to 24 bits before the transform the error grew to 10.6 LSBs, which is why the full word is used. The
+worst run stays inside the unitarity bound of the tracking section (Accuracy and unitarity) by a factor of 1.5 on
+the column norms and 3.3 on the coupling. The norm error grows about linearly with the warm sweeps, as the design
+review (W5) expects, and a refresh period of 256 keeps it within the bound.

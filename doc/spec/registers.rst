@@ -349,10 +349,10 @@ Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SH
 and, in TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit
 has taken the request. The section on timing gives the boundary and the cycles.
 
-``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and
-it is cleared by the commit that carries it when that commit is taken while ``CTRL.ENABLE`` is set, so a later
-commit does not restart again. With ``B`` the boundary of
-a commit taken while ``CTRL.ENABLE`` is set (timing section, Configuration epochs):
+``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and it
+is cleared by the commit that carries it when that commit is taken while ``CTRL.ENABLE`` is set, so a later commit
+does not restart again. With ``B`` the boundary of a commit taken while ``CTRL.ENABLE`` is set (timing section,
+Configuration epochs):
 
 * a commit whose epoch has ``restart`` = 1 gives one pulse of ``tim_seq_restart`` in cycle ``B - 1``, beside
   ``tim_ws_epoch_commit``,
