@@ -443,7 +443,7 @@ module cm_control
   assign restart_take  = tim_ctl_commit_done && enable_s1;
   assign restart_write = wr_shadow2 && byte_mask[0];
 
-  // Every field of the shadow record is written from this one block, so the record has a single driver
+  // Shadow record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q.n_beam      <= 5'(N_BEAM);

@@ -114,7 +114,7 @@ module cm_track_mac
   // CARRY-SAVE ACCUMULATION
   // ---------------------------------------------------------------------------
   // The sum is kept as a sum and carry word pair, so no carry runs through the
-  // 74 bits inside the loop. The first term of a run starts from the rounding
+  // whole word inside the loop. The first term of a run starts from the rounding
   // constant, which saves an adder at the end.
   function automatic logic [1:0][ACC_W-1:0] compress(
       input logic [ACC_W-1:0] x, input logic [ACC_W-1:0] y, input logic [ACC_W-1:0] z);
