@@ -471,9 +471,10 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - Every change of ``ANT64`` pulses ``cov_seq_avg_clear`` for every subband, which clears AVG valid and every
        V valid, so each subband's next job is cold. The V store always holds ``N x N`` matrices. W8 gives a case
        that this misses.
-     - ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, first job after the change cold and
-       bit-exact against the model (``sound_track_ant_change_ul16`` shows UL16 ignoring ``ANT64``). The antenna
-       change case of ``covariance_ul64``.
+     - ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, which change from 64 to 32 antennas,
+       with the first job after the change cold and bit-exact against the model (``sound_track_ant_change_ul16``
+       shows UL16 ignoring ``ANT64``). The two antenna change cases of ``covariance_ul64`` check the pulse for every
+       subband in both directions. No top-level test makes the change from 32 to 64 antennas.
    * - W5
      - With no refresh, the coefficient rounding (the cosine rounds to exactly 1 at small angles, so
        ``c^2 + |g|^2 > 1``) grows the column norms linearly: 1.7e-3 after 200 warm occasions and 0.1 dB of
@@ -481,8 +482,8 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - medium
      - ``REFRESH`` runs from 1 to 256 with no setting that never refreshes, counted as warm jobs since the last
        cold job that wrote its ``V`` back. The tracking section states the unitarity bound over 256 warm jobs.
-     - The four 256-occasion ``track_chain_*`` runs and the ``track_study_*`` runs of the fixed-point study, with
-       the unitarity check on every stored ``V``.
+     - The four 256-occasion ``track_chain_*`` runs and the four ``track_study_*`` runs of the fixed-point study
+       at ``8N`` snapshots, with the unitarity check on every stored ``V``.
        ``sound_track_refresh_ul16`` and ``sound_track_refresh_ul64``, with ``REFRESH`` lowered below the count so
        that the next job is cold.
    * - W6
@@ -506,8 +507,9 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        ``ANGLE_THR`` up to 3,570. With the trip taken on ``t`` alone, every warm job flags tracking loss and raises
        the alarm, and the next job is cold. A warm job of a no-energy subband (``A0`` all zero) does the same and
        clears a V valid flag that a no-energy job should leave. The reference model, built to that rule, flagged
-       496 trips in each warm job of ``sound_track_ant_change_ul64`` at 32 antennas and 78 in each of
-       ``sound_track_repeated_ul16``, whose channel has 13 zero eigenvalues.
+       496 trips in each warm job at 32 antennas of the first form of ``sound_track_ant_change_ul64``, which
+       changed from 32 to 64 antennas, and 78 in each of ``sound_track_repeated_ul16``, whose channel has 13 zero
+       eigenvalues.
      - high
      - A pair with ``b = 0`` never trips, because the processor applies the identity to it and its angle counts as
        zero. The processor already carries the ``b = 0`` flag to its last stage. A pair of diagonals within a few
@@ -515,9 +517,11 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        ``d = 1``, ``b = 1`` gives ``t = 1,647,116``, 22.5 degrees), which only a matrix with no noise floor above a
        few LSBs gives. That case is left open, and the tracking section states it.
      - Directed trip cases of ``jacobi_diag_*`` with ``a = d = 0`` and ``b = 0`` (no trip) and ``b`` not zero
-       (trip). ``sound_track_ant_change_ul64`` and ``sound_track_ant_change_trx64``, whose warm jobs run at 32
-       antennas before the change, ``sound_track_repeated_ul16`` and ``sound_track_no_energy_ul16``, each with no
-       loss.
+       (trip). ``sound_track_repeated_ul16`` and ``sound_track_no_energy_ul16``, each with no loss.
+       ``track_ul64_active_32`` checks that ``A0`` is zero outside the active block. No test runs a warm job at 32
+       antennas on the 64-antenna build, because ``sound_track_ant_change_ul64`` and
+       ``sound_track_ant_change_trx64`` change from 64 to 32 antennas and end with the cold job after the
+       change.
    * - W8
      - UL64 at 32 antennas with tracking on. The occasion of slot n has closed, and the block is disabled before
        the sequencer takes it. ``ANT64`` is set and the block enabled. The change clears AVG valid and every V
@@ -564,14 +568,17 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
    * - W12
      - UL16, ``D`` = 4, sounding in four slots in a row as in ``sound_no_bank``, tracking on. Occasion 3 is skipped
        while the jobs of occasion 1 run and occasion 2 holds the other bank. The ``no_bank`` pulse clears every V
-       valid flag, so the running job and the next job of each subband are cold. Those jobs belong to occasions 1
-       and 2 and set V valid again, so the jobs of occasion 4, the first after the skip, run warm from the ``V`` of
-       occasion 2 across two slots of channel motion. The clear never reaches the jobs it was meant for.
+       valid flag, so the running job leaves its flag clear and the next job of each subband is cold. Those jobs
+       belong to occasions 1 and 2 and set V valid again, so the jobs of occasion 4, the first after the skip, run
+       warm from the ``V`` of occasion 2 across two slots of channel motion. The clear never reaches the jobs it
+       was meant for.
      - low
      - Not fixed in the design. Proposed: the covariance store marks the first occasion it opens after a skip,
        and every job of a marked occasion is cold.
-     - ``sound_track_no_bank_ul16`` checks the rule as built (the jobs after the pulse cold). No test checks the
-       first job after the gap.
+     - ``sound_track_no_bank_ul16`` checks the rule as built. The skip lands in the bank wait of the warm first
+       job of occasion 1, whose write-back leaves V valid clear. The next job of every subband is cold (the later
+       jobs of occasion 1 and the first job of occasion 2), and the test's occasion 8, the first after the skip,
+       runs warm as described here. No test checks the proposed fix.
    * - W13
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
        instead of ``8N``. The noise eigenvalues spread over about 12 dB, so pairs of noise positions whose
@@ -582,5 +589,6 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - medium
      - Not fixed. The threshold, the gate or the stimulus of the accuracy target must be decided. The tracking
        section states the target at ``8N`` snapshots, the floor of the other accuracy runs.
-     - ``track_study_sweep3_sample_2n``, a known failure. The top-level tracking tests run with ``k = 3``, and on
-       the full band of 273 PRBs at 64 antennas, to stay clear of it.
+     - ``track_study_sweep3_sample_2n``, a known failure. To stay clear of it the top-level tracking tests run
+       with ``k = 3`` and on the full band of 273 PRBs at 64 antennas. The loss and no-energy tests need AVG
+       replaced, so they run with ``k = 0`` on the full band in every build.
