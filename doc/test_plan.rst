@@ -234,13 +234,14 @@ the sequencer collects it from the design's own decision and clear signals. A co
 in the order of the table. The hardware reset bin compares with the flags of the cycle before the reset, because the
 reset clears them at once.
 
-The top-level runs of the CI set leave tracking disabled. The tracking transform and the warm paths of the Jacobi
-and eigenvector arrays are therefore covered by two unit runs in the CI set, ``track_ul16`` and ``jacobi_warm_ul16``.
-The other transform runs and ``track_chain_replaced_ul16`` add no line or branch to that set and run only in
-``make coverage-full``. The control unit's run ``control_trx64`` is in the CI set for ``SHADOW2``, alarm 16 and the
+The top-level runs of the coverage set (``COV_RUNS``) leave tracking disabled. The tracking transform and the warm
+paths of the Jacobi and eigenvector arrays are therefore covered by two unit runs in that set, ``track_ul16`` and
+``jacobi_warm_ul16``. The other transform runs and the coverage run ``track_chain_replaced_ul16`` (a 16-antenna
+chain whose channel is replaced at occasion 4) add no line or branch to that set and run only in
+``make coverage-full``. The control unit's run ``control_trx64`` is in that set for ``SHADOW2``, alarm 16 and the
 registers that no top-level run writes.
 
-No run of the CI set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
+No run of the coverage set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
 ``TRACK_EN`` clear, and the hardware reset. ``make coverage`` fails on the other nine until a run with tracking
 enabled joins the set.
 
@@ -368,7 +369,8 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
      -
    * - ``sound_track_no_bank``
-     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, and the jobs after it are cold
+     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, the next job of every subband
+       is cold, and the first occasion after the skip runs warm (design review, W12)
      -
    * - ``sound_track_no_energy``
      - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
@@ -1022,6 +1024,16 @@ expected values that never come from the design. The top-level tracking tests ar
    * - ``track_ul64_soft_reset``
      - soft reset in phase 1, in phase 2 and in a write-back
      - no V store write after the reset, and the next job correct
+   * - ``track_ul64_hardware_reset``
+     - hardware reset in phase 2 of a warm job and in a write-back, each followed by a cold job in the first cycle
+       after it
+     - no output after the reset, the cold job passed through, and the next warm job correct from the stored ``V``
+   * - ``sva_track_ul16``, ``sva_track_ul64``, ``sva_track_sound_ul16``
+     - every ``tb_track`` case at UL16, the soft reset case at UL64, and ``sound_soft_reset_newest`` on UL16, where
+       tracking stays off and every job writes its ``V`` back
+     - the V store properties of the transform (``dv/formal/cm_track_store_sva.sv``) bound into the run: one
+       access a cycle, writes only in a write-back and reads only in a warm job, each to the rows of its own
+       subband, and no write after a soft reset
    * - ``jacobi_diag_*``
      - pairs at the 3 dB gate and at the threshold, ``a = d``, ``b = 0``, small negative diagonals
      - every trip against one computed in real arithmetic from the pair
@@ -1029,7 +1041,9 @@ expected values that never come from the design. The top-level tracking tests ar
      - a warm start from a ``V`` loaded by rows, every row read back
      - the warm sweeps and the loss flag against the model
    * - ``track_chain_sweep1_ul64``, ``track_chain_sweep3_ul64``, ``track_chain_ul16``
-     - one cold job, then eight warm jobs at one sweep and 0.5 degrees a move, or at three sweeps and 2 degrees
+     - one cold job, then eight warm jobs at 64 antennas, at one sweep and 0.5 degrees a move on a flat floor or
+       at three sweeps and 2 degrees on a sample floor, and 256 warm jobs at one sweep and 0.5 degrees on a sample
+       floor at 16 antennas
      - bit-exact weights, the accuracy targets, the unitarity bound and no tracking loss
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64``,
        ``track_chain_sweep3_sample_ul64``
@@ -1089,7 +1103,10 @@ regression joins it. The CI list keeps at least one self-checking top-level test
 and backpressure case, and it measures every target of the requirements at the size they give. So ``top_full_load``
 and ``top_full_load_stalls`` (the UL64 acceptance), ``top_ant32``, ``sound_accuracy_ul64``, ``sound_sweeps10_ul64``,
 ``sound_ant_change_ul64``, ``jacobi_core_ul64``, ``mac_ul64``, ``trx_dl_random_ready``, ``trx_r5_single_ue`` and
-``top_full_load_trx64`` stay in it at full size.
+``top_full_load_trx64`` stay in it at full size. The tracking targets are the exception. The one-sweep target of
+16,000 cycles at 64 antennas is checked only by ``sound_track_cycles_ul64``, and the warm accuracy targets over 256
+warm jobs at 64 antennas only by the four ``TRACK_CHAIN_LONG`` runs, all in the regression. In CI,
+``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64`` check the accuracy targets over eight warm jobs.
 
 Most other top-level tests run in CI as a twin on 16 antennas. A twin gives the same stimulus and checks to the
 UL16 build, or to the 16-antenna TRX build with its one DL port, through ``+define+CM_N_ANT=16``, and it takes
@@ -1118,7 +1135,7 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports
    * - ``sound_symbol13_ul64``, ``sound_prb24_full_ul64``, ``sound_every_slot_ul64``,
-       ``sound_soft_reset_newest_ul64``, ``sound_late_drain_ul64``
+       ``sound_soft_reset_newest_ul64``, ``sound_late_drain_ul64``, ``sound_ingress_errors_ul64``
      - the UL16 entries of the same scenarios
    * - ``top_err_tag_mismatch_trx64``, ``top_reset_hw_traffic_trx64``, ``sound_accuracy_trx64``
      - ``top_err_tag_mismatch_ul16``, ``top_reset_hw_traffic_ul16`` and ``sound_accuracy_ul64``, with
@@ -1127,5 +1144,15 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
      - ``sva_timing``, which runs the same seed and stimulus with the bound properties
    * - ``timing_trx_seed_seven``
      - ``sva_timing`` (a second seed)
+   * - the UL64 and TRX64 entries of the top-level tracking tests (``TRACK_UL64_CASES`` and
+       ``TRACK_TRX64_CASES``, for example ``sound_track_loss_trx64``)
+     - the UL16 entry of each case. The one-sweep target of 16,000 cycles has none
+   * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
+       ``track_chain_sweep3_sample_ul64`` (``TRACK_CHAIN_LONG``)
+     - ``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64``, at one and three sweeps over eight warm jobs,
+       and ``track_chain_ul16`` over 256 at 16 antennas
+   * - the five ``track_study_*`` runs (``TRACK_STUDY``)
+     - none, because the study runs the job model alone. ``track_model`` checks the transform model against real
+       arithmetic
    * - the other 47 entries of ``make test-trx-full``
      - their UL64 and UL16 entries
