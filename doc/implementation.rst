@@ -357,9 +357,14 @@ or proved equivalent. A row may name a cheaper test than the one it was drawn wi
 ``dv/mutants/run.sh try ID TEST`` has shown that test to kill it. M02 runs against ``commit_ul``, whose commit-gap
 check fails within seconds, where ``timing_ul`` took about a minute of CPU time. M27 runs against
 ``jacobi_diag_seed_one``, in which the diagonal processor's assertions fail as they did in ``jacobi_core_ul16``.
-With three mutants at a time on a loaded machine the 36 rows take 180 to 190 CPU seconds. M01 and M03 stay on
-``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``, ``timing_trx_hold_lead``,
-``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived against that test.
+With three mutants at a time on a loaded machine the 36 rows before M46 took 180 to 190 CPU seconds. M01 and M03
+stay on ``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``,
+``timing_trx_hold_lead``, ``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived
+against that test.
+
+The ten rows drawn on the tracking lines, M46 to M55, were run on their own by ``make mutants`` with ``ONLY`` set,
+two at a time, and every one was killed. M54 is killed in ``job_chain_ul16`` only by ``a_warm_decision`` of the
+sequencer's checker, because that bench runs with ``TRACK_EN`` clear and its own checks pass with the mutant.
 
 M03 and M07 are waived, with their reasons in ``dv/mutants/waived.txt``. M03's line is built only in the UL
 builds, so no TRX test can reach it. M06, M20 and M25 are proved equivalent by ``make mutants-equivalence``.
