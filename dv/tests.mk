@@ -1277,11 +1277,11 @@ REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY)
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
 
 # TOP LEVEL, WARM-STARTED TRACKING
-# Every case on UL16 in CI, and the main ones again on UL64 and TRX64 in the regression. The one-sweep target of
-# 16,000 cycles is set at 64 antennas, so only sound_track_cycles_ul64 checks it.
+# Every case on UL16 in CI and on UL64 in the regression, and the main ones on TRX64 in the regression. The
+# one-sweep target of 16,000 cycles is set at 64 antennas, so only sound_track_cycles_ul64 checks it.
 TRACK_CASES := warm refresh restart loss ant_change reset_wback reset_hw no_bank no_energy repeated enable_edge \
   cycles deadline
-TRACK_UL64_CASES := warm refresh restart loss ant_change cycles deadline
+TRACK_UL64_CASES := $(TRACK_CASES)
 TRACK_TRX64_CASES := warm restart loss ant_change
 define track_test
 TESTS += sound_track_$(1)_$(2)
@@ -1296,6 +1296,8 @@ $(foreach c,$(TRACK_UL64_CASES),$(eval $(call track_test,$(c),ul64,amber)))
 $(foreach c,$(TRACK_TRX64_CASES),$(eval $(call track_test,$(c),trx64,amber)))
 sound_track_repeated_ul16_ARGS += +DUMP=$(BUILD)/test/sound_track_repeated_ul16.dump
 sound_track_repeated_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_track_repeated_ul16.dump
+sound_track_repeated_ul64_ARGS += +DUMP=$(BUILD)/test/sound_track_repeated_ul64.dump
+sound_track_repeated_ul64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_track_repeated_ul64.dump
 REGRESS_ONLY_TESTS += $(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64) \
   $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
