@@ -363,22 +363,22 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - UL64, TRX64
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
-     -
+     - UL64
    * - ``sound_track_reset_hw``
      - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
-     -
+     - UL64
    * - ``sound_track_no_bank``
      - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, and the jobs after it are cold
-     -
+     - UL64
    * - ``sound_track_no_energy``
      - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
-     -
+     - UL64
    * - ``sound_track_repeated``
      - two equal eigenvalues in warm jobs, no loss, projector compared with ``eigh`` from the dump
-     -
+     - UL64
    * - ``sound_track_enable_edge``
      - ``TRACK_EN`` written in the cycle before the boundary that takes a pending commit stays out of that epoch
-     -
+     - UL64
    * - ``sound_track_cycles``
      - job cycles from the averaging start to the later of the last weight write and the last V word. A cold job
        must keep the specification's count, a warm job of one sweep must take at most 16,000 cycles at 64
@@ -393,8 +393,11 @@ The cycle test and the write-back reset read four strobes inside the block throu
 place stimulus, and never give an expected value.
 
 On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
-in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. The measured job cycles, from
-the averaging start, are:
+in all 12 jobs), and so do the existing UL16 sounding tests with the changed model.
+On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
+``$(BUILD)/test/sound_track_<case>_ul64.rc`` target, and the UL64 repeated-eigenvalue dump passes the ``eigh``
+check in all 12 jobs.
+The measured job cycles, from the averaging start, are:
 
 .. list-table::
    :header-rows: 1
