@@ -1277,12 +1277,12 @@ REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY)
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
 
 # TOP LEVEL, WARM-STARTED TRACKING
-# Every case on UL16 in CI, and the main ones again on UL64 and TRX64 in the regression. The one-sweep target of
-# 16,000 cycles is set at 64 antennas, so only sound_track_cycles_ul64 checks it.
+# Every case on UL16 in CI, the main ones again on UL64 and every case on TRX64 in the regression. The one-sweep
+# target of 16,000 cycles is set at 64 antennas, so only the UL64 and TRX64 runs of sound_track_cycles check it.
 TRACK_CASES := warm refresh restart loss ant_change reset_wback reset_hw no_bank no_energy repeated enable_edge \
   cycles deadline
 TRACK_UL64_CASES := warm refresh restart loss ant_change cycles deadline
-TRACK_TRX64_CASES := warm restart loss ant_change
+TRACK_TRX64_CASES := $(TRACK_CASES)
 define track_test
 TESTS += sound_track_$(1)_$(2)
 sound_track_$(1)_$(2)_FILES := $(if $(filter trx64,$(2)),dv/top_trx/tb_sound_trx.f,dv/top_sound/tb_sound.f)
@@ -1296,6 +1296,8 @@ $(foreach c,$(TRACK_UL64_CASES),$(eval $(call track_test,$(c),ul64,amber)))
 $(foreach c,$(TRACK_TRX64_CASES),$(eval $(call track_test,$(c),trx64,amber)))
 sound_track_repeated_ul16_ARGS += +DUMP=$(BUILD)/test/sound_track_repeated_ul16.dump
 sound_track_repeated_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_track_repeated_ul16.dump
+sound_track_repeated_trx64_ARGS += +DUMP=$(BUILD)/test/sound_track_repeated_trx64.dump
+sound_track_repeated_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_track_repeated_trx64.dump
 REGRESS_ONLY_TESTS += $(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64) \
   $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
