@@ -334,8 +334,8 @@ of a fixed channel stay below 4 degrees.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
 the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64
-or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks the one-sweep target, which is set at
-64 antennas.
+run there in the regression. Every one of them also runs on TRX64 in the regression and in ``make test-trx-full``.
+Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep target, which is set at 64 antennas.
 
 .. list-table::
    :header-rows: 1
@@ -345,22 +345,22 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - Also on
    * - ``sound_track_warm``
      - cold, then two warm occasions on the same channel, each set live on its predicted cycle
-     - UL64, TRX64
+     - UL64
    * - ``sound_track_refresh``
      - refresh period 3, then lowered to 1 below the count of 2, so the next job is cold
      - UL64
    * - ``sound_track_restart``
      - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
        Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
-     - UL64, TRX64
+     - UL64
    * - ``sound_track_loss``
      - the channel is replaced after a cold occasion. Every first warm job loses track (report, ``STATUS``,
        counter, ``irq``) and the next jobs are cold
-     - UL64, TRX64
+     - UL64
    * - ``sound_track_ant_change``
      - ``ANT64`` cleared while disabled after a warm 64-antenna occasion. At 64 antennas the next job is cold and
        bit-exact, on UL16 it stays warm
-     - UL64, TRX64
+     - UL64
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
      -
@@ -423,6 +423,31 @@ the averaging start, are:
 A cold job keeps the specification's count to its last weight write, and the write-back adds ``N + 5`` cycles. A
 warm job is the same for every subband and matrix, and two more sweeps add exactly two sweeps (1,890 and 7,938
 cycles). The warm job of one sweep at 64 antennas is 4,534 cycles under the target of 16,000.
+
+On TRX64 all 13 tracking tests pass. We ran each by the rule that ``make test-trx-full`` runs for it,
+``make BUILD=<folder> <folder>/test/sound_track_NAME_trx64.rc``, at most three at a time with the default time-out.
+The four older entries ran on commit 7a01a43 and the nine new ones on commit dec7b60, which adds them to
+``dv/tests.mk`` and changes nothing else. The repeated-eigenvalue dump passes the ``eigh`` check in all 12 jobs,
+and the job cycles are exactly those of the UL64 columns above. The machine was shared, with a load average of 11
+to 58 on its eight cores, so the wall time, which includes the build of each run, is only a guide.
+
+=================================== ====== ======
+Test                                Result Wall s
+=================================== ====== ======
+``sound_track_warm_trx64``          pass      357
+``sound_track_refresh_trx64``       pass      652
+``sound_track_restart_trx64``       pass      488
+``sound_track_loss_trx64``          pass      459
+``sound_track_ant_change_trx64``    pass      246
+``sound_track_reset_wback_trx64``   pass      433
+``sound_track_reset_hw_trx64``      pass      706
+``sound_track_no_bank_trx64``       pass      668
+``sound_track_no_energy_trx64``     pass      406
+``sound_track_repeated_trx64``      pass      534
+``sound_track_enable_edge_trx64``   pass      684
+``sound_track_cycles_trx64``        pass      472
+``sound_track_deadline_trx64``      pass      705
+=================================== ====== ======
 
 Soak
 ----
