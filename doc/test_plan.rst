@@ -334,9 +334,8 @@ no-energy tests need AVG replaced, so they run with ``k = 0`` on the full band i
 of a fixed channel stay below 4 degrees.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
-the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64
-or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks the one-sweep target, which is set at
-64 antennas.
+the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and on UL64 and TRX64 in
+the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep target, which is set at 64 antennas.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +348,7 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - UL64, TRX64
    * - ``sound_track_refresh``
      - refresh period 3, then lowered to 1 below the count of 2, so the next job is cold
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_restart``
      - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
        Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
@@ -364,39 +363,38 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - UL64, TRX64
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_reset_hw``
      - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_no_bank``
      - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, the next job of every subband
        is cold, and the first occasion after the skip runs warm (design review, W12)
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_no_energy``
      - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_repeated``
      - two equal eigenvalues in warm jobs, no loss, projector compared with ``eigh`` from the dump
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_enable_edge``
      - ``TRACK_EN`` written in the cycle before the boundary that takes a pending commit stays out of that epoch
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_cycles``
      - job cycles from the averaging start to the later of the last weight write and the last V word. A cold job
        must keep the specification's count, a warm job of one sweep must take at most 16,000 cycles at 64
        antennas and the same for every matrix, and two more sweeps must add exactly two sweeps
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_deadline``
      - ``D = 2``, 10 sweeps, sounding in every slot, cold and warm occasions in turn, with no deadline alarm
-     - UL64
+     - UL64, TRX64
 
 The cycle test and the write-back reset read four strobes inside the block through probes of the testbench
 (``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
 place stimulus, and never give an expected value.
 
 On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
-in all 12 jobs), and so do the existing UL16 sounding tests with the changed model.
-On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
+in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
 ``$(BUILD)/test/sound_track_<case>_ul64.rc`` target, and the UL64 repeated-eigenvalue dump passes the ``eigh``
 check in all 12 jobs.
 The measured job cycles, from the averaging start, are:
@@ -428,6 +426,31 @@ The measured job cycles, from the averaging start, are:
 A cold job keeps the specification's count to its last weight write, and the write-back adds ``N + 5`` cycles. A
 warm job is the same for every subband and matrix, and two more sweeps add exactly two sweeps (1,890 and 7,938
 cycles). The warm job of one sweep at 64 antennas is 4,534 cycles under the target of 16,000.
+
+On TRX64 all 13 tracking tests pass. We ran each by the rule that ``make test-trx-full`` runs for it,
+``make BUILD=<folder> <folder>/test/sound_track_NAME_trx64.rc``, at most three at a time with the default time-out.
+The four older entries ran on commit 7a01a43 and the nine new ones on commit dec7b60, which adds them to
+``dv/tests.mk`` and changes nothing else. The repeated-eigenvalue dump passes the ``eigh`` check in all 12 jobs,
+and the job cycles are exactly those of the UL64 columns above. The machine was shared, with a load average of 11
+to 58 on its eight cores, so the wall time, which includes the build of each run, is only a guide.
+
+=================================== ====== ======
+Test                                Result Wall s
+=================================== ====== ======
+``sound_track_warm_trx64``          pass      357
+``sound_track_refresh_trx64``       pass      652
+``sound_track_restart_trx64``       pass      488
+``sound_track_loss_trx64``          pass      459
+``sound_track_ant_change_trx64``    pass      246
+``sound_track_reset_wback_trx64``   pass      433
+``sound_track_reset_hw_trx64``      pass      706
+``sound_track_no_bank_trx64``       pass      668
+``sound_track_no_energy_trx64``     pass      406
+``sound_track_repeated_trx64``      pass      534
+``sound_track_enable_edge_trx64``   pass      684
+``sound_track_cycles_trx64``        pass      472
+``sound_track_deadline_trx64``      pass      705
+=================================== ====== ======
 
 Soak
 ----
