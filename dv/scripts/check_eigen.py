@@ -73,7 +73,9 @@ def complex_matrix(words, n, width, frac):
     return out.reshape(n, n)
 
 
-def parse(path):
+def read_records(path, read_field, required):
+    """Records of a dump between their case and end lines. read_field(record, fields, lines) takes one
+    line of a record, with any words that follow it, and returns False for a line it does not know."""
     with open(path) as handle:
         lines = [line.strip() for line in handle if line.strip()]
     records = []
@@ -86,32 +88,43 @@ def parse(path):
             record = {"name": fields[1], "width": 32}
         elif record is None:
             raise ParseError(f"'{line}' outside a record")
-        elif key in ("n", "l", "sweeps", "afrac", "vfrac", "width") and len(fields) == 2:
-            try:
-                record[key] = int(fields[1])
-            except ValueError as err:
-                raise ParseError(f"bad number in '{line}'") from err
-        elif key in ("matrix", "v") and len(fields) == 1:
-            n, width = record["n"], record["width"]
-            frac = record["afrac"] if key == "matrix" else record["vfrac"]
-            record[key] = complex_matrix(read_words(lines, n * n, 2 * width), n, width, frac)
-        elif key == "diag" and len(fields) == 1:
-            n, width = record["n"], record["width"]
-            words = read_words(lines, n, width)
-            record["diag"] = np.array([signed(w, width) for w in words]) / 2.0 ** record["afrac"]
         elif key == "end" and len(fields) == 1:
-            missing = {"n", "l", "afrac", "vfrac", "matrix", "diag", "v"} - record.keys()
+            missing = required - record.keys()
             if missing:
                 raise ParseError(f"record {record['name']} lacks {sorted(missing)}")
             records.append(record)
             record = None
-        else:
+        elif not read_field(record, fields, lines):
             raise ParseError(f"unexpected line '{line}'")
     if record is not None:
         raise ParseError(f"record {record['name']} has no end")
     if not records:
         raise ParseError(f"{path} holds no record")
     return records
+
+
+def read_field(record, fields, lines):
+    key = fields[0]
+    if key in ("n", "l", "sweeps", "afrac", "vfrac", "width") and len(fields) == 2:
+        try:
+            record[key] = int(fields[1])
+        except ValueError as err:
+            raise ParseError(f"bad number in '{' '.join(fields)}'") from err
+    elif key in ("matrix", "v") and len(fields) == 1:
+        n, width = record["n"], record["width"]
+        frac = record["afrac"] if key == "matrix" else record["vfrac"]
+        record[key] = complex_matrix(read_words(lines, n * n, 2 * width), n, width, frac)
+    elif key == "diag" and len(fields) == 1:
+        n, width = record["n"], record["width"]
+        words = read_words(lines, n, width)
+        record["diag"] = np.array([signed(w, width) for w in words]) / 2.0 ** record["afrac"]
+    else:
+        return False
+    return True
+
+
+def parse(path):
+    return read_records(path, read_field, {"n", "l", "afrac", "vfrac", "matrix", "diag", "v"})
 
 
 def principal_angle_deg(reference, measured):

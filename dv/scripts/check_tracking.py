@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from check_eigen import ParseError, complex_matrix, principal_angle_deg, read_words, signed
+from check_eigen import ParseError, complex_matrix, principal_angle_deg, read_records, read_words, signed
 
 ANGLE_LIMIT_DEG = 0.5
 EIG_LIMIT_DB = 0.1
@@ -17,43 +17,26 @@ NORM_BOUND = 2.0**-9
 COUPLING_BOUND = 2.0**-12
 
 
+def read_field(record, fields, lines):
+    key = fields[0]
+    if key in ("n", "l", "sweeps", "afrac", "vfrac", "warm", "loss") and len(fields) == 2:
+        record[key] = int(fields[1])
+    elif key == "move" and len(fields) == 2:
+        record[key] = float(fields[1])
+    elif key in ("matrix", "v", "a0") and len(fields) == 1:
+        n = record["n"]
+        frac = record["vfrac"] if key == "v" else record["afrac"]
+        record[key] = complex_matrix(read_words(lines, n * n, 64), n, 32, frac)
+    elif key == "diag" and len(fields) == 1:
+        words = read_words(lines, record["n"], 32)
+        record["diag"] = np.array([signed(w, 32) for w in words]) / 2.0 ** record["afrac"]
+    else:
+        return False
+    return True
+
+
 def parse(path):
-    with open(path) as handle:
-        lines = [line.strip() for line in handle if line.strip()]
-    records = []
-    record = None
-    while lines:
-        line = lines.pop(0)
-        fields = line.split()
-        key = fields[0]
-        if key == "case" and len(fields) == 2 and record is None:
-            record = {"name": fields[1], "width": 32}
-        elif record is None:
-            raise ParseError(f"'{line}' outside a record")
-        elif key in ("n", "l", "sweeps", "afrac", "vfrac", "warm", "loss") and len(fields) == 2:
-            record[key] = int(fields[1])
-        elif key == "move" and len(fields) == 2:
-            record[key] = float(fields[1])
-        elif key in ("matrix", "v", "a0") and len(fields) == 1:
-            n = record["n"]
-            frac = record["vfrac"] if key == "v" else record["afrac"]
-            record[key] = complex_matrix(read_words(lines, n * n, 64), n, 32, frac)
-        elif key == "diag" and len(fields) == 1:
-            words = read_words(lines, record["n"], 32)
-            record["diag"] = np.array([signed(w, 32) for w in words]) / 2.0 ** record["afrac"]
-        elif key == "end" and len(fields) == 1:
-            missing = {"n", "l", "afrac", "vfrac", "warm", "loss", "matrix", "diag", "v"} - record.keys()
-            if missing:
-                raise ParseError(f"record {record['name']} lacks {sorted(missing)}")
-            records.append(record)
-            record = None
-        else:
-            raise ParseError(f"unexpected line '{line}'")
-    if record is not None:
-        raise ParseError(f"record {record['name']} has no end")
-    if not records:
-        raise ParseError(f"{path} holds no record")
-    return records
+    return read_records(path, read_field, {"n", "l", "afrac", "vfrac", "warm", "loss", "matrix", "diag", "v"})
 
 
 def unitarity(v):
