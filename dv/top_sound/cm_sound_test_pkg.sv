@@ -358,6 +358,22 @@ package cm_sound_test_pkg;
       $display("soft reset done at cycle %0d", sys.cycle);
     endtask
 
+    // Hardware reset in the middle of a run. The models restart from the
+    // release, and the report ring starts again at its base.
+    task reset_mid_run();
+      generation++;
+      ul_monitor.enabled = 1'b0;
+      hardware_reset(8);
+      model.last_commit_valid = 1'b0;
+      model.timing.aligned = 1'b0;
+      sound.hardware_reset(sys.cycle);
+      axi.headers.delete();
+      axi.burst_addresses.delete();
+      axi.address_cycles.delete();
+      model.clear_counts();
+      wait_cycles(4);
+    endtask
+
     // -------------------------------------------------------------------------
     // CHECKS
     // -------------------------------------------------------------------------
@@ -1088,22 +1104,7 @@ package cm_sound_test_pkg;
       env.wait_until(trigger + (in_jacobi ? 2000 : 4));
       $display("hardware reset at cycle %0d, averaging pass of subband 0 began in %0d", env.sys.cycle, trigger);
       check_landing(env.sys.cycle, trigger, in_jacobi);
-      env.generation++;
-      env.ul_monitor.enabled = 1'b0;
-      env.sys.rst_n <= 1'b0;
-      env.wait_cycles(8);
-      env.sys.rst_n <= 1'b1;
-      env.model.reset();
-      env.model.weights.reset();
-      env.model.epochs.delete();
-      env.model.last_commit_valid = 1'b0;
-      env.model.timing.aligned = 1'b0;
-      env.sound.hardware_reset(env.sys.cycle);
-      env.axi.headers.delete();
-      env.axi.burst_addresses.delete();
-      env.axi.address_cycles.delete();
-      env.model.clear_counts();
-      env.wait_cycles(4);
+      env.reset_mid_run();
 
       env.new_channel();
       start_traffic();
@@ -1882,6 +1883,24 @@ package cm_sound_test_pkg;
       wait_done(3);
       expect_live(0, 2);
 
+      change_antennas(1'b1);
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      env.sounding_at(second, 3);
+      env.new_channel();
+      start_traffic();
+      if (second > 0) env.wait_for_slot(second - 1);
+      data_around(second);
+      occasion(second, 3, 1);
+      data_around(second + 2);
+      wait_done(second + 3);
+      expect_live(second, second + 2);
+      env.check_sound_counters();
+    endtask
+
+    // Block disabled, ANT64 changed and the models moved to the new
+    // alignment. The caller enables again through start_traffic. A 64-antenna
+    // build drives 32 antennas on two ports and junk on the other two.
+    task change_antennas(bit ant64);
       // the ring pointers restart with the new static settings, so phase one is checked now
       env.check_reports();
       foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
@@ -1891,9 +1910,11 @@ package cm_sound_test_pkg;
       env.ul_monitor.enabled = 1'b0;
       env.enable(1'b0);
       env.wait_cycles(20);
-      env.settings.ant64 = 1'b1;
-      env.ul_driver.n_port_used = 4;
-      env.ul_driver.junk_unused_ports = 1'b0;
+      env.settings.ant64 = ant64;
+      if (n_ant_build == 64) begin
+        env.ul_driver.n_port_used = ant64 ? 4 : 2;
+        env.ul_driver.junk_unused_ports = !ant64;
+      end
       env.sound.antenna_change(env.sys.cycle);
       // slot numbers restart with the new alignment, and the active banks stay live
       for (int s = 0; s < SUBBAND_MAX; s++) begin
@@ -1908,18 +1929,8 @@ package cm_sound_test_pkg;
       env.sound.sequencer_free = 0;
       env.sound.sequencer_free_late = 0;
       env.realigned = 1'b1;
-      env.settings.symbol_table[0][3] = SYM_UL_DATA;
-      env.sounding_at(second, 3);
-      env.new_channel();
-      start_traffic();
-      if (second > 0) env.wait_for_slot(second - 1);
-      data_around(second);
-      occasion(second, 3, 1);
-      data_around(second + 2);
-      wait_done(second + 3);
-      expect_live(second, second + 2);
-      env.check_sound_counters();
     endtask
+
     // -------------------------------------------------------------------------
     // TRACKING
     // -------------------------------------------------------------------------
@@ -2138,34 +2149,7 @@ package cm_sound_test_pkg;
       expect_jobs(0, "cc");
       expect_jobs(2, "ww");
 
-      // the ring pointers restart with the new static settings, so phase one is checked now
-      env.check_reports();
-      foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
-      env.axi.headers.delete();
-      env.axi.burst_addresses.delete();
-      env.axi.address_cycles.delete();
-      env.ul_monitor.enabled = 1'b0;
-      env.enable(1'b0);
-      env.wait_cycles(20);
-      env.settings.ant64 = 1'b0;
-      if (wide) begin
-        env.ul_driver.n_port_used = 2;
-        env.ul_driver.junk_unused_ports = 1'b1;
-      end
-      env.sound.antenna_change(env.sys.cycle);
-      // slot numbers restart with the new alignment, and the active banks stay live
-      for (int s = 0; s < SUBBAND_MAX; s++) begin
-        env.model.weights.live_slot[s].delete();
-        env.model.weights.live_bank[s].delete();
-        env.model.weights.live_slot[s].push_back(-1000000);
-        env.model.weights.live_bank[s].push_back(env.model.weights.active[s]);
-      end
-      env.model.epochs.delete();
-      env.model.last_commit_valid = 1'b0;
-      env.model.reset();
-      env.sound.sequencer_free = 0;
-      env.sound.sequencer_free_late = 0;
-      env.realigned = 1'b1;
+      change_antennas(1'b0);
       env.settings.symbol_table[0][3] = SYM_UL_DATA;
       env.settings.symbol_table[2][3] = SYM_UL_DATA;
       env.sounding_at(second, 3);
@@ -2258,22 +2242,7 @@ package cm_sound_test_pkg;
       expect_jobs(0, "cccc");
       env.check_reports();
       foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
-      env.generation++;
-      env.ul_monitor.enabled = 1'b0;
-      env.sys.rst_n <= 1'b0;
-      env.wait_cycles(8);
-      env.sys.rst_n <= 1'b1;
-      env.model.reset();
-      env.model.weights.reset();
-      env.model.epochs.delete();
-      env.model.last_commit_valid = 1'b0;
-      env.model.timing.aligned = 1'b0;
-      env.sound.hardware_reset(env.sys.cycle);
-      env.axi.headers.delete();
-      env.axi.burst_addresses.delete();
-      env.axi.address_cycles.delete();
-      env.model.clear_counts();
-      env.wait_cycles(4);
+      env.reset_mid_run();
 
       start_traffic();
       occasion(0, 3, 1);
