@@ -1692,6 +1692,10 @@ package cm_sound_test_pkg;
       return earliest + env.rng.below(32'(boundary - 1000 - earliest));
     endfunction
 
+    int pulses_missing;
+    int pulses_early;
+    int pulses_late;
+
     // A frame pulse of the kind drawn for the frame that starts at `next`,
     // placed from the last slot of the frame before. Early and late pulses
     // block until their frame start, which the model then follows.
@@ -1738,10 +1742,6 @@ package cm_sound_test_pkg;
         end
       endcase
     endtask
-
-    int pulses_missing;
-    int pulses_early;
-    int pulses_late;
 
     // Thousands of slots on few PRBs. Each slot gets data in symbol 0 and the
     // sounding of its epoch's table, epochs are committed at random cycles,
