@@ -234,13 +234,14 @@ the sequencer collects it from the design's own decision and clear signals. A co
 in the order of the table. The hardware reset bin compares with the flags of the cycle before the reset, because the
 reset clears them at once.
 
-The top-level runs of the CI set leave tracking disabled. The tracking transform and the warm paths of the Jacobi
-and eigenvector arrays are therefore covered by two unit runs in the CI set, ``track_ul16`` and ``jacobi_warm_ul16``.
-The other transform runs and ``track_chain_replaced_ul16`` add no line or branch to that set and run only in
-``make coverage-full``. The control unit's run ``control_trx64`` is in the CI set for ``SHADOW2``, alarm 16 and the
+The top-level runs of the coverage set (``COV_RUNS``) leave tracking disabled. The tracking transform and the warm
+paths of the Jacobi and eigenvector arrays are therefore covered by two unit runs in that set, ``track_ul16`` and
+``jacobi_warm_ul16``. The other transform runs and the coverage run ``track_chain_replaced_ul16`` (a 16-antenna
+chain whose channel is replaced at occasion 4) add no line or branch to that set and run only in
+``make coverage-full``. The control unit's run ``control_trx64`` is in that set for ``SHADOW2``, alarm 16 and the
 registers that no top-level run writes.
 
-No run of the CI set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
+No run of the coverage set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
 ``TRACK_EN`` clear, and the hardware reset. ``make coverage`` fails on the other nine until a run with tracking
 enabled joins the set.
 
@@ -333,9 +334,8 @@ no-energy tests need AVG replaced, so they run with ``k = 0`` on the full band i
 of a fixed channel stay below 4 degrees.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
-the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and the tests marked UL64
-or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks the one-sweep target, which is set at
-64 antennas.
+the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and on UL64 and TRX64 in
+the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep target, which is set at 64 antennas.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +348,7 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - UL64, TRX64
    * - ``sound_track_refresh``
      - refresh period 3, then lowered to 1 below the count of 2, so the next job is cold
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_restart``
      - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
        Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
@@ -363,38 +363,41 @@ or TRX64 run there in the regression. Only ``sound_track_cycles_ul64`` checks th
      - UL64, TRX64
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
-     -
+     - UL64, TRX64
    * - ``sound_track_reset_hw``
      - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
-     -
+     - UL64, TRX64
    * - ``sound_track_no_bank``
-     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, and the jobs after it are cold
-     -
+     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, the next job of every subband
+       is cold, and the first occasion after the skip runs warm (design review, W12)
+     - UL64, TRX64
    * - ``sound_track_no_energy``
      - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
-     -
+     - UL64, TRX64
    * - ``sound_track_repeated``
      - two equal eigenvalues in warm jobs, no loss, projector compared with ``eigh`` from the dump
-     -
+     - UL64, TRX64
    * - ``sound_track_enable_edge``
      - ``TRACK_EN`` written in the cycle before the boundary that takes a pending commit stays out of that epoch
-     -
+     - UL64, TRX64
    * - ``sound_track_cycles``
      - job cycles from the averaging start to the later of the last weight write and the last V word. A cold job
        must keep the specification's count, a warm job of one sweep must take at most 16,000 cycles at 64
        antennas and the same for every matrix, and two more sweeps must add exactly two sweeps
-     - UL64
+     - UL64, TRX64
    * - ``sound_track_deadline``
      - ``D = 2``, 10 sweeps, sounding in every slot, cold and warm occasions in turn, with no deadline alarm
-     - UL64
+     - UL64, TRX64
 
 The cycle test and the write-back reset read four strobes inside the block through probes of the testbench
 (``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
 place stimulus, and never give an expected value.
 
 On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
-in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. The measured job cycles, from
-the averaging start, are:
+in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
+``$(BUILD)/test/sound_track_<case>_ul64.rc`` target, and the UL64 repeated-eigenvalue dump passes the ``eigh``
+check in all 12 jobs.
+The measured job cycles, from the averaging start, are:
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +426,31 @@ the averaging start, are:
 A cold job keeps the specification's count to its last weight write, and the write-back adds ``N + 5`` cycles. A
 warm job is the same for every subband and matrix, and two more sweeps add exactly two sweeps (1,890 and 7,938
 cycles). The warm job of one sweep at 64 antennas is 4,534 cycles under the target of 16,000.
+
+On TRX64 all 13 tracking tests pass. We ran each by the rule that ``make test-trx-full`` runs for it,
+``make BUILD=<folder> <folder>/test/sound_track_NAME_trx64.rc``, at most three at a time with the default time-out.
+The four older entries ran on commit 7a01a43 and the nine new ones on commit dec7b60, which adds them to
+``dv/tests.mk`` and changes nothing else. The repeated-eigenvalue dump passes the ``eigh`` check in all 12 jobs,
+and the job cycles are exactly those of the UL64 columns above. The machine was shared, with a load average of 11
+to 58 on its eight cores, so the wall time, which includes the build of each run, is only a guide.
+
+=================================== ====== ======
+Test                                Result Wall s
+=================================== ====== ======
+``sound_track_warm_trx64``          pass      357
+``sound_track_refresh_trx64``       pass      652
+``sound_track_restart_trx64``       pass      488
+``sound_track_loss_trx64``          pass      459
+``sound_track_ant_change_trx64``    pass      246
+``sound_track_reset_wback_trx64``   pass      433
+``sound_track_reset_hw_trx64``      pass      706
+``sound_track_no_bank_trx64``       pass      668
+``sound_track_no_energy_trx64``     pass      406
+``sound_track_repeated_trx64``      pass      534
+``sound_track_enable_edge_trx64``   pass      684
+``sound_track_cycles_trx64``        pass      472
+``sound_track_deadline_trx64``      pass      705
+=================================== ====== ======
 
 Soak
 ----
@@ -1022,6 +1050,16 @@ expected values that never come from the design. The top-level tracking tests ar
    * - ``track_ul64_soft_reset``
      - soft reset in phase 1, in phase 2 and in a write-back
      - no V store write after the reset, and the next job correct
+   * - ``track_ul64_hardware_reset``
+     - hardware reset in phase 2 of a warm job and in a write-back, each followed by a cold job in the first cycle
+       after it
+     - no output after the reset, the cold job passed through, and the next warm job correct from the stored ``V``
+   * - ``sva_track_ul16``, ``sva_track_ul64``, ``sva_track_sound_ul16``
+     - every ``tb_track`` case at UL16, the soft reset case at UL64, and ``sound_soft_reset_newest`` on UL16, where
+       tracking stays off and every job writes its ``V`` back
+     - the V store properties of the transform (``dv/formal/cm_track_store_sva.sv``) bound into the run: one
+       access a cycle, writes only in a write-back and reads only in a warm job, each to the rows of its own
+       subband, and no write after a soft reset
    * - ``jacobi_diag_*``
      - pairs at the 3 dB gate and at the threshold, ``a = d``, ``b = 0``, small negative diagonals
      - every trip against one computed in real arithmetic from the pair
@@ -1029,7 +1067,9 @@ expected values that never come from the design. The top-level tracking tests ar
      - a warm start from a ``V`` loaded by rows, every row read back
      - the warm sweeps and the loss flag against the model
    * - ``track_chain_sweep1_ul64``, ``track_chain_sweep3_ul64``, ``track_chain_ul16``
-     - one cold job, then eight warm jobs at one sweep and 0.5 degrees a move, or at three sweeps and 2 degrees
+     - one cold job, then eight warm jobs at 64 antennas, at one sweep and 0.5 degrees a move on a flat floor or
+       at three sweeps and 2 degrees on a sample floor, and 256 warm jobs at one sweep and 0.5 degrees on a sample
+       floor at 16 antennas
      - bit-exact weights, the accuracy targets, the unitarity bound and no tracking loss
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64``,
        ``track_chain_sweep3_sample_ul64``
@@ -1114,7 +1154,10 @@ regression joins it. The CI list keeps at least one self-checking top-level test
 and backpressure case, and it measures every target of the requirements at the size they give. So ``top_full_load``
 and ``top_full_load_stalls`` (the UL64 acceptance), ``top_ant32``, ``sound_accuracy_ul64``, ``sound_sweeps10_ul64``,
 ``sound_ant_change_ul64``, ``jacobi_core_ul64``, ``mac_ul64``, ``trx_dl_random_ready``, ``trx_r5_single_ue`` and
-``top_full_load_trx64`` stay in it at full size.
+``top_full_load_trx64`` stay in it at full size. The tracking targets are the exception. The one-sweep target of
+16,000 cycles at 64 antennas is checked only by ``sound_track_cycles_ul64``, and the warm accuracy targets over 256
+warm jobs at 64 antennas only by the four ``TRACK_CHAIN_LONG`` runs, all in the regression. In CI,
+``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64`` check the accuracy targets over eight warm jobs.
 
 Most other top-level tests run in CI as a twin on 16 antennas. A twin gives the same stimulus and checks to the
 UL16 build, or to the 16-antenna TRX build with its one DL port, through ``+define+CM_N_ANT=16``, and it takes
@@ -1152,5 +1195,15 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
      - ``sva_timing``, which runs the same seed and stimulus with the bound properties
    * - ``timing_trx_seed_seven``
      - ``sva_timing`` (a second seed)
+   * - the UL64 and TRX64 entries of the top-level tracking tests (``TRACK_UL64_CASES`` and
+       ``TRACK_TRX64_CASES``, for example ``sound_track_loss_trx64``)
+     - the UL16 entry of each case. The one-sweep target of 16,000 cycles has none
+   * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
+       ``track_chain_sweep3_sample_ul64`` (``TRACK_CHAIN_LONG``)
+     - ``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64``, at one and three sweeps over eight warm jobs,
+       and ``track_chain_ul16`` over 256 at 16 antennas
+   * - the five ``track_study_*`` runs (``TRACK_STUDY``)
+     - none, because the study runs the job model alone. ``track_model`` checks the transform model against real
+       arithmetic
    * - the other 47 entries of ``make test-trx-full``
      - their UL64 and UL16 entries
