@@ -2,6 +2,8 @@
 module cm_cov_store_chk
   import cm_pkg::*;
 #(
+    parameter int unsigned N_ANT       = 64,
+    parameter int unsigned N_SUB       = SUBBAND_MAX,
     parameter int unsigned WORDS       = 130,
     parameter int unsigned CLOSE_GUARD = 2048
 ) (
@@ -45,8 +47,8 @@ module cm_cov_store_chk
     input logic [           1:0] guard_expire,
 
     input logic                   ctl_all_soft_reset,
-    input logic                   ant64_change,
-    input logic                   pass_pending,
+    input cm_static_cfg_t         ctl_all_static,
+    input logic [  SUBBAND_W-1:0] seq_cov_avg_subband,
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear
 );
 
@@ -199,16 +201,50 @@ module cm_cov_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) cov_seq_avg_done |-> !pass_issue);
 
   // AVG VALID CLEARS
-  a_avg_clear_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cov_seq_avg_clear != '0 |-> ant64_change || (ctl_all_soft_reset && pass_pending));
+  // The averaging pass of a subband is open from the cycle after its start up to the cycle before its
+  // done. A soft reset in that window clears the subband's flag, and so does an ANT64 change on a
+  // 64-antenna build for every subband. ANT64 resets to 1, so the first cycle after reset is no change.
+  logic [SUBBAND_MAX-1:0] pass_started;
+  logic [SUBBAND_MAX-1:0] pass_open;
+  logic                   ant64_last;
+  logic                   ant64_moved;
+  logic [SUBBAND_MAX-1:0] clear_expected;
 
-  a_avg_clear_all_on_change :
-  assert property (@(posedge clk) disable iff (!rst_n) ant64_change |-> &cov_seq_avg_clear);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_started <= '0;
+      ant64_last   <= 1'b1;
+    end else begin
+      ant64_last <= ctl_all_static.ant64;
+      if (ctl_all_soft_reset) pass_started <= '0;
+      else if (seq_cov_avg_start) pass_started <= SUBBAND_MAX'(1) << seq_cov_avg_subband;
+      else if (cov_seq_avg_done) pass_started <= '0;
+    end
+  end
 
-  a_avg_clear_single_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !ant64_change |-> $onehot0(cov_seq_avg_clear));
+  assign pass_open = cov_seq_avg_done ? '0 : pass_started;
+
+  assign ant64_moved = (N_ANT == 64) && (ctl_all_static.ant64 != ant64_last);
+
+  always_comb begin
+    for (int unsigned s = 0; s < SUBBAND_MAX; s++) begin
+      clear_expected[s] = (s < N_SUB) && (ant64_moved || (ctl_all_soft_reset && pass_open[s]));
+    end
+  end
+
+  for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_avg_clear
+    a_avg_clear_given :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_expected[s] |-> cov_seq_avg_clear[s])
+    else $error("AVG valid clear of subband %0d missing", s);
+
+    a_avg_clear_caused :
+    assert property (@(posedge clk) disable iff (!rst_n) cov_seq_avg_clear[s] |-> clear_expected[s])
+    else $error("AVG valid clear of subband %0d without a soft reset in its pass or an ANT64 change", s);
+  end
+
+  a_one_pass_open :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cov_avg_start |-> pass_open == '0)
+  else $error("averaging pass started while another is open");
 
   // CLOSED SLOTS
   a_closed_slot_not_queued :
@@ -251,6 +287,8 @@ module cm_cov_store_chk
 endmodule
 
 bind cm_cov_store cm_cov_store_chk #(
+    .N_ANT      (N_ANT),
+    .N_SUB      (N_SUB),
     .WORDS      (WORDS),
     .CLOSE_GUARD(CLOSE_GUARD)
 ) u_cm_cov_store_chk (
