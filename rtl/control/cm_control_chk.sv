@@ -7,16 +7,17 @@ module cm_control_chk
     input logic               apb_psel,
     input logic               apb_penable,
     input logic               apb_pwrite,
+    input logic [       11:0] apb_paddr,
+    input logic [       31:0] apb_pwdata,
+    input logic [        3:0] apb_pstrb,
     input logic               apb_pready,
     input logic               apb_pslverr,
     input logic [       31:0] apb_prdata,
+    input logic               ctl_all_enable,
     input logic               ctl_all_soft_reset,
     input logic               ctl_tim_commit_req,
     input logic               tim_ctl_commit_done,
     input logic               wr_commit,
-    input logic               restart_write,
-    input logic               restart_take,
-    input logic               restart_set_s1,
     input cm_epoch_cfg_t      ctl_tim_epoch_cfg,
     input logic               irq,
     input logic [ALARM_N-1:0] alarm_in,
@@ -61,13 +62,45 @@ module cm_control_chk
       ctl_all_soft_reset
   ) |-> ctl_all_soft_reset [* 4]);
 
-  a_restart_clears_on_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    restart_take && !restart_write && !restart_set_s1 |=> !ctl_tim_epoch_cfg.restart);
+  // RESTART
+  // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. The commit is
+  // acknowledged in cycle B - 1 and clears the bit unless a 1 was written in B - 2 or B - 1, which
+  // missed the epoch. The enable is taken in B - 2, the cycle in which the timing unit takes the commit.
+  localparam logic [11:0] SHADOW2_ADDRESS = 12'h02C;
 
-  a_restart_kept_without_take :
+  logic restart_written;
+  logic restart_set;
+  logic restart_set_last;
+  logic commit_enabled;
+  logic restart_model;
+
+  assign restart_written = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
+      apb_paddr == SHADOW2_ADDRESS && apb_pstrb[0];
+  assign restart_set = restart_written && apb_pwdata[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_model    <= 1'b0;
+      restart_set_last <= 1'b0;
+      commit_enabled   <= 1'b0;
+    end else begin
+      restart_set_last <= restart_set;
+      commit_enabled   <= ctl_all_enable;
+      if (restart_written) restart_model <= apb_pwdata[1];
+      else if (tim_ctl_commit_done && commit_enabled && !restart_set_last) restart_model <= 1'b0;
+    end
+  end
+
+  a_restart_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_tim_epoch_cfg.restart == restart_model)
+  else $error("RESTART offered to the timing unit is %0b, expected %0b", $sampled(ctl_tim_epoch_cfg.restart),
+              $sampled(restart_model));
+
+  a_restart_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctl_tim_epoch_cfg.restart && !restart_take && !restart_write |=> ctl_tim_epoch_cfg.restart);
+    apb_psel && apb_penable && apb_pready && !apb_pwrite && apb_paddr == SHADOW2_ADDRESS
+      |-> apb_prdata[1] == restart_model)
+  else $error("SHADOW2.RESTART reads %0b, expected %0b", $sampled(apb_prdata[1]), $sampled(restart_model));
 
   // SHADOW RANGES
   a_shadow2_in_range :
