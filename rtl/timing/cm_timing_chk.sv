@@ -183,6 +183,14 @@ module cm_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_seq_restart == (tim_ws_epoch_commit && tim_all_ul_epoch_next.cfg.restart));
 
+  // Every commit taken while enabled is marked, so none can pass a restart bit without a pulse
+  a_commit_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_ctl_commit_done && $past(ctl_all_enable) |-> tim_ws_epoch_commit);
+
+  a_restart_single :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_seq_restart |=> !tim_seq_restart);
+
   a_retire_moves_next :
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_ws_epoch_retire |-> (tim_all_ul_epoch_cur == tim_all_ul_epoch_next) && $stable(
