@@ -20,3 +20,4 @@ rtl/selector/cm_subspace_sel_chk.sv
 rtl/sequencer/cm_job_seq_chk.sv
 rtl/timing/cm_timing_chk.sv
 rtl/weights/cm_weight_store_chk.sv
+rtl/top/cm_top_chk.sv
