@@ -1124,28 +1124,29 @@ passed with them on their own. The other UL64 and TRX64 entries that only the re
 again with them.
 
 After the tracking change, which touched the job sequencer, the covariance store, control, timing and the
-selector, we ran the eleven regression-only entries below on commit 7a01a43. They ran as ``make test-groups`` with
-``TEST_LIST`` set to their names and ``TEST_GROUP_SECONDS=100000``, so that each of their four builds compiled
-once, with two jobs on a machine shared at a load of 18 to 56. All eleven passed. A wall time is that of the
-test's row in its batch, and the first row of a batch includes the compile of its build. The three entries with a
-check after the run first failed that check, because the batch runner left a dump written by an absolute path
-inside its own folder. With the runner fixed they ran again in a folder of their own and passed, and the table
-gives that run. The other entries that only the regression runs were not part of this run.
+selector, we ran the eleven regression-only entries below on commit d9518df, whose checkers include the new
+RESTART, AVG valid and loss-flag properties. They ran as ``make test-groups`` with ``TEST_LIST`` set to their
+names and ``TEST_GROUP_SECONDS=100000``, so that each of their four builds compiled once, with two jobs on a
+machine shared at a load of 5 to 26. All eleven passed, and the table gives that run. A wall time is that of the
+test's row in its batch, and the first row of a batch includes the compile of its build. The same entries had
+passed on commits 7a01a43 and aaa67a6. On 7a01a43 the three entries with a check after the run first failed that
+check, because the batch runner left a dump written by an absolute path inside its own folder. The runner now
+copies such files back. The other entries that only the regression runs were not part of these runs.
 
 ======================================== ======= ======
 Entry                                    Result  Wall s
 ======================================== ======= ======
-``sound_symbol13_ul64``                  pass    158
-``sound_prb24_full_ul64``                pass    426
-``sound_every_slot_ul64``                pass    624
-``sound_soft_reset_newest_ul64``         pass    296
-``sound_late_drain_ul64``                pass    168
-``sound_ingress_errors_ul64``            pass    464
-``sound_accuracy_trx64``                 pass    422
-``top_err_tag_mismatch_trx64``           pass    322
-``top_reset_hw_traffic_trx64``           pass    393
-``timing_trx_seed_one``                  pass    285
-``timing_trx_seed_seven``                pass    192
+``sound_symbol13_ul64``                  pass    136
+``sound_prb24_full_ul64``                pass    138
+``sound_every_slot_ul64``                pass    335
+``sound_soft_reset_newest_ul64``         pass    153
+``sound_late_drain_ul64``                pass    113
+``sound_ingress_errors_ul64``            pass    221
+``sound_accuracy_trx64``                 pass    232
+``top_err_tag_mismatch_trx64``           pass    107
+``top_reset_hw_traffic_trx64``           pass    146
+``timing_trx_seed_one``                  pass    184
+``timing_trx_seed_seven``                pass     96
 ======================================== ======= ======
 
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
