@@ -1,4 +1,4 @@
-// Proof harness for the V valid rule of the job sequencer, with every input free.
+// Proof harness for the V valid rule of the job sequencer against a model built from its ports.
 module cm_vvalid_formal
   import cm_pkg::*;
 #(
@@ -28,14 +28,6 @@ module cm_vvalid_formal
     input logic                            sel_seq_done
 );
 
-  localparam logic [TRK_REFRESH_W-1:0] COUNT_MAX = TRK_REFRESH_W'(256);
-
-  // The front end does not reach enum names inside an instance, so the encodings are repeated here
-  localparam logic [2:0] SEQ_AVG = 3'd2;
-  localparam logic [2:0] SEQ_LOAD = 3'd3;
-  localparam logic [2:0] SEQ_DECOMP = 3'd4;
-  localparam logic [2:0] SEQ_WBACK = 3'd7;
-
   // RESET IN THE FIRST CYCLE
   logic init = 1'b1;
   logic rst_n;
@@ -45,6 +37,9 @@ module cm_vvalid_formal
   assign rst_n = !init;
 
   // DESIGN UNDER PROOF
+  logic                 seq_cov_occ_take;
+  logic                 seq_cov_avg_start;
+  logic [SUBBAND_W-1:0] seq_cov_avg_subband;
   logic                 seq_nrm_start;
   logic                 seq_sel_start;
   logic                 seq_sel_warm;
@@ -60,13 +55,13 @@ module cm_vvalid_formal
       .ctl_all_enable      (ctl_all_enable),
       .ctl_all_soft_reset  (ctl_all_soft_reset),
       .cov_seq_occ_valid   (cov_seq_occ_valid),
-      .seq_cov_occ_take    (),
+      .seq_cov_occ_take    (seq_cov_occ_take),
       .cov_seq_occ_bank    (cov_seq_occ_bank),
       .cov_seq_occ_abs_slot(cov_seq_occ_abs_slot),
       .cov_seq_occ_cfg     (cov_seq_occ_cfg),
-      .seq_cov_avg_start   (),
+      .seq_cov_avg_start   (seq_cov_avg_start),
       .seq_cov_avg_bank    (),
-      .seq_cov_avg_subband (),
+      .seq_cov_avg_subband (seq_cov_avg_subband),
       .seq_cov_avg_k       (),
       .seq_cov_avg_release (),
       .cov_seq_avg_done    (cov_seq_avg_done),
@@ -117,132 +112,191 @@ module cm_vvalid_formal
       .seq_ctl_quiet       ()
   );
 
-  // The flags, the state and the occasion's settings are read inside the sequencer. Everything else the
-  // rule depends on is rebuilt here from the ports.
-  logic [  SUBBAND_MAX-1:0] vvalid;
-  logic                     state_avg;
-  logic                     state_load;
-  logic                     state_decomp;
-  logic                     state_wback;
-  logic                     track_en;
-  logic [TRK_REFRESH_W-1:0] refresh;
-
-  assign vvalid       = u_seq.vvalid;
-  assign state_avg    = (u_seq.state == SEQ_AVG);
-  assign state_load   = (u_seq.state == SEQ_LOAD);
-  assign state_decomp = (u_seq.state == SEQ_DECOMP);
-  assign state_wback  = (u_seq.state == SEQ_WBACK);
-  assign track_en     = u_seq.occ_cfg.track_en;
-  assign refresh      = u_seq.occ_cfg.refresh;
-
-  // JOB OBSERVED AT THE PORTS
-  logic                                      loss_event;
-  logic                                      warm_allowed;
-  logic [SUBBAND_MAX-1:0]                    clear_event;
-  logic                                      pending_seen;
-  logic                                      loss_seen;
-  logic                                      wb_running;
-  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] warm_count;
-
-  assign loss_event = state_decomp && jac_seq_done && seq_sel_warm && jac_seq_loss && !ctl_all_soft_reset;
-  assign warm_allowed = state_avg && vvalid[seq_trk_subband] && track_en && !cov_seq_avg_restart &&
-      (warm_count[seq_trk_subband] < refresh);
-
-  always_comb begin
-    for (int s = 0; s < SUBBAND_MAX; s++) begin
-      clear_event[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart ||
-          ((seq_trk_subband == SUBBAND_W'(s)) && (loss_event || (ctl_all_soft_reset && state_wback)));
-    end
-  end
+  // ENVIRONMENT
+  // The control refuses a REFRESH outside 1 to 256, and an offered occasion keeps its settings until the
+  // cycle it is taken in.
+  logic                     track_en_offered;
+  logic [TRK_REFRESH_W-1:0] refresh_offered;
 
   always_ff @(posedge clk) begin
-    if (init) begin
-      pending_seen <= 1'b0;
-      loss_seen    <= 1'b0;
-      wb_running   <= 1'b0;
-      warm_count   <= '0;
-    end else begin
-      if (seq_nrm_start) begin
-        pending_seen <= clear_event[seq_trk_subband];
-        loss_seen    <= 1'b0;
-        if (seq_sel_warm && (warm_count[seq_trk_subband] != COUNT_MAX))
-          warm_count[seq_trk_subband] <= warm_count[seq_trk_subband] + 1'b1;
-      end else begin
-        if (clear_event[seq_trk_subband]) pending_seen <= 1'b1;
-        if (loss_event) loss_seen <= 1'b1;
-      end
-
-      if (state_wback && trk_seq_wb_done && !ctl_all_soft_reset && !seq_sel_warm) warm_count[seq_trk_subband] <= '0;
-
-      if (ctl_all_soft_reset || trk_seq_wb_done) wb_running <= 1'b0;
-      else if (seq_trk_wb_start) wb_running <= 1'b1;
-    end
-  end
-
-  // PREVIOUS CYCLE
-  logic [SUBBAND_MAX-1:0] vvalid_d1;
-  logic [SUBBAND_MAX-1:0] clear_event_d1;
-  logic                   wb_end_d1;
-  logic [  SUBBAND_W-1:0] subband_d1;
-  logic                   pending_seen_d1;
-  logic                   loss_seen_d1;
-  logic                   warm_allowed_d1;
-  logic                   loss_event_d1;
-
-  always_ff @(posedge clk) begin
-    vvalid_d1       <= vvalid;
-    clear_event_d1  <= clear_event;
-    wb_end_d1       <= state_wback && trk_seq_wb_done && !ctl_all_soft_reset;
-    subband_d1      <= seq_trk_subband;
-    pending_seen_d1 <= pending_seen;
-    loss_seen_d1    <= loss_seen;
-    warm_allowed_d1 <= warm_allowed;
-    loss_event_d1   <= loss_event;
-  end
-
-  // PROPERTIES
-  for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_subband
-    always_comb begin
-      if (!init) begin
-        if (vvalid[s] && !vvalid_d1[s]) begin
-          a_vvalid_rise :
-          assert (wb_end_d1 && (subband_d1 == SUBBAND_W'(s)) && !pending_seen_d1 && !loss_seen_d1);
-        end
-        if (clear_event_d1[s]) begin
-          a_vvalid_clear : assert (!vvalid[s]);
-        end
-      end
-    end
+    track_en_offered <= cov_seq_occ_cfg.track_en;
+    refresh_offered  <= cov_seq_occ_cfg.refresh;
   end
 
   always_comb begin
     if (!init) begin
-      if (seq_nrm_start && seq_sel_warm) begin
-        a_warm_decision : assert (warm_allowed_d1);
+      assume (cov_seq_occ_cfg.refresh >= TRK_REFRESH_W'(1) && cov_seq_occ_cfg.refresh <= TRK_REFRESH_W'(256));
+      if (seq_cov_occ_take) begin
+        assume (cov_seq_occ_cfg.track_en == track_en_offered && cov_seq_occ_cfg.refresh == refresh_offered);
       end
+    end
+  end
+
+  // JOB PHASES AT THE PORTS
+  // Each phase flag is high from the first cycle of its sequencer state to the cycle of the pulse that ends
+  // it. A pulse in the first cycle of a phase still ends it, and a soft reset ends every phase.
+  logic                     occ_track_en = '0;
+  logic [TRK_REFRESH_W-1:0] occ_refresh = '0;
+  logic [    SUBBAND_W-1:0] job_subband = '0;
+  logic [    SUBBAND_W-1:0] subband_now;
+  logic                     job_energy = '0;
+  logic                     avg_open = '0;
+  logic                     load_open = '0;
+  logic                     decomp_open = '0;
+  logic                     bank_open = '0;
+  logic                     select_open = '0;
+  logic                     wb_open = '0;
+  logic                     avg_running;
+  logic                     select_running;
+  logic                     job_running;
+  logic                     decision;
+  logic                     jacobi_end;
+  logic                     wb_next;
+  logic                     wb_end;
+
+  assign subband_now    = seq_cov_avg_start ? seq_cov_avg_subband : job_subband;
+  assign avg_running    = seq_cov_avg_start || avg_open;
+  assign select_running = seq_sel_start || select_open;
+  assign job_running    = load_open || decomp_open || bank_open || select_running || wb_open;
+  assign decision       = avg_running && cov_seq_avg_done && !ctl_all_soft_reset;
+  assign jacobi_end     = decomp_open && jac_seq_done && !ctl_all_soft_reset;
+  assign wb_next        = select_running && sel_seq_done && job_energy && !ctl_all_soft_reset;
+  assign wb_end         = wb_open && trk_seq_wb_done && !ctl_all_soft_reset;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      occ_track_en <= 1'b0;
+      occ_refresh  <= '0;
+      job_subband  <= '0;
+      job_energy   <= 1'b0;
+      avg_open     <= 1'b0;
+      load_open    <= 1'b0;
+      decomp_open  <= 1'b0;
+      bank_open    <= 1'b0;
+      select_open  <= 1'b0;
+      wb_open      <= 1'b0;
+    end else begin
+      if (seq_cov_occ_take) begin
+        occ_track_en <= cov_seq_occ_cfg.track_en;
+        occ_refresh  <= cov_seq_occ_cfg.refresh;
+      end
+      if (seq_cov_avg_start) job_subband <= seq_cov_avg_subband;
+      if (load_open && nrm_seq_done) job_energy <= !nrm_seq_no_energy;
+
+      if (ctl_all_soft_reset) begin
+        avg_open    <= 1'b0;
+        load_open   <= 1'b0;
+        decomp_open <= 1'b0;
+        bank_open   <= 1'b0;
+        select_open <= 1'b0;
+        wb_open     <= 1'b0;
+      end else begin
+        avg_open    <= avg_running && !cov_seq_avg_done;
+        load_open   <= decision || (load_open && !nrm_seq_done);
+        decomp_open <= (load_open && nrm_seq_done) || (decomp_open && !jac_seq_done);
+        bank_open   <= jacobi_end || (bank_open && !seq_sel_start);
+        select_open <= select_running && !sel_seq_done;
+        wb_open     <= wb_next || (wb_open && !trk_seq_wb_done);
+      end
+    end
+  end
+
+  // V VALID MODEL
+  logic [SUBBAND_MAX-1:0]                    model_vvalid = '0;
+  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count = '0;
+  logic                                      job_warm = '0;
+  logic                                      job_loss = '0;
+  logic                                      clear_pending = '0;
+  logic                                      loss_event;
+  logic                                      stale_now;
+  logic                                      warm_now;
+  logic [SUBBAND_MAX-1:0]                    clear_event;
+
+  assign loss_event = jacobi_end && job_warm && jac_seq_loss;
+
+  for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_clear
+    logic own;
+    assign own = subband_now == SUBBAND_W'(s);
+    assign clear_event[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart ||
+        (own && ctl_all_soft_reset && wb_open) || (own && loss_event);
+  end
+
+  assign stale_now = clear_event[subband_now];
+  assign warm_now  = occ_track_en && model_vvalid[subband_now] && !stale_now && !cov_seq_avg_restart &&
+      (model_count[subband_now] < occ_refresh);
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      model_vvalid  <= '0;
+      model_count   <= '0;
+      job_warm      <= 1'b0;
+      job_loss      <= 1'b0;
+      clear_pending <= 1'b0;
+    end else begin
+      if (decision) begin
+        job_warm      <= warm_now;
+        job_loss      <= 1'b0;
+        clear_pending <= 1'b0;
+      end else if (job_running) begin
+        if (loss_event) job_loss <= 1'b1;
+        if (stale_now) clear_pending <= 1'b1;
+      end
+
+      for (int s = 0; s < SUBBAND_MAX; s++) begin
+        if (subband_now == SUBBAND_W'(s)) begin
+          if (decision && warm_now) model_count[s] <= model_count[s] + 1'b1;
+          else if (wb_end && !job_warm) model_count[s] <= '0;
+        end
+
+        if (clear_event[s]) model_vvalid[s] <= 1'b0;
+        else if (wb_end && (subband_now == SUBBAND_W'(s))) model_vvalid[s] <= !job_loss && !clear_pending;
+      end
+    end
+  end
+
+  // PREVIOUS CYCLE
+  logic                   decision_d1 = '0;
+  logic                   wb_next_d1 = '0;
+  logic                   loss_event_d1 = '0;
+  logic [SUBBAND_MAX-1:0] clear_event_d1 = '0;
+
+  always_ff @(posedge clk) begin
+    decision_d1    <= decision;
+    wb_next_d1     <= wb_next;
+    loss_event_d1  <= loss_event;
+    clear_event_d1 <= clear_event;
+  end
+
+  // PROPERTIES
+  // The decision is checked as an equality, so a sequencer that never goes warm fails as well as one that
+  // goes warm too often. The sequencer's flags and counts are compared with the model in every cycle. The
+  // engine is pdr, so a pass holds at every depth and the proof is unbounded.
+  always_comb begin
+    if (!init) begin
+      a_nrm_start_at_decision : assert (seq_nrm_start == decision_d1);
+      a_wb_start : assert (seq_trk_wb_start == wb_next_d1);
+      if (seq_sel_start) begin
+        a_sel_start_after_jacobi : assert (bank_open);
+      end
+      if (job_running) begin
+        a_subband_held : assert (seq_trk_subband == job_subband);
+      end
+
+      a_warm_decision : assert (seq_trk_warm == (job_warm && (load_open || decomp_open)));
+      if (seq_sel_start) begin
+        a_warm_report : assert (seq_sel_warm == job_warm);
+      end
+      a_count_model : assert (u_seq.count == model_count);
+
+      a_vvalid_model : assert (u_seq.vvalid == model_vvalid);
+      a_vvalid_clear : assert ((u_seq.vvalid & clear_event_d1) == '0);
+
       a_loss_alarm : assert (seq_ctl_track_loss == loss_event_d1);
       if (seq_sel_start) begin
-        a_loss_flag : assert (seq_sel_loss == loss_seen);
+        a_loss_flag : assert (seq_sel_loss == job_loss);
       end
       if (seq_sel_loss) begin
         a_loss_only_warm : assert (seq_sel_warm);
-      end
-      if (seq_trk_wb_start) begin
-        a_wb_start_in_wback : assert (state_wback && !wb_running);
-      end
-      if (wb_running) begin
-        a_wb_apart_from_job : assert (state_wback && !seq_trk_warm && !seq_nrm_start);
-      end
-      if (seq_trk_warm) begin
-        a_warm_level_in_job : assert (state_load || state_decomp);
-      end
-
-      // Copies kept here match the sequencer's own outside the cycle after a decision, which lets
-      // induction close
-      if (!seq_nrm_start) begin
-        a_count_copy : assert (warm_count == u_seq.count);
-        a_pending_copy : assert (pending_seen == u_seq.clear_pending);
-        a_loss_copy : assert (loss_seen == u_seq.job_loss);
       end
     end
   end
