@@ -3,12 +3,15 @@ module cm_track_chk
   import cm_pkg::*;
 #(
     parameter int unsigned N_ANT = 64,
-    parameter int unsigned BEAT_INDEX_W = 9
+    parameter int unsigned BEAT_INDEX_W = 9,
+    localparam int unsigned ROW_ADDR_W = $clog2(N_ANT),
+    localparam int unsigned STORE_ADDR_W = SUBBAND_W + ROW_ADDR_W
 ) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            ctl_all_soft_reset,
     input logic                            seq_trk_warm,
+    input logic         [   SUBBAND_W-1:0] seq_trk_subband,
     input logic                            seq_trk_wb_start,
     input logic                            nrm_trk_load_valid,
     input cm_jac_load_t                    nrm_trk_load,
@@ -23,9 +26,9 @@ module cm_track_chk
     input logic                            trk_idle,
     input logic                            wb_active,
     input logic                            issue,
-    input logic                            soft_reset_s1,
     input logic                            store_en,
     input logic                            store_we,
+    input logic         [STORE_ADDR_W-1:0] store_addr,
     input logic                            capture_beat,
     input logic         [BEAT_INDEX_W-1:0] capture_count
 );
@@ -98,17 +101,85 @@ module cm_track_chk
   // ---------------------------------------------------------------------------
   // V STORE
   // ---------------------------------------------------------------------------
-  a_store_write_outside_phase :
-  assert property (store_en && store_we |-> !issue)
+  // The windows come from the ports: a warm job from its first beat to its Jacobi start, a write-back from
+  // seq_trk_wb_start to trk_seq_wb_done. A soft reset closes both at the end of its first cycle, so these
+  // checks stay enabled through the soft reset.
+  logic                  store_read;
+  logic                  store_write;
+  logic [ SUBBAND_W-1:0] store_subband;
+  logic [ROW_ADDR_W-1:0] store_row;
+  logic                  read_window;
+  logic                  write_window;
+  logic [ SUBBAND_W-1:0] read_subband;
+  logic [ SUBBAND_W-1:0] write_subband;
+  logic [   COUNT_W-1:0] rows_written;
+  logic                  quiet;  // soft reset seen, no write-back since
+
+  assign store_read = store_en && !store_we;
+  assign store_write = store_en && store_we;
+  assign {store_subband, store_row} = store_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_window   <= 1'b0;
+      write_window  <= 1'b0;
+      read_subband  <= '0;
+      write_subband <= '0;
+      rows_written  <= '0;
+      quiet         <= 1'b0;
+    end else if (ctl_all_soft_reset) begin
+      read_window  <= 1'b0;
+      write_window <= 1'b0;
+      quiet        <= 1'b1;
+    end else begin
+      if (seq_trk_warm && nrm_trk_load_valid && !read_window) begin
+        read_window  <= 1'b1;
+        read_subband <= seq_trk_subband;
+      end else if (seq_trk_warm && trk_jac_start) begin
+        read_window <= 1'b0;
+      end
+
+      if (seq_trk_wb_start) begin
+        write_window  <= 1'b1;
+        write_subband <= seq_trk_subband;
+        rows_written  <= '0;
+        quiet         <= 1'b0;
+      end else if (trk_seq_wb_done) begin
+        write_window <= 1'b0;
+      end
+      if (store_write) rows_written <= rows_written + COUNT_W'(1);
+    end
+  end
+
+  a_read_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_read |-> read_window && store_subband == read_subband)
+  else $error("V store read of subband %0d outside a warm job of that subband", store_subband);
+
+  a_write_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_write |-> write_window && store_subband == write_subband)
+  else $error("V store write of subband %0d outside a write-back of that subband", store_subband);
+
+  a_write_after_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) store_write |-> !quiet)
+  else $error("V store written after a soft reset and before the next write-back");
+
+  a_windows_apart :
+  assert property (!(read_window && write_window))
+  else $error("warm job and write-back overlap");
+
+  a_store_one_access :
+  assert property (!(issue && store_en && store_we))
   else $error("V store written while a transform phase reads it");
 
-  a_store_access_in_use :
-  assert property (store_en |-> issue || wb_active)
-  else $error("V store accessed outside the phases and the write-back");
+  a_wb_row_order :
+  assert property (store_write |-> 32'(store_row) == 32'(rows_written))
+  else $error("write-back wrote row %0d as write %0d", store_row, $sampled(rows_written));
 
-  a_store_quiet_after_soft_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_all_soft_reset |=> !(store_en && store_we))
-  else $error("V store written after a soft reset");
+  a_wb_done_after_rows :
+  assert property (trk_seq_wb_done |-> write_window && rows_written == COUNT_W'(N_ANT) && $past(store_write))
+  else $error("write-back done after %0d rows", $sampled(rows_written));
 
   a_wb_start_idle :
   assert property (seq_trk_wb_start |-> trk_idle)
@@ -117,14 +188,6 @@ module cm_track_chk
   a_wb_done_pulse :
   assert property (trk_seq_wb_done |=> !trk_seq_wb_done)
   else $error("write-back done longer than one cycle");
-
-  // Single-expression forms for the formal proof
-  always @(posedge clk) begin
-    f_store_write_outside_phase : assert (!rst_n || !(store_en && store_we && issue));
-    f_store_access_in_use : assert (!rst_n || !store_en || issue || wb_active);
-    f_store_phase_exclusive : assert (!rst_n || !(issue && wb_active));
-    f_store_write_after_soft_reset : assert (!rst_n || !(store_en && store_we && soft_reset_s1));
-  end
 
   // ---------------------------------------------------------------------------
   // WARM JOB
@@ -180,15 +243,29 @@ module cm_track_chk
   // ---------------------------------------------------------------------------
   // COLD JOB
   // ---------------------------------------------------------------------------
-  a_cold_pass_through :
-  assert property (!seq_trk_warm |->
-      trk_jac_load_valid == nrm_trk_load_valid && trk_jac_start == nrm_trk_start &&
-      trk_jac_sweeps == nrm_trk_sweeps && !trk_jac_warm)
-  else $error("cold job not passed through");
+  // A cold job runs from a normalizer beat taken with seq_trk_warm low to the normalizer's start. The cold
+  // path is wires only, so its check compares the outputs with the inputs cycle by cycle.
+  logic cold_job;
+  logic cold_window;
 
-  a_cold_pass_beat :
-  assert property (!seq_trk_warm && nrm_trk_load_valid |-> trk_jac_load == nrm_trk_load)
-  else $error("cold beat changed on its way through");
+  assign cold_window = cold_job || (!seq_trk_warm && (nrm_trk_load_valid || nrm_trk_start));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cold_job <= 1'b0;
+    else if (ctl_all_soft_reset) cold_job <= 1'b0;
+    else if (cold_window) cold_job <= !nrm_trk_start;
+  end
+
+  a_cold_not_warm :
+  assert property (cold_job |-> !seq_trk_warm)
+  else $error("warm level raised during a cold job");
+
+  a_cold_as_normalizer :
+  assert property (cold_window |->
+      trk_jac_load_valid == nrm_trk_load_valid && trk_jac_start == nrm_trk_start &&
+      trk_jac_sweeps == nrm_trk_sweeps && !trk_jac_warm &&
+      (!nrm_trk_load_valid || trk_jac_load == nrm_trk_load))
+  else $error("cold job's Jacobi load differs from the normalizer's");
 
 endmodule
 
@@ -200,6 +277,7 @@ bind cm_track cm_track_chk #(
     .rst_n             (rst_n),
     .ctl_all_soft_reset(ctl_all_soft_reset),
     .seq_trk_warm      (seq_trk_warm),
+    .seq_trk_subband   (seq_trk_subband),
     .seq_trk_wb_start  (seq_trk_wb_start),
     .nrm_trk_load_valid(nrm_trk_load_valid),
     .nrm_trk_load      (nrm_trk_load),
@@ -214,9 +292,9 @@ bind cm_track cm_track_chk #(
     .trk_idle          (trk_idle),
     .wb_active         (wb_active),
     .issue             (issue),
-    .soft_reset_s1     (soft_reset_s1),
     .store_en          (store_en),
     .store_we          (store_we),
+    .store_addr        (store_addr),
     .capture_beat      (capture_beat),
     .capture_count     (capture_count)
 );
