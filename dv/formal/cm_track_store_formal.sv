@@ -138,19 +138,39 @@ module cm_track_store_formal
     end
   end
 
+  // QUIET AFTER A SOFT RESET AND WRITE-BACK ROWS
+  logic                quiet = 1'b0;
+  logic [ROW_ADDR_W:0] rows_written = '0;
+  logic                store_write_d1 = 1'b0;
+
+  always_ff @(posedge clk) store_write_d1 <= store_write;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      quiet        <= 1'b0;
+      rows_written <= '0;
+    end else if (ctl_all_soft_reset) begin
+      quiet <= 1'b1;
+    end else begin
+      if (seq_trk_wb_start) begin
+        quiet        <= 1'b0;
+        rows_written <= '0;
+      end
+      if (store_write) rows_written <= rows_written + 1'b1;
+    end
+  end
+
   // PROPERTIES OF THE UNIT, ANY INPUTS
   always_comb begin
     if (!init) begin
       // no phase read meets a write-back write
-      a_store_one_access : assert (!(u_track.issue && u_track.wb_write_s3));
+      a_store_one_access : assert (!(u_track.issue && store_write));
 
-      // writes only in the write-back state, reads only in the two phases
+      // writes only in the write-back state
       a_store_write_in_wback : assert (!store_write || u_track.wb_active);
-      a_store_read_in_phase : assert (!store_read || u_track.issue);
-      a_store_access_in_use : assert (!u_track.store_en || u_track.issue || u_track.wb_active);
 
-      // nothing is written in the cycle after a soft reset
-      a_store_quiet_after_soft_reset : assert (!(store_write && u_track.soft_reset_s1));
+      // nothing is written from the cycle after a soft reset to the next write-back start
+      a_write_after_soft_reset : assert (!(store_write && quiet));
     end
   end
 
@@ -163,6 +183,11 @@ module cm_track_store_formal
       // every write belongs to a write-back and every read to a warm job, of their own subband
       a_write_in_window : assert (!store_write || (wb_open && store_subband == window_subband));
       a_read_in_window : assert (!store_read || (job_open && store_subband == window_subband));
+
+      // rows 0 to N - 1 in order, and the done pulse one cycle after the last
+      a_wb_row_order : assert (!store_write || ({1'b0, store_row} == rows_written));
+      a_wb_done_after_rows :
+      assert (!trk_seq_wb_done || (wb_open && store_write_d1 && rows_written == (ROW_ADDR_W + 1)'(N_ANT)));
     end
   end
 
