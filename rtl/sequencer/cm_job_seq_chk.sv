@@ -126,9 +126,14 @@ module cm_job_seq_chk
     assert property (clear_event[s] |=> !vvalid[s]);
   end
 
-  // Both ways, so a sequencer that never goes warm fails as well
+  // Both ways, so a sequencer that never goes warm fails as well. The decision is formed outside $past,
+  // because the coverage simulator rejects a variable bit select inside it.
+  logic warm_decided;
+
+  assign warm_decided = warm_allowed && !clear_event[subband];
+
   a_warm_decision :
-  assert property (seq_nrm_start |-> seq_sel_warm == $past(warm_allowed && !clear_event[subband]));
+  assert property (seq_nrm_start |-> seq_sel_warm == $past(warm_decided));
 
   a_vvalid_set :
   assert property (state_wback && trk_seq_wb_done && !ctl_all_soft_reset && !pending_seen && !loss_seen &&
