@@ -188,6 +188,11 @@ job_chain_random_state_FILES := dv/selector/tb_job_chain.f
 job_chain_random_state_TOP := tb_job_chain
 job_chain_random_state_SEED := 7
 job_chain_random_state_ARGS := $(call SIM_RANDOM_INIT,cm_job_seq,7)
+TESTS += job_chain_track_ul16
+job_chain_track_ul16_FILES := dv/selector/tb_job_chain.f
+job_chain_track_ul16_TOP := tb_job_chain
+job_chain_track_ul16_SEED := 3
+job_chain_track_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) +track
 
 # JACOBI ARRAY SMOKE (independent float64 checks of convergence, trace and unitarity)
 TESTS += jacobi_array_ul16 jacobi_array_random_state

@@ -17,6 +17,7 @@ module tb_job_chain;
   localparam int unsigned SORT_STAGES = $clog2(N_ANT) * ($clog2(N_ANT) + 1) / 2;
   localparam int unsigned JOB_CYCLES = WORDS + BEATS + 21 + SORT_STAGES + JAC_CYCLES + N_BEAM * PERIOD;
   localparam int unsigned GUARD = 64;
+  localparam int unsigned TRK_CYCLES = N_ANT * N_ANT + N_ANT * (N_ANT + 8) / 2 + ((N_ANT == 64) ? 26 : 20);
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -93,6 +94,8 @@ module tb_job_chain;
   logic sel_seq_done;
   logic seq_ctl_quiet;
   logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
+  logic tim_seq_restart;
+  logic jac_seq_loss;
   logic [TRK_THR_W-1:0] seq_jac_threshold;
   logic seq_trk_warm;
   logic [SUBBAND_W-1:0] seq_trk_subband;
@@ -127,9 +130,7 @@ module tb_job_chain;
   cm_job_seq u_seq (
       .*,
       .cov_seq_no_bank(cov_ctl_alarm.no_bank),
-      .tim_seq_restart(1'b0),
-      .jac_seq_done   (jac_sel_done),
-      .jac_seq_loss   (1'b0)
+      .jac_seq_done   (jac_sel_done)
   );
 
   cm_subspace_sel #(
@@ -150,16 +151,23 @@ module tb_job_chain;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
-  // STAND-IN JACOBI AND EIGENVECTOR ARRAYS
+  // STAND-IN TRANSFORM, JACOBI AND EIGENVECTOR ARRAYS
   // ---------------------------------------------------------------------------
-  // The loaded matrix is kept, the diagonal is handed back unchanged and V stays the identity. A V
-  // write-back takes N_ANT + 2 cycles.
+  // The loaded matrix is kept, the diagonal is handed back unchanged and V stays the identity. With V the
+  // identity the transform's A0 equals the loaded matrix exactly, so a warm job only delays the Jacobi
+  // start by the transform's TRK_CYCLES. A V write-back takes N_ANT + 2 cycles.
   logic [JAC_A_W-1:0] loaded_re     [N_ANT][N_ANT];
   logic [JAC_A_W-1:0] loaded_im     [N_ANT][N_ANT];
   int                 beats_seen;
   int                 jac_countdown;
+  int                 trk_countdown;
   int                 wb_countdown;
   logic [        5:0] column_s1;
+  logic               jac_loss_flag;
+  logic               jac_start;
+  bit                 lose_track    [N_SUB];  // warm jobs of the subband lose track
+
+  assign jac_start = !ctl_all_soft_reset && ((nrm_jac_start && !seq_trk_warm) || trk_countdown == 1);
 
   always @(posedge clk) begin
     jac_sel_done <= 1'b0;
@@ -174,12 +182,21 @@ module tb_job_chain;
         end
       end
     end
+    if (ctl_all_soft_reset) trk_countdown <= 0;
+    else if (nrm_jac_start && seq_trk_warm) trk_countdown <= TRK_CYCLES;
+    else if (trk_countdown > 0) trk_countdown <= trk_countdown - 1;
+
+    // The loss flag is cleared by the start and shown from the done until the next start
     if (ctl_all_soft_reset) jac_countdown <= 0;
-    else if (nrm_jac_start) jac_countdown <= JAC_CYCLES - 1;
-    else if (jac_countdown > 0) begin
+    else if (jac_start) begin
+      jac_countdown <= JAC_CYCLES - 1;
+      jac_loss_flag <= seq_trk_warm && lose_track[seq_trk_subband];
+      jac_seq_loss  <= 1'b0;
+    end else if (jac_countdown > 0) begin
       jac_countdown <= jac_countdown - 1;
       if (jac_countdown == 1) begin
         jac_sel_done <= 1'b1;
+        jac_seq_loss <= jac_loss_flag;
         for (int p = 0; p < N_ANT; p++) jac_sel_diag[p] <= loaded_re[p][p];
       end
     end
@@ -197,6 +214,14 @@ module tb_job_chain;
     end
   end
 
+  // Restart commits, as a one-cycle pulse or in the cycle of the next averaging pass end or write-back end
+  logic restart_pulse = 1'b0;
+  logic restart_at_done = 1'b0;
+  logic restart_at_wb_done = 1'b0;
+
+  assign tim_seq_restart = restart_pulse || (restart_at_done && cov_seq_avg_done) ||
+      (restart_at_wb_done && trk_seq_wb_done);
+
   // ---------------------------------------------------------------------------
   // MODEL
   // ---------------------------------------------------------------------------
@@ -210,6 +235,228 @@ module tb_job_chain;
   logic   [SUBBAND_MAX-1:0] set_keep = 4'b1000;
   int     sets_seen;
   int     expected_jobs;
+
+  // ---------------------------------------------------------------------------
+  // TRACKING MODEL
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SUBBAND_W-1:0] subband;
+    logic                 warm;
+    logic                 loss;
+    logic                 energy;
+    logic [3:0]           sweeps;
+  } job_record_t;
+
+  typedef struct packed {
+    logic [ABS_SLOT_W-1:0]  slot;
+    logic [SUBBAND_MAX-1:0] mask;
+    logic [SUBBAND_MAX-1:0] keep;
+  } set_record_t;
+
+  typedef enum int {
+    DECIDED_WARM,
+    DECIDED_DISABLED,
+    DECIDED_AVG_RESTART,
+    DECIDED_NO_V,
+    DECIDED_REFRESH,
+    DECISION_KINDS
+  } decision_kind_e;
+
+  typedef enum int {
+    CLEARED_HW_RESET,
+    CLEARED_AVG,
+    CLEARED_NO_BANK,
+    CLEARED_WBACK_SOFT_RESET,
+    CLEARED_RESTART,
+    CLEARED_LOSS,
+    CLEAR_KINDS
+  } clear_kind_e;
+
+  bit               track_mode;
+  logic [N_SUB-1:0] model_vvalid = '0;
+  int               model_count        [N_SUB];
+  logic             model_pending = 1'b0;
+  cm_epoch_cfg_t    model_cfg;  // of the occasion taken last
+  cm_epoch_cfg_t    job_cfg;  // of the decided job
+  job_record_t      model_job;
+  logic [SUBBAND_W-1:0] pass_subband;
+  bit               job_running;  // from the decision to the end of the write-back or a drop
+  bit               job_open;  // from the decision to the next one, for the alarm
+  bit               loss_pulsed;
+  bit               beats_started;
+  bit               jacobi_started;
+  bit               in_wback;
+  bit               wb_seen;
+  bit               report_pushed;
+  bit               report_offered;
+  int               beams_written;
+  int               wb_due;
+  job_record_t      report_queue       [$];
+  set_record_t      set_plan           [$];
+  int               decision_count     [DECISION_KINDS];
+  int               clear_count        [CLEAR_KINDS];
+  int               lowered_refresh;  // decisions with the count above REFRESH
+  int               decision_cycle_clears;
+  int               wb_end_clears;  // clear events in the cycle of a write-back end
+  int               pending_clears;  // events between a decision and its write-back end
+  int               warm_no_energy;
+  int               loss_alarms;
+  int               hold_checks;
+  int               wb_checks;
+  int               header_checks;
+
+  task automatic model_error(string text);
+    if (errors < 20) $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  // Every decided job must have given its alarm by the time the next one is decided
+  task automatic close_job();
+    if (job_open && model_job.loss && !loss_pulsed) model_error($sformatf("no track_loss alarm for subband %0d",
+                                                                          model_job.subband));
+    job_open = 1'b0;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (|model_vvalid) clear_count[CLEARED_HW_RESET]++;
+      close_job();
+      model_vvalid = '0;
+      for (int s = 0; s < N_SUB; s++) model_count[s] = 0;
+      model_pending = 1'b0;
+      job_running = 1'b0;
+      in_wback = 1'b0;
+    end else begin
+      logic [N_SUB-1:0] events;
+      logic loss_now;
+      int s;
+      s = int'(model_job.subband);
+
+      if (seq_cov_occ_take) model_cfg = cov_seq_occ_cfg;
+      if (seq_cov_avg_start) pass_subband = seq_cov_avg_subband;
+
+      // Clear events seen in this cycle
+      loss_now = job_running && model_job.warm && jac_sel_done && jac_seq_loss;
+      if (loss_now) model_job.loss = 1'b1;
+      events = cov_seq_avg_clear[N_SUB-1:0];
+      if (cov_ctl_alarm.no_bank || tim_seq_restart) events = '1;
+      if ((ctl_all_soft_reset && in_wback) || loss_now) events[s] = 1'b1;
+      if (|(cov_seq_avg_clear[N_SUB-1:0] & model_vvalid)) clear_count[CLEARED_AVG]++;
+      if (cov_ctl_alarm.no_bank && |model_vvalid) clear_count[CLEARED_NO_BANK]++;
+      if (ctl_all_soft_reset && in_wback && model_vvalid[s]) clear_count[CLEARED_WBACK_SOFT_RESET]++;
+      if (tim_seq_restart && |model_vvalid) clear_count[CLEARED_RESTART]++;
+      if (loss_now && model_vvalid[s]) clear_count[CLEARED_LOSS]++;
+
+      // Decision at the end of the averaging pass
+      if (cov_seq_avg_done && !ctl_all_soft_reset) begin
+        decision_kind_e kind;
+        logic no_v;
+        close_job();
+        s = int'(pass_subband);
+        no_v = !model_vvalid[s] || events[s];
+        if (!model_cfg.track_en) kind = DECIDED_DISABLED;
+        else if (cov_seq_avg_restart) kind = DECIDED_AVG_RESTART;
+        else if (no_v) kind = DECIDED_NO_V;
+        else if (model_count[s] >= int'(model_cfg.refresh)) kind = DECIDED_REFRESH;
+        else kind = DECIDED_WARM;
+        decision_count[kind]++;
+        if (kind == DECIDED_REFRESH && model_count[s] > int'(model_cfg.refresh)) lowered_refresh++;
+        if (events[s] && model_vvalid[s]) decision_cycle_clears++;
+        if (kind == DECIDED_WARM) model_count[s]++;
+        if (kind == DECIDED_WARM && cov_seq_trace == 0) warm_no_energy++;
+        model_pending = 1'b0;
+        model_job.subband = SUBBAND_W'(s);
+        model_job.warm = (kind == DECIDED_WARM);
+        model_job.loss = 1'b0;
+        model_job.energy = (cov_seq_trace != 0);
+        model_job.sweeps = model_job.warm ? 4'(model_cfg.warm_sweeps) : model_cfg.sweeps;
+        job_cfg = model_cfg;
+        job_running = 1'b1;
+        job_open = 1'b1;
+        loss_pulsed = 1'b0;
+        beats_started = 1'b0;
+        jacobi_started = 1'b0;
+        in_wback = 1'b0;
+        wb_seen = 1'b0;
+        report_pushed = 1'b0;
+        report_offered = 1'b0;
+        beams_written = 0;
+        wb_due = -1;
+      end else if (job_running && events[s]) begin
+        if (!model_pending) pending_clears++;
+        model_pending = 1'b1;
+      end
+
+      // Decision outputs, held from the first beat to the Jacobi start
+      if (job_running && !jacobi_started && (beats_started || nrm_jac_load_valid)) begin
+        beats_started = 1'b1;
+        hold_checks++;
+        if (seq_trk_warm != model_job.warm || seq_trk_subband != model_job.subband ||
+            seq_trk_sweeps != job_cfg.warm_sweeps)
+          model_error($sformatf("subband %0d: seq_trk warm %b subband %0d sweeps %0d, expected %b %0d %0d",
+                                model_job.subband, seq_trk_warm, seq_trk_subband, seq_trk_sweeps,
+                                model_job.warm, model_job.subband, job_cfg.warm_sweeps));
+      end
+      if (job_running && jac_start) begin
+        jacobi_started = 1'b1;
+        if (seq_jac_threshold != job_cfg.angle_thr)
+          model_error($sformatf("threshold %0d, expected %0d", seq_jac_threshold, job_cfg.angle_thr));
+      end
+
+      // Report fields with the selector start
+      if (seq_sel_start && job_running) begin
+        if (!beats_started || !jacobi_started) model_error("selector start before the Jacobi start");
+        if (seq_sel_warm != model_job.warm || seq_sel_loss != model_job.loss || seq_sel_sweeps != model_job.sweeps)
+          model_error($sformatf("subband %0d: seq_sel warm %b loss %b sweeps %0d, expected %b %b %0d",
+                                model_job.subband, seq_sel_warm, seq_sel_loss, seq_sel_sweeps, model_job.warm,
+                                model_job.loss, model_job.sweeps));
+        report_queue.push_back(model_job);
+        report_pushed = 1'b1;
+      end
+      if (sel_seq_done && job_running) report_offered = 1'b1;
+
+      if (seq_ctl_track_loss) begin
+        loss_alarms++;
+        if (!job_open || !model_job.loss || loss_pulsed) model_error("unexpected track_loss alarm");
+        loss_pulsed = 1'b1;
+      end
+
+      // Write-back two cycles after the last weight write of a job with energy
+      if (sel_ws_wr_valid && job_running) begin
+        beams_written++;
+        if (beams_written == int'(job_cfg.n_beam)) wb_due = cycle + 2;
+      end
+      if (seq_trk_wb_start) begin
+        wb_checks++;
+        if (!job_running || !model_job.energy || wb_seen) model_error("unexpected seq_trk_wb_start");
+        else if (cycle != wb_due) model_error($sformatf("seq_trk_wb_start %0d cycles after the last weight write",
+                                                        cycle - wb_due + 2));
+        in_wback = 1'b1;
+        wb_seen = 1'b1;
+      end else if (job_running && cycle == wb_due && !ctl_all_soft_reset) begin
+        model_error($sformatf("subband %0d: no seq_trk_wb_start", model_job.subband));
+      end
+      if (in_wback && seq_trk_subband != model_job.subband)
+        model_error($sformatf("seq_trk_subband %0d in the write-back of subband %0d", seq_trk_subband,
+                              model_job.subband));
+      if (trk_seq_wb_done && in_wback && !ctl_all_soft_reset) begin
+        if (events[s]) wb_end_clears++;
+        model_vvalid[s] = !model_job.loss && !model_pending;
+        if (!model_job.warm) model_count[s] = 0;
+        in_wback = 1'b0;
+        job_running = 1'b0;
+      end
+      // A record not yet offered is dropped with the job
+      if (ctl_all_soft_reset) begin
+        if (job_running && report_pushed && !report_offered) void'(report_queue.pop_back());
+        job_running = 1'b0;
+        in_wback = 1'b0;
+      end
+
+      // A clear event wins over the write-back end
+      model_vvalid &= ~events;
+    end
+  end
 
   // Accumulation starts from zero in every occasion, and k = 0 from slot 12 on keeps AVG equal to it
   task automatic occasion(int unsigned slot);
@@ -244,6 +491,8 @@ module tb_job_chain;
     int                            writes;
     int                            last_write;
     logic   [N_ANT-1:0][CPX_W-1:0] written    [N_BEAM];
+    job_record_t                   record;
+    int                            job_cycles;
     writes = 0;
     last_write = 0;
     trace = 0;
@@ -264,6 +513,24 @@ module tb_job_chain;
       end
       @(negedge clk);
     end
+
+    // Tracking fields of the header against the model's record of the job
+    if (report_queue.size() == 0) begin
+      $error("subband %0d: report without a selector start", subband);
+      errors++;
+      record = '0;
+    end else begin
+      record = report_queue.pop_front();
+    end
+    header_checks++;
+    if (record.subband != SUBBAND_W'(subband) || sel_ctl_rpt_header.warm != record.warm ||
+        sel_ctl_rpt_header.track_loss != record.loss || sel_ctl_rpt_header.sweeps != record.sweeps) begin
+      $error("subband %0d: header warm %b track_loss %b sweeps %0d, expected %b %b %0d", subband,
+             sel_ctl_rpt_header.warm, sel_ctl_rpt_header.track_loss, sel_ctl_rpt_header.sweeps, record.warm,
+             record.loss, record.sweeps);
+      errors++;
+    end
+    job_cycles = JOB_CYCLES + (record.warm ? TRK_CYCLES : 0);
 
     // Loaded matrix against the independently scaled accumulation
     for (int r = 0; r < N_ANT; r++) begin
@@ -318,8 +585,8 @@ module tb_job_chain;
       $error("subband %0d: %0d beam writes", subband, writes);
       errors++;
     end
-    if (trace != 0 && !bank_wait && last_write - start_cycle[subband] != JOB_CYCLES) begin
-      $error("subband %0d: job took %0d cycles, expected %0d", subband, last_write - start_cycle[subband], JOB_CYCLES);
+    if (trace != 0 && !bank_wait && last_write - start_cycle[subband] != job_cycles) begin
+      $error("subband %0d: job took %0d cycles, expected %0d", subband, last_write - start_cycle[subband], job_cycles);
       errors++;
     end
     if (trace != 0 && !bank_wait) $display("job cycles %0d", last_write - start_cycle[subband]);
@@ -367,7 +634,303 @@ module tb_job_chain;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // TRACKING RUN
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    ACT_NONE,
+    ACT_RESTART_AFTER_START,  // restart commit after the decision of subband 0
+    ACT_RESTART_AT_DONE,  // restart commit in the decision cycle of subband 0
+    ACT_RESTART_AT_WB_DONE,  // restart commit in the cycle of the first write-back end
+    ACT_RESET_WBACK,  // soft reset in the first write-back
+    ACT_RESET_AVG,  // soft reset in the averaging pass of subband 1
+    ACT_RESET_AFTER_DONE,  // soft reset between the first Jacobi done and its write-back
+    ACT_HW_RESET  // hardware reset before the occasion
+  } action_e;
+
+  typedef struct packed {
+    logic                     track_en;
+    logic [TRK_REFRESH_W-1:0] refresh;
+    logic [1:0]               sweeps;
+    logic [TRK_THR_W-1:0]     threshold;
+    logic [2:0]               subbands;
+    logic [SUBBAND_MAX-1:0]   energy;
+    logic [SUBBAND_MAX-1:0]   lose;  // warm jobs of these subbands lose track
+    logic [SUBBAND_MAX-1:0]   check;  // reports taken and checked
+    logic                     gives_set;
+    logic                     defer;  // checked after the next occasion that is not deferred
+    action_e                  action;
+  } step_t;
+
+  typedef struct packed {
+    logic [ABS_SLOT_W-1:0]  slot;
+    logic [SUBBAND_MAX-1:0] check;
+  } held_t;
+
+  step_t            plan             [$];
+  action_e          armed = ACT_NONE;
+  int               track_slot;
+  bit               avg_valid        [N_SUB];
+  longint           acc_held         [3][N_SUB][ENTRIES][2];
+  held_t            held             [3];
+  int               track_jobs;
+
+  function automatic void add_step(bit track_en, int refresh, int sweeps, int threshold, int subbands,
+                                   logic [3:0] energy, logic [3:0] lose = 4'b0000, logic [3:0] check = 4'b1111,
+                                   bit gives_set = 1'b1, bit defer = 1'b0, action_e action = ACT_NONE);
+    step_t step;
+    step.track_en = track_en;
+    step.refresh = TRK_REFRESH_W'(refresh);
+    step.sweeps = 2'(sweeps);
+    step.threshold = TRK_THR_W'(threshold);
+    step.subbands = 3'(subbands);
+    step.energy = energy;
+    step.lose = lose;
+    step.check = check & SUBBAND_MAX'((1 << subbands) - 1);
+    step.gives_set = gives_set;
+    step.defer = defer;
+    step.action = action;
+    plan.push_back(step);
+  endfunction
+
+  function automatic void make_plan();
+    // Cold with tracking off, then warm to the refresh count, with a loss on subband 0
+    add_step(1'b0, 2, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 715, 2, 4'b0011, 4'b0001);
+    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
+
+    // REFRESH lowered below the count
+    add_step(1'b1, 4, 1, 1000, 2, 4'b0011);
+    add_step(1'b1, 4, 1, 1000, 2, 4'b0011);
+    add_step(1'b1, 1, 1, 1000, 2, 4'b0011);
+
+    // Restart after the decision of subband 0, then in its decision cycle
+    add_step(1'b1, 1, 3, 715, 2, 4'b0011, .action(ACT_RESTART_AFTER_START));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .action(ACT_RESTART_AT_DONE));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .action(ACT_RESTART_AT_WB_DONE));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+
+    // The third of three occasions finds no bank
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0000), .gives_set(1'b0));
+
+    // Soft reset in the write-back of a warm job, then in an averaging pass
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_WBACK));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_AVG));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+
+    // Hardware reset with V valid set, then a warm job of a subband without energy
+    add_step(1'b1, 4, 2, 715, 3, 4'b0111, .action(ACT_HW_RESET));
+    add_step(1'b1, 4, 2, 715, 3, 4'b0011);
+    add_step(1'b1, 4, 2, 715, 3, 4'b0111);
+
+    // A soft reset after a loss, before the write-back, leaves V valid clear
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, 4'b0001, 4'b0000, 1'b0, .action(ACT_RESET_AFTER_DONE));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+
+    // A cold job abandoned in its write-back keeps the count. Its set completed with its last weight write.
+    add_step(1'b1, 2, 1, 715, 1, 4'b0001, .action(ACT_RESET_WBACK));
+    add_step(1'b1, 2, 1, 715, 1, 4'b0001);
+    add_step(1'b1, 2, 1, 715, 1, 4'b0001);
+
+    // Tracking off with V valid set, then on again
+    add_step(1'b0, 2, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 715, 2, 4'b0011, 4'b0010);
+    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
+  endfunction
+
+  task automatic soft_reset_pulse();
+    ctl_all_soft_reset = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!seq_ctl_quiet || !cov_ctl_quiet || !nrm_ctl_quiet || !sel_ctl_quiet) begin
+      $error("units not quiet in soft reset");
+      errors++;
+    end
+    ctl_all_soft_reset = 1'b0;
+    repeat (20) @(negedge clk);
+    if (u_seq.state != u_seq.SEQ_IDLE) begin
+      $error("work left after soft reset");
+      errors++;
+    end
+  endtask
+
+  // A commit with RESTART set, whose epoch carries the bit until the next commit
+  task automatic commit_restart();
+    restart_pulse = 1'b1;
+    tim_all_ul_epoch_next.cfg.restart = 1'b1;
+    tim_all_ul_epoch_cur = tim_all_ul_epoch_next;
+    @(negedge clk);
+    restart_pulse = 1'b0;
+  endtask
+
+  // The armed action runs beside the occasion
   initial begin
+    forever begin
+      wait (armed != ACT_NONE);
+      case (armed)
+        ACT_RESTART_AFTER_START: begin
+          @(posedge clk iff nrm_jac_start);
+          @(negedge clk);
+          commit_restart();
+        end
+        ACT_RESTART_AT_DONE: begin
+          restart_at_done = 1'b1;
+          @(posedge clk iff cov_seq_avg_done);
+          @(negedge clk);
+          restart_at_done = 1'b0;
+        end
+        ACT_RESTART_AT_WB_DONE: begin
+          restart_at_wb_done = 1'b1;
+          @(posedge clk iff trk_seq_wb_done);
+          @(negedge clk);
+          restart_at_wb_done = 1'b0;
+        end
+        ACT_RESET_WBACK, ACT_RESET_AVG, ACT_RESET_AFTER_DONE: begin
+          if (armed == ACT_RESET_WBACK) begin
+            @(posedge clk iff seq_trk_wb_start);
+            repeat (N_ANT / 2) @(negedge clk);
+          end else if (armed == ACT_RESET_AVG) begin
+            @(posedge clk iff (seq_cov_avg_start && seq_cov_avg_subband == SUBBAND_W'(1)));
+            repeat (3) @(negedge clk);
+            avg_valid[1] = 1'b0;
+          end else begin
+            @(posedge clk iff jac_sel_done);
+            repeat (20) @(negedge clk);
+          end
+          soft_reset_pulse();
+        end
+        default: ;
+      endcase
+      armed = ACT_NONE;
+    end
+  end
+
+  // Sends the next occasion, with energy in the subbands of the mask. Both epochs carry the step's
+  // settings, so the occasion captures them when it opens.
+  task automatic track_send(step_t step);
+    logic [SUBBAND_MAX-1:0] mask;
+    mask = SUBBAND_MAX'((1 << step.subbands) - 1);
+    tim_all_ul_epoch_next.cfg.n_subband = step.subbands;
+    tim_all_ul_epoch_next.cfg.track_en = step.track_en;
+    tim_all_ul_epoch_next.cfg.refresh = step.refresh;
+    tim_all_ul_epoch_next.cfg.warm_sweeps = step.sweeps;
+    tim_all_ul_epoch_next.cfg.angle_thr = step.threshold;
+    tim_all_ul_epoch_next.cfg.restart = 1'b0;
+    tim_all_ul_epoch_cur = tim_all_ul_epoch_next;
+    track_slot += 2;
+    for (int s = 0; s < N_SUB; s++) for (int e = 0; e < ENTRIES; e++) acc[s][e] = '{0, 0};
+    for (int symbol = 0; symbol < 2; symbol++) begin
+      for (int s = 0; s < int'(step.subbands); s++) if (step.energy[s]) send_run(track_slot, s);
+    end
+    tim_ws_ul_slot_start = 1'b1;
+    tim_ws_ul_abs_slot   = 16'(track_slot + 1);
+    @(negedge clk);
+    tim_ws_ul_slot_start = 1'b0;
+    if (step.gives_set) set_plan.push_back('{slot: 16'(track_slot), mask: mask, keep: mask & ~step.energy});
+  endtask
+
+  // Each task that waits is called from one place, because the simulator of the coverage build copies a
+  // waiting task into every caller.
+  task automatic track_run();
+    int held_count;
+    track_slot = 8;
+    held_count = 0;
+    for (int s = 0; s < N_SUB; s++) avg_valid[s] = 1'b0;
+    ws_seq_bank_free = 4'b1111;
+    tim_all_ul_epoch_next.first_slot = '0;
+    tim_all_ul_epoch_next.cfg.k_forget = 4'd0;
+    make_plan();
+
+    foreach (plan[index]) begin
+      step_t step;
+      step = plan[index];
+      if (step.action == ACT_HW_RESET) begin
+        repeat (20) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (4) @(negedge clk);
+        rst_n = 1'b1;
+        for (int s = 0; s < N_SUB; s++) avg_valid[s] = 1'b0;
+        repeat (2) @(negedge clk);
+      end else begin
+        armed = step.action;
+      end
+      for (int s = 0; s < N_SUB; s++) lose_track[s] = step.lose[s];
+      track_send(step);
+      held[held_count] = '{slot: 16'(track_slot), check: step.check};
+      for (int s = 0; s < N_SUB; s++) for (int e = 0; e < ENTRIES; e++) acc_held[held_count][s][e] = acc[s][e];
+      held_count++;
+
+      if (!step.defer) begin
+        for (int h = 0; h < held_count; h++) begin
+          for (int s = 0; s < N_SUB; s++) for (int e = 0; e < ENTRIES; e++) acc[s][e] = acc_held[h][s][e];
+          for (int s = 0; s < N_SUB; s++) begin
+            if (held[h].check[s]) begin
+              check_job(s, 1'b0, int'(held[h].slot), !avg_valid[s]);
+              avg_valid[s] = 1'b1;
+              track_jobs++;
+            end
+          end
+        end
+        held_count = 0;
+      end
+      wait (armed == ACT_NONE);
+      for (int s = 0; s < N_SUB; s++) lose_track[s] = 1'b0;
+    end
+    repeat (50) @(negedge clk);
+    close_job();
+  endtask
+
+  function automatic void finish_test();
+    if (errors != 0) $display("TEST FAILED tb_job_chain errors=%0d", errors);
+    if (errors != 0) $fatal(1, "tb_job_chain FAILED: %0d errors", errors);
+    $display("tb_job_chain PASSED: %0d jobs, N_ANT %0d", jobs_checked, N_ANT);
+    if (jobs_checked == 0) $fatal(1, "tb_job_chain checked nothing");
+    $display("TEST PASSED tb_job_chain checks=%0d", jobs_checked);
+    $finish;
+  endfunction
+
+  task automatic track_summary();
+    string names[CLEAR_KINDS] = '{"hardware reset", "AVG valid clear", "no_bank", "soft reset in a write-back",
+                                  "restart", "tracking loss"};
+    string kinds[DECISION_KINDS] = '{"warm", "TRACK_EN clear", "AVG restart", "V valid clear", "refresh count"};
+    if (report_queue.size() != 0 || set_plan.size() != 0) begin
+      $error("%0d reports and %0d sets not seen", report_queue.size(), set_plan.size());
+      errors++;
+    end
+    for (int k = 0; k < DECISION_KINDS; k++) begin
+      $display("decisions %s: %0d", kinds[k], decision_count[k]);
+      if (decision_count[k] == 0) begin
+        $error("no decision of kind %s", kinds[k]);
+        errors++;
+      end
+    end
+    for (int k = 0; k < CLEAR_KINDS; k++) begin
+      $display("clears of a set flag by %s: %0d", names[k], clear_count[k]);
+      if (clear_count[k] == 0) begin
+        $error("no clear of a set flag by %s", names[k]);
+        errors++;
+      end
+    end
+    $display("refresh lowered below the count %0d, clear in the decision cycle %0d, at a write-back end %0d",
+             lowered_refresh, decision_cycle_clears, wb_end_clears);
+    $display("clear pending %0d", pending_clears);
+    $display("warm jobs without energy %0d, track_loss alarms %0d", warm_no_energy, loss_alarms);
+    $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
+             header_checks, track_jobs);
+    if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
+        warm_no_energy == 0 || loss_alarms == 0) begin
+      $error("a planned case did not occur");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    track_mode = $test$plusargs("track");
     errors = 0;
     jobs_checked = 0;
     set_slot = 10;
@@ -376,6 +939,26 @@ module tb_job_chain;
     cycle = 0;
     beats_seen = 0;
     jac_countdown = 0;
+    trk_countdown = 0;
+    jac_seq_loss = 1'b0;
+    jac_loss_flag = 1'b0;
+    model_job = '0;
+    job_running = 1'b0;
+    job_open = 1'b0;
+    in_wback = 1'b0;
+    track_jobs = 0;
+    lowered_refresh = 0;
+    decision_cycle_clears = 0;
+    wb_end_clears = 0;
+    pending_clears = 0;
+    warm_no_energy = 0;
+    loss_alarms = 0;
+    hold_checks = 0;
+    wb_checks = 0;
+    header_checks = 0;
+    for (int k = 0; k < DECISION_KINDS; k++) decision_count[k] = 0;
+    for (int k = 0; k < CLEAR_KINDS; k++) clear_count[k] = 0;
+    for (int subband = 0; subband < N_SUB; subband++) lose_track[subband] = 1'b0;
     begin
       int start;
       start = 0;
@@ -425,6 +1008,15 @@ module tb_job_chain;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // The tracking run is a process of its own, which keeps its compiled code out of the default run's
+    if (track_mode) begin
+      fork
+        track_run();
+      join
+      track_summary();
+      finish_test();
+    end
 
     // Subbands 0 to 2 sound, subband 3 has no energy
     occasion(10);
@@ -488,19 +1080,23 @@ module tb_job_chain;
       $error("%0d jobs checked and %0d sets seen", jobs_checked, sets_seen);
       errors++;
     end
-    if (errors != 0) $display("TEST FAILED tb_job_chain errors=%0d", errors);
-    if (errors != 0) $fatal(1, "tb_job_chain FAILED: %0d errors", errors);
-    $display("tb_job_chain PASSED: %0d jobs, N_ANT %0d", jobs_checked, N_ANT);
-    if (jobs_checked == 0) $fatal(1, "tb_job_chain checked nothing");
-    $display("TEST PASSED tb_job_chain checks=%0d", jobs_checked);
-    $finish;
+    finish_test();
   end
 
   // The set record follows the last job
   always @(posedge clk) begin
     if (seq_ws_set_valid) begin
       sets_seen <= sets_seen + 1;
-      if (seq_ws_set_mask != set_mask || seq_ws_set_keep != set_keep || seq_ws_set_abs_slot != 16'(set_slot) ||
+      if (track_mode) begin
+        set_record_t record;
+        record = (set_plan.size() != 0) ? set_plan.pop_front() : '0;
+        if (seq_ws_set_mask != record.mask || seq_ws_set_keep != record.keep || seq_ws_set_abs_slot != record.slot ||
+            seq_ws_set_d_delay != 3'd2) begin
+          $error("set record mask %b keep %b slot %0d, expected %b %b %0d", seq_ws_set_mask, seq_ws_set_keep,
+                 seq_ws_set_abs_slot, record.mask, record.keep, record.slot);
+          errors++;
+        end
+      end else if (seq_ws_set_mask != set_mask || seq_ws_set_keep != set_keep || seq_ws_set_abs_slot != 16'(set_slot) ||
           seq_ws_set_d_delay != 3'd2) begin
         $error("set record mask %b keep %b slot %0d", seq_ws_set_mask, seq_ws_set_keep, seq_ws_set_abs_slot);
         errors++;
