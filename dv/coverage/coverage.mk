@@ -200,6 +200,7 @@ $(call cov_run,covariance_ul64,covariance_ul64,)
 $(call cov_run,normalizer_ul16,normalizer_ul16,)
 $(call cov_run,selector_ul16,selector_ul16,)
 $(call cov_run,job_chain_ul16,job_chain_ul16,)
+$(call cov_run,job_chain_track_ul16,job_chain_ul16,+track)
 $(call cov_run,jacobi_diag_seed_one,jacobi_diag,)
 $(call cov_run,jacobi_core_ul16,jacobi_core_ul16,+stress=8)
 $(call cov_run,jacobi_array_ul16,jacobi_array_ul16,)
@@ -220,8 +221,9 @@ $(call cov_run,mac_trx16,mac_trx16,,6)
 # make coverage runs the subset below, which still meets every rule of the summary, and make coverage-full runs
 # them all. The top-level runs hit every bin of the test plan, the TRX16 build reaches every design file, and the
 # unit runs add the directed cases of the ingress, the job chain and the 64-antenna covariance store. The top level
-# runs only cold jobs, so the warm jobs of the tracking transform and the Jacobi arrays come from their unit runs.
-# The control unit's run adds the registers that no top-level run writes, SHADOW2 among them.
+# runs only cold jobs, so the warm jobs of the tracking transform and the Jacobi arrays come from their unit runs,
+# and the job chain's tracking run gives every decision and clear event of cg_track. The control unit's run adds
+# the registers that no top-level run writes, SHADOW2 among them.
 COV_RUNS := top_ul16_commit_gap_hazel top_ul16_commit_live_near_heath top_trx16_trx_dl_errors \
   top_ul16_full_load_stalls_cedar top_ul16_commit_late_heath top_ul16_full_load_random_ready_birch \
   top_ul16_full_load_amber top_ul16_commit_before_heath top_ul16_err_subcarrier_iris \
@@ -229,7 +231,7 @@ COV_RUNS := top_ul16_commit_gap_hazel top_ul16_commit_live_near_heath top_trx16_
   top_ul16_err_subband_iris top_ul16_err_missing_beat_iris top_ul16_err_short_symbol_iris \
   top_ul16_reset_hw_idle_juniper top_ul16_reset_soft_idle_kestrel top_trx16_trx_dl_random_ready \
   top_trx16_trx_dl_port_stalls top_trx16_trx_reset_hw top_trx16_trx_reset_soft top_trx16_trx_dl_overflow \
-  covariance_ul64 job_chain_ul16 ingress_cases track_ul16 jacobi_warm_ul16 control_trx64
+  covariance_ul64 job_chain_ul16 job_chain_track_ul16 ingress_cases track_ul16 jacobi_warm_ul16 control_trx64
 
 COV_BUILDS := $(COV_RUNTIME_BUILD) $(sort $(filter-out $(COV_RUNTIME_BUILD),$(foreach run,$(COV_RUNS),$(covrun_$(run)_BUILD))))
 
