@@ -235,14 +235,17 @@ in the order of the table. The hardware reset bin compares with the flags of the
 reset clears them at once.
 
 The top-level runs of the CI set leave tracking disabled. The tracking transform and the warm paths of the Jacobi
-and eigenvector arrays are therefore covered by two unit runs in the CI set, ``track_ul16`` and ``jacobi_warm_ul16``.
-The other transform runs and ``track_chain_replaced_ul16`` add no line or branch to that set and run only in
-``make coverage-full``. The control unit's run ``control_trx64`` is in the CI set for ``SHADOW2``, alarm 16 and the
-registers that no top-level run writes.
+and eigenvector arrays are therefore covered by two unit runs in the CI set, ``track_ul16`` and ``jacobi_warm_ul16``,
+and the sequencer's tracking rules by the job chain's tracking run ``job_chain_track_ul16``. The other transform
+runs and ``track_chain_replaced_ul16`` add no line or branch to that set and run only in ``make coverage-full``. The
+control unit's run ``control_trx64`` is in the CI set for ``SHADOW2``, alarm 16 and the registers that no top-level
+run writes.
 
-No run of the CI set enables tracking, so it hits only two bins of ``cg_track``: the cold decision with
-``TRACK_EN`` clear, and the hardware reset. ``make coverage`` fails on the other nine until a run with tracking
-enabled joins the set.
+``job_chain_track_ul16`` is the one run of the CI set that enables tracking. It runs ``tb_job_chain`` with
+``+track`` on the ``job_chain_ul16`` build and hits all eleven bins of ``cg_track`` by itself, in 1.2 CPU seconds in
+``make coverage``. The top-level tracking tests reach the same bins, but
+``make coverage-run-top_sound_ul16_sound_track_warm`` alone took 685 CPU seconds, so they run only in
+``make coverage-full``.
 
 Sounding tests
 --------------
@@ -991,6 +994,12 @@ expected values that never come from the design. The top-level tracking tests ar
   column of ``V``.
 * The Jacobi benches run warm jobs from a ``V`` loaded by rows, bit-exact against the Jacobi model, and the
   diagonal processor bench checks every trip.
+* ``tb_job_chain`` (``dv/selector``) with ``+track`` runs the real covariance store, normalizer, sequencer and
+  selector, with testbench arrays in place of the transform, the Jacobi array and the eigenvector array. The
+  testbench keeps ``V`` at the identity, so a warm job loads the normalized matrix unchanged ``C_trk`` cycles after
+  the normalizer's start, and it raises ``jac_seq_loss`` from the Jacobi done of a chosen warm job until the next
+  start. A model of the sequencer's tracking rules, written from the tracking section, keeps the V valid flags, the
+  clear-pending bit and the counts from the sequencer's inputs and predicts every decision.
 * ``tb_track_chain`` (``dv/track_chain``) runs the real normalizer, transform, Jacobi array, eigenvector array and
   selector through chains of cold and warm jobs. Every job's weights are compared bit for bit with the Jacobi job
   model, and a NumPy script checks each job against ``numpy.linalg.eigh`` of its average and every stored ``V``
@@ -1039,6 +1048,16 @@ expected values that never come from the design. The top-level tracking tests ar
    * - ``track_chain_replaced_ul64``
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
+   * - ``job_chain_track_ul16``
+     - 54 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
+       the refresh count and ``REFRESH`` lowered below it, restarts after the decision, in the decision cycle and in
+       the cycle of a write-back end, tracking loss, soft resets in an averaging pass, in a write-back and after a
+       loss, a skipped occasion, a hardware reset with V valid set and a warm job without energy
+     - ``seq_trk_warm``, ``seq_trk_subband`` and ``seq_trk_sweeps`` in every cycle from the first beat to the Jacobi
+       start, ``seq_jac_threshold``, ``seq_sel_warm``, ``seq_sel_loss`` and ``seq_sel_sweeps``, the header's
+       ``warm``, ``track_loss`` and ``sweeps``, one ``track_loss`` alarm for each loss, ``seq_trk_wb_start`` two
+       cycles after the last weight write of every job with energy and never otherwise, and at least one case of
+       every decision and clear kind
    * - ``track_study_sweep1_flat``, ``track_study_sweep1_sample``, ``track_study_sweep3_flat``,
        ``track_study_sweep3_sample``
      - the job model alone over 256 warm jobs (regression only)
