@@ -1048,7 +1048,7 @@ expected values that never come from the design. The top-level tracking tests ar
    * - ``track_chain_replaced_ul64``
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
-   * - ``job_chain_track_ul16``
+   * - ``job_chain_track_ul16``, ``job_chain_track_ul64`` (regression only)
      - 54 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
        the refresh count and ``REFRESH`` lowered below it, restarts after the decision, in the decision cycle and in
        the cycle of a write-back end, tracking loss, soft resets in an averaging pass, in a write-back and after a

@@ -193,6 +193,11 @@ job_chain_track_ul16_FILES := dv/selector/tb_job_chain.f
 job_chain_track_ul16_TOP := tb_job_chain
 job_chain_track_ul16_SEED := 3
 job_chain_track_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) $(call SIM_PARAM,N_BEAM=4) +track
+TESTS += job_chain_track_ul64
+job_chain_track_ul64_FILES := dv/selector/tb_job_chain.f
+job_chain_track_ul64_TOP := tb_job_chain
+job_chain_track_ul64_SEED := 3
+job_chain_track_ul64_ARGS := +track
 
 # JACOBI ARRAY SMOKE (independent float64 checks of convergence, trace and unitarity)
 TESTS += jacobi_array_ul16 jacobi_array_random_state
@@ -1276,7 +1281,7 @@ REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
-REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY)
+REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY) job_chain_track_ul64
 
 # The whole regression, each test once: every entry of TESTS and of test-trx-full
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
