@@ -247,7 +247,7 @@ capacity, most of them in the upper fifth of the die, and the detailed router cl
 ``make pnr-cm_track`` on commit d4b54be passed at its first attempt, in 24 minutes of wall time and 4.4 GB on three
 cores. ``make equivalence-cm_track`` then proved the routed netlist equivalent to its RTL in 4.7 minutes, in
 5.1 GB, and a second run on commit c077826 proved the same netlist equivalent to the RTL of that commit in 4.4
-minutes. The transform's RTL has not changed since. A check of the routed power grid with ``check_power_grid``,
+minutes. Later commits change only a comment in ``cm_track_mac`` and one in ``cm_control``, and the bound checker modules, which synthesis does not read. A check of the routed power grid with ``check_power_grid``,
 outside the make targets, found every shape of VDD and VSS connected, although the macro placer had warned that
 one piece of rows between macros might be out of reach of the straps.
 
