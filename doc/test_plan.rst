@@ -1148,7 +1148,7 @@ RESTART, AVG valid and loss-flag properties. They ran as ``make test-groups`` wi
 names and ``TEST_GROUP_SECONDS=100000``, so that each of their four builds compiled once, with two jobs on a
 machine shared at a load of 5 to 26. All eleven passed, and the table gives that run. A wall time is that of the
 test's row in its batch, and the first row of a batch includes the compile of its build. The same entries had
-passed on commits 7a01a43 and aaa67a6. On 7a01a43 the three entries with a check after the run first failed that
+passed on commits 7a01a43 and aaa67a6, and passed again on ad5dfc8 with its sequencer and transform checkers. On 7a01a43 the three entries with a check after the run first failed that
 check, because the batch runner left a dump written by an absolute path inside its own folder. The runner now
 copies such files back. The other entries that only the regression runs were not part of these runs.
 
