@@ -17,6 +17,7 @@ rtl/mac/cm_mac_array_chk.sv
 rtl/normalizer/cm_normalizer_chk.sv
 rtl/track/cm_track_chk.sv
 rtl/selector/cm_subspace_sel_chk.sv
+rtl/sequencer/cm_job_seq_model.sv
 rtl/sequencer/cm_job_seq_chk.sv
 rtl/timing/cm_timing_chk.sv
 rtl/weights/cm_weight_store_chk.sv

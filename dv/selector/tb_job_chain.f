@@ -26,6 +26,7 @@ rtl/covariance/cm_cov_store_chk.sv
 rtl/normalizer/cm_normalizer.sv
 rtl/normalizer/cm_normalizer_chk.sv
 rtl/sequencer/cm_job_seq.sv
+rtl/sequencer/cm_job_seq_model.sv
 rtl/sequencer/cm_job_seq_chk.sv
 rtl/selector/cm_bitonic_sort.sv
 rtl/selector/cm_subspace_sel.sv

@@ -66,128 +66,24 @@ module cm_job_seq_chk
   a_job_announced :
   assert property (seq_cov_avg_start == seq_ws_job_valid);
 
-  // JOB PHASES AT THE PORTS
-  // Each phase flag is high from the first cycle of its sequencer state to the cycle of the pulse that ends
-  // it. A pulse in the first cycle of a phase still ends it, and a soft reset ends every phase.
-  logic                     occ_track_en;
-  logic [TRK_REFRESH_W-1:0] occ_refresh;
-  logic [    SUBBAND_W-1:0] job_subband;
-  logic [    SUBBAND_W-1:0] subband_now;
-  logic                     job_energy;
-  logic                     avg_open;
-  logic                     load_open;
-  logic                     decomp_open;
-  logic                     bank_open;
-  logic                     select_open;
-  logic                     wb_open;
-  logic                     avg_running;
-  logic                     select_running;
-  logic                     job_running;
-  logic                     decision;
-  logic                     jacobi_end;
-  logic                     wb_next;
-  logic                     wb_end;
-
-  assign subband_now    = seq_cov_avg_start ? seq_cov_avg_subband : job_subband;
-  assign avg_running    = seq_cov_avg_start || avg_open;
-  assign select_running = seq_sel_start || select_open;
-  assign job_running    = load_open || decomp_open || bank_open || select_running || wb_open;
-  assign decision       = avg_running && cov_seq_avg_done && !ctl_all_soft_reset;
-  assign jacobi_end     = decomp_open && jac_seq_done && !ctl_all_soft_reset;
-  assign wb_next        = select_running && sel_seq_done && job_energy && !ctl_all_soft_reset;
-  assign wb_end         = wb_open && trk_seq_wb_done && !ctl_all_soft_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occ_track_en <= 1'b0;
-      occ_refresh  <= '0;
-      job_subband  <= '0;
-      job_energy   <= 1'b0;
-      avg_open     <= 1'b0;
-      load_open    <= 1'b0;
-      decomp_open  <= 1'b0;
-      bank_open    <= 1'b0;
-      select_open  <= 1'b0;
-      wb_open      <= 1'b0;
-    end else begin
-      if (seq_cov_occ_take) begin
-        occ_track_en <= cov_seq_occ_cfg.track_en;
-        occ_refresh  <= cov_seq_occ_cfg.refresh;
-      end
-      if (seq_cov_avg_start) job_subband <= seq_cov_avg_subband;
-      if (load_open && nrm_seq_done) job_energy <= !nrm_seq_no_energy;
-
-      if (ctl_all_soft_reset) begin
-        avg_open    <= 1'b0;
-        load_open   <= 1'b0;
-        decomp_open <= 1'b0;
-        bank_open   <= 1'b0;
-        select_open <= 1'b0;
-        wb_open     <= 1'b0;
-      end else begin
-        avg_open    <= avg_running && !cov_seq_avg_done;
-        load_open   <= decision || (load_open && !nrm_seq_done);
-        decomp_open <= (load_open && nrm_seq_done) || (decomp_open && !jac_seq_done);
-        bank_open   <= jacobi_end || (bank_open && !seq_sel_start);
-        select_open <= select_running && !sel_seq_done;
-        wb_open     <= wb_next || (wb_open && !trk_seq_wb_done);
-      end
-    end
-  end
-
-  // V VALID MODEL
-  logic [SUBBAND_MAX-1:0]                    model_vvalid;
-  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count;
+  // TRACKING MODEL
+  logic [  SUBBAND_W-1:0]                    job_subband;
+  logic                                      load_open;
+  logic                                      decomp_open;
+  logic                                      bank_open;
+  logic                                      job_running;
+  logic                                      decision;
+  logic                                      wb_next;
+  logic                                      wb_end;
+  logic                                      loss_event;
+  logic [SUBBAND_MAX-1:0]                    clear_event;
   logic                                      job_warm;
   logic                                      job_loss;
   logic                                      clear_pending;
-  logic                                      loss_event;
-  logic                                      stale_now;
-  logic                                      warm_now;
-  logic [SUBBAND_MAX-1:0]                    clear_event;
+  logic [SUBBAND_MAX-1:0]                    model_vvalid;
+  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count;
 
-  assign loss_event = jacobi_end && job_warm && jac_seq_loss;
-
-  // Clear events as the V valid table lists them
-  for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_clear
-    logic own;
-    assign own = subband_now == SUBBAND_W'(s);
-    assign clear_event[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart ||
-        (own && ctl_all_soft_reset && wb_open) || (own && loss_event);
-  end
-
-  assign stale_now = clear_event[subband_now];
-  assign warm_now  = occ_track_en && model_vvalid[subband_now] && !stale_now && !cov_seq_avg_restart &&
-      (model_count[subband_now] < occ_refresh);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      model_vvalid  <= '0;
-      model_count   <= '0;
-      job_warm      <= 1'b0;
-      job_loss      <= 1'b0;
-      clear_pending <= 1'b0;
-    end else begin
-      if (decision) begin
-        job_warm      <= warm_now;
-        job_loss      <= 1'b0;
-        clear_pending <= 1'b0;
-      end else if (job_running) begin
-        if (loss_event) job_loss <= 1'b1;
-        if (stale_now) clear_pending <= 1'b1;
-      end
-
-      for (int s = 0; s < SUBBAND_MAX; s++) begin
-        if (subband_now == SUBBAND_W'(s)) begin
-          if (decision && warm_now) model_count[s] <= model_count[s] + 1'b1;
-          else if (wb_end && !job_warm) model_count[s] <= '0;
-        end
-
-        if (clear_event[s]) model_vvalid[s] <= 1'b0;
-        else if (wb_end && (subband_now == SUBBAND_W'(s))) model_vvalid[s] <= !job_loss && !clear_pending;
-      end
-    end
-  end
+  cm_job_seq_model u_model (.*);
 
   // JOB ORDER
   a_nrm_start_at_decision :
