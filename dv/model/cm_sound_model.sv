@@ -39,6 +39,7 @@ class cm_sound_model extends cm_sounding_sink;
   // occasions the covariance store has opened, and its newest slot
   int opened_slot[$];
   longint unsigned opened_cycle[$];
+  cm_sound_occasion last_opened;  // carries the skip mark to the next occasion
   bit newest_valid;
   int newest_slot;
   bit given_up[int];  // slots whose occasion a soft reset abandoned
@@ -84,6 +85,7 @@ class cm_sound_model extends cm_sounding_sink;
     flag_writes.delete();
     foreach (warm_count[s]) warm_count[s] = 0;
     occasions.delete();
+    last_opened = null;
     run_lost();
     forget_slots();
     abandon_pending(cycle);
@@ -96,11 +98,52 @@ class cm_sound_model extends cm_sounding_sink;
   // Antenna count change: AVG invalid, contents never used again. The
   // setting only changes while the block is disabled, and the store forgets
   // its newest slot then. UL16 ignores ANT64.
-  function void antenna_change(longint unsigned cycle);
+  function void antenna_change(longint unsigned cycle, longint unsigned disabled = 0);
     forget_slots();
     if (n_build != 64) return;
+    abandon_untaken(disabled == 0 ? cycle : disabled, cycle);
     foreach (chain[s]) chain[s].average.valid = 1'b0;
     add_clear(cycle, cycle, '1, "antenna count change");
+  endfunction
+
+  // The sequencer takes nothing while the block is disabled, so an occasion
+  // still open or not yet taken at the disable is abandoned by the change.
+  // The model has already run those that closed, so they are undone.
+  function void abandon_untaken(longint unsigned disabled, longint unsigned cycle);
+    int first = -1;
+    int skips = skipped;
+    foreach (occasions[i]) begin
+      if (!occasions[i].bank_known) skips += finds_no_bank(occasions[i]);
+      given_up[occasions[i].abs_slot] = 1'b1;
+      $display("model: the antenna count change abandons the open occasion %0d", occasions[i].abs_slot);
+    end
+    occasions.delete();
+    foreach (sets[i]) begin
+      cm_sound_set set = sets[i];
+      if (set.skipped || set.abandoned || set.injected || set.jobs.size() == 0) continue;
+      if (set.jobs[0].start_late < disabled) continue;
+      if (set.jobs[0].start_early < disabled) begin
+        errors.push_back($sformatf(
+                         "occasion %0d may be taken in [%0d, %0d], around the disable in cycle %0d",
+                         set.occasion,
+                         set.jobs[0].start_early,
+                         set.jobs[0].start_late,
+                         disabled
+                         ));
+        continue;
+      end
+      if (first < 0) first = i;
+      set.abandoned = 1'b1;
+      set.abandon_cycle = cycle;
+      set.partial_reports = 0;
+      $display("model: the antenna count change abandons the closed occasion %0d", set.occasion);
+    end
+    if (first >= 0) restore(sets[first].prior);
+    skipped = skips;
+    if (first < 0) return;
+    for (int w = flag_writes.size() - 1; w >= 0; w--)
+    if (flag_writes[w].owner != null && flag_writes[w].owner.abandoned && flag_writes[w].owner.abandon_cycle == cycle)
+      flag_writes.delete(w);
   endfunction
 
   function void forget_slots();
@@ -138,6 +181,7 @@ class cm_sound_model extends cm_sounding_sink;
     end
     foreach (occasions[i]) if (occasions[i].open_cycle < cycle) given_up[occasions[i].abs_slot] = 1'b1;
     occasions.delete();
+    last_opened = null;
     run_lost();
     abandon_pending(cycle);
     for (int i = flag_writes.size() - 1; i >= 0; i--)
@@ -220,6 +264,8 @@ class cm_sound_model extends cm_sounding_sink;
       occasion.open_cycle = first_beat;
       occasion.take_early = first_beat - SOUND_TAKE_SLACK;
       occasion.take_late = first_beat + SOUND_TAKE_SLACK;
+      occasion.previous = last_opened;
+      last_opened = occasion;
       occasions.push_back(occasion);
       opened_slot.push_back(run_slot);
       opened_cycle.push_back(first_beat);
@@ -368,40 +414,18 @@ class cm_sound_model extends cm_sounding_sink;
     early = (sequencer_free > close_cycle) ? sequencer_free : close_cycle;
     late  = ((sequencer_free_late > close_cycle) ? sequencer_free_late : close_cycle) + SOUND_TRANSFER_SLACK;
 
-    // a bank is taken at the first drain beat, and both may still be held
-    begin
-      int busy_early = 0;
-      int busy_late = 0;
-      string holders = "";
-      foreach (sets[i]) begin
-        busy_early += sets[i].holds_bank(occasion.take_late, 1'b0);
-        busy_late += sets[i].holds_bank(occasion.take_early, 1'b1);
-        if (sets[i].holds_bank(occasion.take_early, 1'b1))
-          holders = {
-            holders,
-            $sformatf(" %0d (free in [%0d, %0d])", sets[i].occasion, sets[i].bank_free_early, sets[i].bank_free_late)
-          };
-      end
-      if (holders != "" && !replaying)
-        $display(
-            "model: occasion %0d takes a bank in [%0d, %0d] with banks held by occasion%s",
-            occasion.abs_slot,
-            occasion.take_early,
-            occasion.take_late,
-            holders
-        );
-      if ((busy_early >= 2) != (busy_late >= 2))
-        errors.push_back(
-            $sformatf("occasion %0d: a bank release falls inside the window of its first drain beat", occasion.abs_slot
-            ));
-      if (busy_late >= 2) begin
-        set.skipped   = 1'b1;
-        set.live_slot = -1;
-        // the no_bank pulse clears every V valid flag, which may reach back into jobs already computed
-        if (!replaying) add_clear(occasion.take_early, occasion.take_late, '1, "no_bank");
-        skipped++;
-        return;
-      end
+    if (occasion.previous != null && !occasion.previous.bank_known)
+      errors.push_back($sformatf(
+                       "occasion %0d: the model cannot tell whether occasion %0d before it was skipped",
+                       occasion.abs_slot,
+                       occasion.previous.abs_slot
+                       ));
+    occasion.marked = occasion.previous != null && occasion.previous.skipped;
+    if (finds_no_bank(occasion)) begin
+      set.skipped   = 1'b1;
+      set.live_slot = -1;
+      skipped++;
+      return;
     end
 
     for (int s = 0; s < n_subband; s++) begin
@@ -495,6 +519,37 @@ class cm_sound_model extends cm_sounding_sink;
       errors.push_back($sformatf("occasion %0d would go live before the previous set", occasion.abs_slot));
   endfunction
 
+  // A bank is taken at the first drain beat, and both may still be held
+  function bit finds_no_bank(cm_sound_occasion occasion);
+    int busy_early = 0;
+    int busy_late = 0;
+    string holders = "";
+    foreach (sets[i]) begin
+      busy_early += sets[i].holds_bank(occasion.take_late, 1'b0);
+      busy_late += sets[i].holds_bank(occasion.take_early, 1'b1);
+      if (sets[i].holds_bank(occasion.take_early, 1'b1))
+        holders = {
+          holders,
+          $sformatf(" %0d (free in [%0d, %0d])", sets[i].occasion, sets[i].bank_free_early, sets[i].bank_free_late)
+        };
+    end
+    if (holders != "" && !replaying)
+      $display(
+          "model: occasion %0d takes a bank in [%0d, %0d] with banks held by occasion%s",
+          occasion.abs_slot,
+          occasion.take_early,
+          occasion.take_late,
+          holders
+      );
+    if ((busy_early >= 2) != (busy_late >= 2))
+      errors.push_back(
+          $sformatf("occasion %0d: a bank release falls inside the window of its first drain beat", occasion.abs_slot
+          ));
+    occasion.bank_known = 1'b1;
+    occasion.skipped = busy_late >= 2;
+    return occasion.skipped;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // TRACKING
   // ---------------------------------------------------------------------------
@@ -513,7 +568,9 @@ class cm_sound_model extends cm_sounding_sink;
                        job.decide_early,
                        job.decide_late
                        ));
-    job.warm = occasion.cfg.track_en && job.v_valid_before && !restart && (warm_count[s] < int'(occasion.cfg.refresh));
+    job.marked = occasion.marked;
+    job.warm = occasion.cfg.track_en && !occasion.marked && job.v_valid_before && !restart &&
+        (warm_count[s] < int'(occasion.cfg.refresh));
     if (job.warm) begin
       if (warm_count[s] < REFRESH_MAX) warm_count[s]++;
       chain[s].run_warm(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget),
@@ -613,9 +670,9 @@ class cm_sound_model extends cm_sounding_sink;
     return landed;
   endfunction
 
-  // Clear events of the V valid flags: the restart pulse, AVG valid clears,
-  // no_bank and a soft reset in a write-back. Jobs already computed that the
-  // event may change are computed again.
+  // Clear events of the V valid flags: the restart pulse, AVG valid clears
+  // and a soft reset in a write-back. Jobs already computed that the event
+  // may change are computed again.
   function void add_clear(longint unsigned early, longint unsigned late, logic [3:0] mask, string what);
     cm_sound_flag_write write = new();
     write.early = early;
@@ -631,6 +688,12 @@ class cm_sound_model extends cm_sounding_sink;
   // Restart pulse of a commit taken at the leading boundary in cycle `boundary`
   function void restart_at(longint unsigned boundary);
     add_clear(boundary - 2, boundary + 1, '1, "restart");
+  endfunction
+
+  // Restart pulse of a request that completes while the block is disabled,
+  // two cycles after the access phase of its COMMIT write
+  function void restart_disabled(longint unsigned access);
+    add_clear(access + 2, access + 3, '1, "restart committed while disabled");
   endfunction
 
   // The rule for a job of subband s whose averaging pass starts at `cycle`

@@ -16,6 +16,10 @@ class cm_sound_occasion;
   int vectors[SUBBAND_MAX];
   int symbols[$];  // sounding symbols seen, in order
   logic [CPX_W-1:0] samples[SUBBAND_MAX][$][];  // kept for the NumPy check
+  cm_sound_occasion previous;  // opened just before this one, none after a reset
+  bit bank_known;  // whether it found a bank is decided
+  bit skipped;  // found no free bank
+  bit marked;  // first occasion opened after a skip, every job cold
 
   function new(int n, int abs_slot, cm_epoch_cfg_t cfg);
     this.n = n;

@@ -20,6 +20,7 @@ class cm_sound_job_result;
   bit warm;
   bit loss;  // reported, raises track_loss
   bit clear_pending;  // a clear event fell inside the job
+  bit marked;  // its occasion was the first opened after a skip
   bit v_valid_before;  // V valid flag at the decision
   int warm_count;  // jobs since the last cold one, after the decision
   int warm_count_before;
@@ -32,10 +33,11 @@ class cm_sound_job_result;
 
   function string describe();
     return $sformatf(
-        "occasion %0d subband %0d %s%s%s, sweeps %0d",
+        "occasion %0d subband %0d %s%s%s%s, sweeps %0d",
         abs_slot,
         subband,
         warm ? "warm" : "cold",
+        marked ? ", first after a skip" : "",
         loss ? ", lost track" : "",
         clear_pending ? ", clear pending" : "",
         sweeps
