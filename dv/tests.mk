@@ -1313,3 +1313,13 @@ sound_track_repeated_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD
 REGRESS_ONLY_TESTS += $(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64) \
   $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
+
+# A restart committed while disabled and the skip mark do not depend on the antenna count, and the UL64 and
+# TRX64 runs of restart and no_bank already cover those paths at 64 antennas, so these run on UL16 only.
+TRACK_UL16_ONLY_CASES := restart_disabled restart_settings skip_mark
+$(foreach c,$(TRACK_UL16_ONLY_CASES),$(eval $(call track_test,$(c),ul16,amber)))
+
+# An ANT64 change with a closed occasion not yet taken and an open one. UL16 ignores ANT64.
+$(eval $(call track_test,ant_pending,ul64,amber))
+$(eval $(call track_test,ant_pending,trx64,amber))
+TRX_FULL_TESTS += sound_track_ant_pending_trx64

@@ -823,11 +823,15 @@ package cm_sound_test_pkg;
         "sound_track_warm": track_warm();
         "sound_track_refresh": track_refresh();
         "sound_track_restart": track_restart();
+        "sound_track_restart_disabled": track_restart_disabled(1'b0);
+        "sound_track_restart_settings": track_restart_disabled(1'b1);
         "sound_track_loss": track_loss();
         "sound_track_ant_change": track_ant_change();
+        "sound_track_ant_pending": track_ant_pending();
         "sound_track_reset_wback": track_reset_wback();
         "sound_track_reset_hw": track_reset_hw();
         "sound_track_no_bank": track_no_bank();
+        "sound_track_skip_mark": track_skip_mark();
         "sound_track_no_energy": track_no_energy();
         "sound_track_repeated": track_repeated();
         "sound_track_enable_edge": track_enable_edge();
@@ -1901,22 +1905,44 @@ package cm_sound_test_pkg;
     // alignment. The caller enables again through start_traffic. A 64-antenna
     // build drives 32 antennas on two ports and junk on the other two.
     task change_antennas(bit ant64);
-      // the ring pointers restart with the new static settings, so phase one is checked now
+      longint unsigned disabled;
+      close_reports();
+      disable_block(disabled);
+      set_antennas(ant64, disabled);
+      realign_models();
+    endtask
+
+    // The ring pointers restart with the new static settings, so the reports
+    // so far are checked now
+    function void close_reports();
       env.check_reports();
       foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
       env.axi.headers.delete();
       env.axi.burst_addresses.delete();
       env.axi.address_cycles.delete();
+    endfunction
+
+    // Returns the access phase of the CTRL write
+    task disable_block(output longint unsigned access);
       env.ul_monitor.enabled = 1'b0;
       env.enable(1'b0);
+      access = env.apb.last_access;
+      env.sound.forget_slots();
       env.wait_cycles(20);
+    endtask
+
+    function void set_antennas(bit ant64, longint unsigned disabled);
       env.settings.ant64 = ant64;
       if (n_ant_build == 64) begin
         env.ul_driver.n_port_used = ant64 ? 4 : 2;
         env.ul_driver.junk_unused_ports = !ant64;
       end
-      env.sound.antenna_change(env.sys.cycle);
-      // slot numbers restart with the new alignment, and the active banks stay live
+      env.sound.antenna_change(env.sys.cycle, disabled);
+    endfunction
+
+    // Slot numbers restart with the new alignment, and the active banks stay
+    // live. Every job must have ended.
+    function void realign_models();
       for (int s = 0; s < SUBBAND_MAX; s++) begin
         env.model.weights.live_slot[s].delete();
         env.model.weights.live_bank[s].delete();
@@ -1929,6 +1955,18 @@ package cm_sound_test_pkg;
       env.sound.sequencer_free = 0;
       env.sound.sequencer_free_late = 0;
       env.realigned = 1'b1;
+    endfunction
+
+    // Enable again without touching the shadow registers, so the epochs keep
+    // what was committed while the block was disabled
+    task resume_traffic();
+      cm_model_epoch epoch;
+      env.enable(1'b1);
+      epoch = env.settings_epoch();
+      epoch.first_slot = -1000000;
+      env.model.add_epoch(epoch);
+      env.align_frame(env.sys.cycle + 40);
+      env.ul_monitor.enabled = 1'b1;
     endtask
 
     // -------------------------------------------------------------------------
@@ -2085,6 +2123,69 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
+    // Occasion 0 is cold and sets V valid. The block is disabled and RESTART
+    // committed on its own, or with new sweeps, refresh, D and sounding symbol
+    // in one request. The request completes at once, clears RESTART and
+    // clears every V valid flag, so after the enable the jobs of occasion 0
+    // are cold and those of occasion 2 warm. AVG stays valid across the
+    // disable, so only the restart makes the first jobs cold.
+    task track_restart_disabled(bit with_settings);
+      longint unsigned disabled;
+      longint unsigned access;
+      int symbol = with_settings ? 5 : 3;
+      int delay = with_settings ? 3 : 2;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      expect_jobs(0, "cccc");
+
+      close_reports();
+      disable_block(disabled);
+      env.settings.cfg.restart = 1'b1;
+      if (with_settings) begin
+        env.settings.cfg.warm_sweeps = 2'd3;
+        env.settings.cfg.refresh = TRK_REFRESH_W'(2);
+        env.settings.cfg.d_delay = 3'(delay);
+        for (int slot = 0; slot <= 2; slot += 2) begin
+          env.settings.symbol_table[slot][3] = SYM_UL_DATA;
+          env.sounding_at(slot, symbol);
+        end
+        env.write_shadow();
+      end else begin
+        env.write_reg(REG_SHADOW2, cm_tb_env::shadow2_value(env.settings.cfg));
+      end
+      env.request_commit();
+      access = env.apb.last_access;
+      env.sound.restart_disabled(access);
+      env.settings.cfg.restart = 1'b0;
+      $display("commit while disabled: access %0d, restart %0b, warm_sweeps %0d refresh %0d D %0d", access, 1'b1,
+               env.settings.cfg.warm_sweeps, env.settings.cfg.refresh, env.settings.cfg.d_delay);
+      env.wait_until(access + 3);
+      env.checks += 2;
+      env.expect_read(REG_COMMIT, 32'h0, 32'h1, "COMMIT.REQUEST after a request while disabled");
+      expect_shadow2(env.settings.cfg, "after the commit completed while disabled");
+      realign_models();
+
+      resume_traffic();
+      occasion(0, symbol, 1);
+      data_around(delay);
+      occasion(2, symbol, 1);
+      data_around(2 + delay);
+      wait_done(3 + delay);
+      expect_live(0, delay);
+      expect_live(2, 2 + delay);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      env.check_sound_counters();
+    endtask
+
     // Cold on one channel, then the channel is replaced. The first warm job of
     // every subband loses track, which raises the alarm and its interrupt, and
     // the next jobs are cold, then warm again.
@@ -2161,6 +2262,74 @@ package cm_sound_test_pkg;
       wait_done(second + 3);
       expect_live(second, second + 2);
       expect_jobs(second, wide ? "cc" : "ww");
+      env.check_sound_counters();
+    endtask
+
+    // 32 antennas on the 64-antenna build. Occasion 0 has no energy, and the
+    // report port stalls from the middle of its first job until after the
+    // disable, so its second job holds the sequencer. Occasion 1 is then
+    // closed and not taken, and occasion 2 still open, when the block is
+    // disabled. ANT64 is set once occasion 0 has reported, and the block
+    // enabled. Neither occasion may give a job, and the first 64-antenna
+    // occasion is cold.
+    task track_ant_pending();
+      longint unsigned disabled;
+      longint unsigned stall_from;
+      cm_sound_set set;
+      track_on();
+      env.settings.n_prb = PRB_MIN;
+      env.settings.ant64 = 1'b0;
+      env.settings.cfg.n_subband = 3'd2;
+      env.settings.cfg.sweeps = 4'd4;
+      env.settings.cfg.d_delay = 3'd4;
+      env.ul_driver.n_port_used = 2;
+      env.ul_driver.junk_unused_ports = 1'b1;
+      for (int slot = 0; slot <= 2; slot++) env.sounding_at(slot, 3);
+      env.new_channel();
+      start_traffic();
+      stall_from = env.model.timing.slot_start(1) + SOUND_CLOSE_GUARD + longint'(env.sound.job_cycles(4)) / 2;
+      env.sound.report_closed_until = env.model.timing.symbol_start(2, 5) + 3000;
+      fork
+        begin
+          env.wait_until(stall_from);
+          env.axi.stalled = 1'b1;
+          env.wait_until(env.sound.report_closed_until - 1);
+          env.axi.stalled = 1'b0;
+        end
+      join_none
+      foreach (env.silent[s]) env.silent[s] = 1'b1;
+      occasion(0, 3, 1);
+      foreach (env.silent[s]) env.silent[s] = 1'b0;
+      occasion(1, 3, 1);
+      occasion(2, 3, 1);
+      env.wait_until(env.model.timing.symbol_start(2, 5));
+      disable_block(disabled);
+      $display("block disabled in cycle %0d, report port stalled from %0d to %0d", disabled, stall_from,
+               env.sound.report_closed_until);
+      set = set_of(0);
+      env.checks++;
+      if (set == null || set.keep != 4'b0011) begin
+        env.fail("the model runs no occasion 0 without energy");
+        return;
+      end
+      env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG + 1000);
+      close_reports();
+      set_antennas(1'b1, disabled);
+      realign_models();
+      env.checks += 2;
+      set = set_of(1);
+      if (set == null || !set.abandoned) env.fail("the model still runs the closed occasion 1 after the change");
+      if (set_of(2) != null) env.fail("the model still runs the open occasion 2 after the change");
+
+      for (int slot = 1; slot <= 2; slot++) env.settings.symbol_table[slot][3] = SYM_UL_DATA;
+      env.settings.cfg.d_delay = 3'd2;
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      expect_jobs(0, "cc");
       env.check_sound_counters();
     endtask
 
@@ -2258,9 +2427,9 @@ package cm_sound_test_pkg;
     endtask
 
     // The no_bank case of D = 4 with tracking. Occasion 3 finds no bank while
-    // the warm first job of occasion 1 waits for its weight bank, so that
-    // job's write-back leaves V invalid and the later jobs of occasion 1 are
-    // cold. Occasion 2 runs after them: cold in subband 0, warm in the others.
+    // the warm first job of occasion 1 waits for its weight bank. The skip
+    // clears no V valid flag, so occasions 1 and 2 stay warm, and occasion 8,
+    // the first opened after the skip, is marked and cold.
     task track_no_bank();
       cm_sound_set set;
       track_on();
@@ -2285,9 +2454,41 @@ package cm_sound_test_pkg;
       env.checks++;
       if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
       expect_jobs(0, "cccc");
-      expect_jobs(1, "wccc");
-      expect_jobs(2, "cwww");
-      expect_jobs(8, "wwww");
+      expect_jobs(1, "wwww");
+      expect_jobs(2, "wwww");
+      expect_jobs(8, "cccc");
+      env.check_sound_counters();
+    endtask
+
+    // As above with sounding in slots 0 to 5. Occasion 4 opens after the skip
+    // while the warm jobs of occasions 1 and 2 are still to run, so the mark
+    // must stay with occasion 4: occasions 1 and 2 are warm, occasion 4 is
+    // cold and sets V valid, and occasion 5 is warm again.
+    task track_skip_mark();
+      cm_sound_set set;
+      track_on();
+      env.settings.cfg.d_delay = 3'd4;
+      for (int slot = 0; slot <= 5; slot++) env.sounding_at(slot, 6);
+      env.new_channel();
+      start_traffic();
+      for (int slot = 0; slot <= 9; slot++) begin
+        if (slot >= 3) data_symbols(slot, 0, 1);
+        if (slot <= 5) occasion(slot, 6, 1);
+      end
+      wait_done(10);
+      expect_live(0, 4);
+      expect_live(1, 5);
+      expect_live(2, 6);
+      expect_live(4, 8);
+      expect_live(5, 9);
+      set = set_of(3);
+      env.checks++;
+      if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
+      expect_jobs(0, "cccc");
+      expect_jobs(1, "wwww");
+      expect_jobs(2, "wwww");
+      expect_jobs(4, "cccc");
+      expect_jobs(5, "wwww");
       env.check_sound_counters();
     endtask
 
