@@ -2124,8 +2124,8 @@ package cm_sound_test_pkg;
     endtask
 
     // Occasion 0 is cold and sets V valid. The block is disabled and RESTART
-    // committed on its own, or with new sweeps, refresh, D and sounding symbol
-    // in one request. The request completes at once, clears RESTART and
+    // committed on its own, or with new warm sweeps, refresh, beam count and
+    // sounding symbol in one request. The request completes at once, clears RESTART and
     // clears every V valid flag, so after the enable the jobs of occasion 0
     // are cold and those of occasion 2 warm. AVG stays valid across the
     // disable, so only the restart makes the first jobs cold.
@@ -2133,7 +2133,6 @@ package cm_sound_test_pkg;
       longint unsigned disabled;
       longint unsigned access;
       int symbol = with_settings ? 5 : 3;
-      int delay = with_settings ? 3 : 2;
       track_on();
       env.settings.cfg.d_delay = 3'd2;
       env.sounding_at(0, 3);
@@ -2152,7 +2151,7 @@ package cm_sound_test_pkg;
       if (with_settings) begin
         env.settings.cfg.warm_sweeps = 2'd3;
         env.settings.cfg.refresh = TRK_REFRESH_W'(2);
-        env.settings.cfg.d_delay = 3'(delay);
+        env.settings.cfg.n_beam = 5'd3;
         for (int slot = 0; slot <= 2; slot += 2) begin
           env.settings.symbol_table[slot][3] = SYM_UL_DATA;
           env.sounding_at(slot, symbol);
@@ -2165,8 +2164,8 @@ package cm_sound_test_pkg;
       access = env.apb.last_access;
       env.sound.restart_disabled(access);
       env.settings.cfg.restart = 1'b0;
-      $display("commit while disabled: access %0d, restart %0b, warm_sweeps %0d refresh %0d D %0d", access, 1'b1,
-               env.settings.cfg.warm_sweeps, env.settings.cfg.refresh, env.settings.cfg.d_delay);
+      $display("commit while disabled: access %0d, warm_sweeps %0d refresh %0d beams %0d", access,
+               env.settings.cfg.warm_sweeps, env.settings.cfg.refresh, env.settings.cfg.n_beam);
       env.wait_until(access + 3);
       env.checks += 2;
       env.expect_read(REG_COMMIT, 32'h0, 32'h1, "COMMIT.REQUEST after a request while disabled");
@@ -2175,12 +2174,12 @@ package cm_sound_test_pkg;
 
       resume_traffic();
       occasion(0, symbol, 1);
-      data_around(delay);
+      data_around(2);
       occasion(2, symbol, 1);
-      data_around(2 + delay);
-      wait_done(3 + delay);
-      expect_live(0, delay);
-      expect_live(2, 2 + delay);
+      data_around(4);
+      wait_done(5);
+      expect_live(0, 2);
+      expect_live(2, 4);
       expect_jobs(0, "cccc");
       expect_jobs(2, "wwww");
       env.check_sound_counters();
@@ -2313,8 +2312,8 @@ package cm_sound_test_pkg;
         return;
       end
       env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG + 1000);
-      close_reports();
       set_antennas(1'b1, disabled);
+      close_reports();
       realign_models();
       env.checks += 2;
       set = set_of(1);
