@@ -541,10 +541,12 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        cleared, so the jobs after the enable run warm from the ``V`` stored before the disable until software
        next commits, and that later commit, made for another reason, then clears every V valid flag.
      - low
-     - Not fixed in the design. Proposed: a commit request that completes while the block is disabled also
-       pulses ``tim_seq_restart`` when ``RESTART`` is set and clears it, since the V valid flags do not depend on
-       the timeline. Until then software commits ``RESTART`` after the enable.
-     - Not covered by a test.
+     - A commit request that completes while the block is disabled pulses ``tim_seq_restart`` with
+       ``tim_ctl_commit_done`` when the committed ``RESTART`` is set, and clears ``RESTART``, exactly as a commit
+       taken while enabled does (registers section, Commit). The V valid flags do not depend on the timeline, so
+       the pulse need not wait for a boundary. Every V valid flag is cleared before the enable, and the first job
+       of every subband after it is cold. The software rule of committing ``RESTART`` after the enable is dropped.
+     - Not yet covered by a test.
    * - W10
      - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at
        (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of a 74-bit

@@ -254,7 +254,7 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
      - [1]
      - ``RESTART``
      - 0
-     - restart request, cleared by the next commit taken while ``CTRL.ENABLE`` is set (see Commit)
+     - restart request, cleared by the commit that carries it (see Commit)
    * - ``SHADOW2``
      - [5:4]
      - ``WARM_SWEEPS``
@@ -338,8 +338,8 @@ Where an APB write meets a hardware update of the same bit in the same cycle, th
 * a write to ``ALARM_COUNT[i]`` in the cycle of a new pulse leaves the counter at 1,
 * a ``COMMIT`` write of 1 in the cycle in which the timing unit completes the previous request leaves
   ``REQUEST`` set, so the request is taken again at a later boundary,
-* a ``SHADOW2`` write of ``RESTART`` = 1 in the cycle in which the timing unit completes a commit that clears
-  ``RESTART`` leaves the bit set, and so does such a write one cycle earlier (see Commit),
+* a ``SHADOW2`` write of ``RESTART`` = 1 in the cycle in which the timing unit completes a commit request
+  leaves the bit set, and so does such a write one cycle earlier (see Commit),
 * a ``CTRL.SOFT_RESET`` write of 1 while a soft reset is in progress has no effect.
 
 Commit
@@ -349,22 +349,28 @@ Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SH
 and, in TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit
 has taken the request. The section on timing gives the boundary and the cycles.
 
-``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and it
-is cleared by the commit that carries it when that commit is taken while ``CTRL.ENABLE`` is set, so a later commit
-does not restart again. With ``B`` the boundary of a commit taken while ``CTRL.ENABLE`` is set (timing section,
-Configuration epochs):
+``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and
+the commit that carries it clears it, so a later commit does not restart again. This holds for a commit taken at a
+boundary while ``CTRL.ENABLE`` is set and for a request that completes at once while it is clear (timing section,
+Configuration epochs). Let ``D`` be the cycle in which the timing unit completes the request. That is cycle
+``B - 1`` for a commit taken at boundary ``B``. While ``CTRL.ENABLE`` is clear it is the second cycle after the
+access phase of the ``COMMIT`` write, or of the ``CTRL`` write that clears ``ENABLE`` while a request is pending.
+Then:
 
-* a commit whose epoch has ``restart`` = 1 gives one pulse of ``tim_seq_restart`` in cycle ``B - 1``, beside
-  ``tim_ws_epoch_commit``,
-* the commit clears ``RESTART`` at the end of cycle ``B - 1``, so the bit reads 0 from cycle ``B`` like
+* the commit carries ``RESTART`` as it stands in cycle ``D - 1``, which holds every ``SHADOW2`` write whose
+  access phase is in cycle ``D - 2`` or earlier,
+* when that value is 1, ``tim_seq_restart`` is pulsed once in cycle ``D`` (beside ``tim_ws_epoch_commit`` when
+  the commit is taken while enabled),
+* the commit clears ``RESTART`` at the end of cycle ``D``, so the bit reads 0 from cycle ``D + 1`` like
   ``COMMIT.REQUEST``,
-* a ``SHADOW2`` write of ``RESTART`` = 1 whose access phase is in cycle ``B - 2`` or ``B - 1`` is not part of
-  that epoch, so the bit is not cleared and goes with the next commit,
+* a ``SHADOW2`` write of ``RESTART`` = 1 whose access phase is in cycle ``D - 1`` or ``D`` is not part of that
+  commit, so the bit is not cleared and goes with the next commit,
 * a ``SHADOW2`` write with ``apb_pstrb[0]`` low does not write ``RESTART`` and does not keep it from being
   cleared.
 
-While ``CTRL.ENABLE`` is clear a commit request completes without a restart pulse and leaves ``RESTART`` as it
-is, so the restart is given by the first commit taken after the enable.
+Software can therefore set ``RESTART`` with the other settings before the enable and commit them while the block
+is disabled. The restart pulse clears every V valid flag at once, so the next job of every subband is cold. When
+no job is left to run while the block is disabled, that is its first job after the enable.
 
 Soft reset
 ~~~~~~~~~~

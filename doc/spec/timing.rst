@@ -207,12 +207,16 @@ table on ``tim_ws_epoch_commit`` at the end of that cycle, so a ``CAL_DATA`` wri
 the other shadow writes above. Only a boundary taken while the enable bit is set gives a pulse.
 
 A commit whose epoch has ``restart`` set also gives a pulse of ``tim_seq_restart`` to the job sequencer in cycle
-``B - 1``, which then clears every V valid flag of tracking (registers section, Commit, and tracking section). Like
-the other two pulses it is given only for a commit taken while the enable bit is set.
+``B - 1``, which then clears every V valid flag of tracking (registers section, Commit, and tracking section).
 
 While the enable bit is clear, both epochs follow the shadow registers every cycle with ``first_slot`` 0, and a
-commit request completes at once (``COMMIT.REQUEST`` reads 0 from the third cycle after its access phase). The
-configuration written before enabling is therefore in force from the first slot.
+commit request completes at once. ``tim_ctl_commit_done`` is pulsed in the second cycle after the access phase of
+the ``COMMIT`` write, and ``COMMIT.REQUEST`` reads 0 from the third. A request that is pending when the enable bit
+is cleared completes in the same way, counted from the access phase of the ``CTRL`` write. The configuration written
+before enabling is therefore in force from the first slot. Such a completion gives no ``tim_ws_epoch_commit``, but
+it does give ``tim_seq_restart`` in the cycle of ``tim_ctl_commit_done`` when ``restart`` was set in the shadow
+configuration of the cycle before, which the epochs then show. The V valid flags do not depend on the timeline, so
+a restart committed before the enable is not held back for the first commit after it.
 
 Symbol-type lookup
 ~~~~~~~~~~~~~~~~~~

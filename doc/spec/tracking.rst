@@ -230,7 +230,8 @@ seen:
    * - a soft reset while the sequencer is in ``SEQ_WBACK`` of ``s``
      - ``ctl_all_soft_reset``
      - ``s``
-   * - a restart (``RESTART`` in ``SHADOW2``) committed while the block is enabled
+   * - a commit that carries ``RESTART`` of ``SHADOW2``, taken while the block is enabled or completed while it
+       is disabled
      - ``tim_seq_restart``
      - all
    * - tracking loss of the job
@@ -239,7 +240,8 @@ seen:
 
 The skipped occasion clears the flags when it is skipped, which comes before the jobs of the occasions still
 queued ahead of it, so the first job after the gap can still be warm (design review, W12). A restart committed
-while the block is disabled takes effect only with the first commit taken after the enable (design review, W9).
+while the block is disabled clears the flags when the request completes, so software can commit it with the other
+settings before the enable (design review, W9).
 
 A clear event always wins over the write-back in the same cycle, so ``vvalid[s]`` is clear in the cycle after any
 clear event of ``s``. A clear event in the decision cycle makes the job cold, and leaves its clear-pending bit
@@ -453,7 +455,7 @@ The sequencer gains these ports:
    * - ``tim_seq_restart``
      - in
      - 1
-     - a commit with ``RESTART`` set was taken
+     - a commit with ``RESTART`` set was taken or completed
    * - ``jac_seq_loss``
      - in
      - 1
