@@ -246,6 +246,31 @@ module tb_commit;
     end
   endtask
 
+  // A request completed while disabled, with done in cycle D: the restart pulse comes with done when the
+  // shadow held RESTART in D-1, and SHADOW2 reads `shadow2` from D+1
+  task automatic expect_disabled_done(string name, longint done, bit pulse, bit [31:0] shadow2);
+    bit [31:0] data;
+    int        pulses;
+    pulses = restart_cycles.size();
+    wait_cycle(done - 1);
+    if (commit_done !== 1'b0) fail($sformatf("%s: commit done early", name));
+    wait_cycle(done);
+    checks++;
+    if (commit_done !== 1'b1) fail($sformatf("%s: no commit done", name));
+    if (restart !== pulse) fail($sformatf("%s: restart pulse %0b, expected %0b", name, restart, pulse));
+    if (epoch_next.cfg.restart !== pulse || epoch_next.first_slot !== '0) begin
+      fail($sformatf("%s: epoch restart bit %0b, first slot %0d", name, epoch_next.cfg.restart,
+                     epoch_next.first_slot));
+    end
+    read_at(done + 1, 'h02C, data);
+    if (data !== shadow2) fail($sformatf("%s: SHADOW2 %08x, expected %08x", name, data, shadow2));
+    read_at(done + 3, 'h01C, data);
+    if (data !== 32'h0) fail($sformatf("%s: request still pending", name));
+    if (restart_cycles.size() != pulses + int'(pulse)) begin
+      fail($sformatf("%s: %0d restart pulses, expected %0d", name, restart_cycles.size() - pulses, pulse));
+    end
+  endtask
+
   // No commit at boundary B: the next epoch is unchanged after it
   task automatic expect_no_commit(string name, longint boundary, int mark, int first_slot);
     wait_cycle(boundary + 2);
@@ -260,6 +285,9 @@ module tb_commit;
     int        boundary_index;
     int        committed_mark;
     int        committed_slot;
+    longint    access;
+    longint    pulse_cycle;
+    int        disabled_pulses;
 
     errors      = 0;
     checks      = 0;
@@ -349,6 +377,68 @@ module tb_commit;
       end
     end
     if (restart_cycles.size() != 3) fail($sformatf("%0d restart pulses, expected 3", restart_cycles.size()));
+
+    // WHILE DISABLED
+    // A request pending in the commit gap when the enable is cleared completes two cycles after that write
+    write_at(cycle + 2, 'h02C, SHADOW2_RESTART);
+    write_at(cycle + 2, 'h01C, 32'h1);
+    read_at(cycle + 2, 'h01C, data);
+    if (data !== 32'h1) fail("request in the gap not pending");
+    access = cycle + 2;
+    write_at(access, 'h008, 32'h0);
+    expect_disabled_done("pending at the disable", access + 2, 1'b1, SHADOW2_RESTART & ~32'h2);
+
+    // RESTART alone, then with other settings in one request
+    write_at(cycle + 2, 'h02C, SHADOW2_RESTART);
+    access = cycle + 2;
+    write_at(access, 'h01C, 32'h1);
+    expect_disabled_done("RESTART alone", access + 2, 1'b1, SHADOW2_RESTART & ~32'h2);
+
+    write_at(cycle + 2, 'h018, shadow1_value(9));
+    write_at(cycle + 2, 'h02C, SHADOW2_RESTART);
+    access = cycle + 2;
+    write_at(access, 'h01C, 32'h1);
+    expect_disabled_done("RESTART with SHADOW1", access + 2, 1'b1, SHADOW2_RESTART & ~32'h2);
+    expect_next("RESTART with SHADOW1", 9, 0);
+    read_at(cycle + 2, 'h018, data);
+    if (data !== shadow1_value(9)) fail($sformatf("SHADOW1 %08x after the disabled commit", data));
+
+    // a 1 written in the done cycle misses the request and goes with the next one
+    access = cycle + 2;
+    write_at(access, 'h01C, 32'h1);
+    fork
+      write_at(access + 2, 'h02C, SHADOW2_RESTART);
+      begin
+        wait_cycle(access + 2);
+        checks++;
+        if (commit_done !== 1'b1 || restart !== 1'b0) begin
+          fail($sformatf("RESTART with the done: done %0b restart %0b, expected 1 0", commit_done, restart));
+        end
+      end
+    join
+    read_at(cycle + 2, 'h02C, data);
+    if (data !== SHADOW2_RESTART) fail($sformatf("RESTART with the done: SHADOW2 %08x after it", data));
+    if (restart_cycles.size() != 6) fail("RESTART with the done: restart pulse");
+    access = cycle + 2;
+    write_at(access, 'h01C, 32'h1);
+    expect_disabled_done("RESTART after the done", access + 2, 1'b1, SHADOW2_RESTART & ~32'h2);
+    disabled_pulses = restart_cycles.size() - 3;
+    if (disabled_pulses != 4) fail($sformatf("%0d restart pulses while disabled, expected 4", disabled_pulses));
+
+    // ENABLE AFTER A DISABLED RESTART
+    // The first commit after the enable carries RESTART clear and gives no restart pulse
+    write_at(cycle + 2, 'h018, shadow1_value(10));
+    write_at(cycle + 2, 'h008, 32'h1);
+    write_at(cycle + 2, 'h01C, 32'h1);
+    pulse_cycle = cycle + 20;
+    wait_cycle(pulse_cycle);
+    frame_pulse = 1'b1;
+    @(negedge clk);
+    frame_pulse = 1'b0;
+    frame_start = pulse_cycle + PULSE_LATENCY;
+    expect_commit("first commit after the enable", lead_boundary(0), 10, 0);
+    expect_restart("first commit after the enable", lead_boundary(0), 1'b0, 1'b0);
+    if (restart_cycles.size() != 3 + disabled_pulses) fail("restart pulse after the enable");
 
     $display("tb_commit TRX_EN=%0d: %0d cycles, %0d epoch checks, %0d errors", TRX_EN, cycle,
              checks, errors);

@@ -129,7 +129,6 @@ module tb_control;
   int            m_warm_sweeps;
   int            m_refresh;
   int            m_angle_thr;
-  bit            m_enable_last;  // enable as the timing unit saw it in the previous cycle
   bit            m_restart_set_last;  // RESTART written with 1 in the previous cycle
   bit            m_commit;
   bit     [ALARMS-1:0] m_status;
@@ -188,7 +187,6 @@ module tb_control;
     m_warm_sweeps = 1;
     m_refresh     = 256;
     m_angle_thr   = 715;
-    m_enable_last = 0;
     m_restart_set_last = 0;
     m_commit      = 0;
     m_status      = '0;
@@ -310,7 +308,6 @@ module tb_control;
     bit [ALARMS-1:0] next_status;
     bit        restart_written;
     bit        restart_set;
-    bit        enable_now;
     bit        clear_counter [ALARMS];
     int        offset;
     bit        next_soft;
@@ -365,7 +362,6 @@ module tb_control;
       for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
       next_status = m_status;
       next_soft   = m_soft;
-      enable_now  = m_enable;
       restart_written = 0;
       restart_set = 0;
       soft_request_expected = 0;
@@ -467,17 +463,17 @@ module tb_control;
       end else if (commit_done) begin
         m_commit = 0;
       end
-      // restart: cleared by a commit taken while enabled, unless written with 1 then or one cycle earlier
+      // restart: cleared by every completed commit, enabled or not, unless written with 1 then or one
+      // cycle earlier
       if (restart_written) begin
-        if (restart_set && commit_done && m_enable_last) restart_kept++;
+        if (restart_set && commit_done) restart_kept++;
         m_restart = restart_set;
-      end else if (commit_done && m_enable_last) begin
+      end else if (commit_done) begin
         if (m_restart && m_restart_set_last) restart_kept++;
         else if (m_restart) restart_clears++;
         if (!m_restart_set_last) m_restart = 0;
       end
       m_restart_set_last = restart_written && restart_set;
-      m_enable_last = enable_now;
       for (int index = 0; index < ALARMS; index++) begin
         if (alarm_any[index]) begin
           if (clear_counter[index]) races++;
@@ -856,22 +852,46 @@ module tb_control;
     expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the commit");
     pulse_commit_done();
     expect_read('h02C, 32'h2CB1_0010, "RESTART stays clear");
-    // while disabled the commit completes without a restart and the request stays
+    // a commit completed while disabled clears it as well, and a commit after the enable finds it clear
     apb_write('h008, 32'h0);
     apb_write('h02C, 32'h2CB1_0013);
     idle(1);
     pulse_commit_done();
-    expect_read('h02C, 32'h2CB1_0013, "RESTART kept by a commit while disabled");
+    expect_read('h02C, 32'h2CB1_0011, "RESTART cleared by a commit while disabled");
     apb_write('h008, 32'h1);
     idle(1);
-    // writes of 1 around the acknowledgement: in its cycle and one before they stay, two before they do not
-    for (int lead = 0; lead < 4; lead++) begin
-      write_restart_near_done(32'h2CB1_0012, lead);
-      expect_read('h02C, (lead < 3) ? 32'h2CB1_0012 : 32'h2CB1_0010,
-                  $sformatf("RESTART with the acknowledgement %0d cycles after the access phase", lead - 1));
-      pulse_commit_done();
-      expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the next commit");
+    pulse_commit_done();
+    expect_read('h02C, 32'h2CB1_0011, "RESTART clear after the enable");
+
+    // set with other settings while disabled, and committed with them in one request
+    apb_write('h008, 32'h0);
+    apb_write('h014, 32'h0509_0302);
+    apb_write('h018, 32'h0005_0603);
+    apb_write('h02C, 32'h1230_0223);
+    apb_write('h01C, 32'h1);
+    pulse_commit_done();
+    expect_read('h02C, 32'h1230_0221, "RESTART committed with other settings while disabled");
+    expect_read('h014, 32'h0509_0302, "SHADOW0 kept by the commit");
+    expect_read('h018, 32'h0005_0603, "SHADOW1 kept by the commit");
+    expect_read('h01C, 32'h0, "request completed while disabled");
+    apb_write('h008, 32'h1);
+    idle(1);
+    expect_read('h02C, 32'h1230_0221, "RESTART clear after the enable");
+
+    // writes of 1 around the acknowledgement, enabled and disabled: in its cycle and one before they stay,
+    // two before they do not
+    for (int disabled = 0; disabled < 2; disabled++) begin
+      apb_write('h008, disabled ? 32'h0 : 32'h1);
+      for (int lead = 0; lead < 4; lead++) begin
+        write_restart_near_done(32'h2CB1_0012, lead);
+        expect_read('h02C, (lead < 3) ? 32'h2CB1_0012 : 32'h2CB1_0010,
+                    $sformatf("RESTART with the acknowledgement %0d cycles after the access phase, %s", lead - 1,
+                              disabled ? "disabled" : "enabled"));
+        pulse_commit_done();
+        expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the next commit");
+      end
     end
+    apb_write('h008, 32'h1);
     // a write that leaves byte lane 0 alone does not keep RESTART
     for (int lead = 1; lead < 3; lead++) begin
       apb_write('h02C, 32'h2CB1_0012);

@@ -101,8 +101,6 @@ module cm_shadow_write_formal
   logic                 restart_write;
   logic                 restart_write_d1;
   logic                 restart_write_d2;
-  logic                 enable_d1;
-  logic                 enable_d2;
   cm_epoch_cfg_t        restart_cleared;
   logic                 done_d1;
   cm_epoch_cfg_t        shadow_d1;
@@ -117,8 +115,6 @@ module cm_shadow_write_formal
     address_d1       <= apb_paddr;
     restart_write_d1 <= restart_write;
     restart_write_d2 <= restart_write_d1;
-    enable_d1        <= enable;
-    enable_d2        <= enable_d1;
     done_d1          <= tim_ctl_commit_done;
     shadow_d1        <= shadow;
     table_d1         <= table_out;
@@ -140,17 +136,16 @@ module cm_shadow_write_formal
         assert ((write_d1 && ((address_d1 == ADDR_SHADOW0) || (address_d1 == ADDR_SHADOW1) ||
                               (address_d1 == ADDR_SHADOW2))) || (done_d1 && (shadow == restart_cleared)));
       end
-      // a commit taken while enabled clears the restart bit, unless a 1 was written with its
-      // acknowledgement or in the cycle before
-      if (done_d1 && enable_d2 && !(write_d1 && (address_d1 == ADDR_SHADOW2)) && !restart_write_d2) begin
+      // every completed commit, enabled or not, clears the restart bit, unless a 1 was written with
+      // its acknowledgement or in the cycle before
+      if (done_d1 && !(write_d1 && (address_d1 == ADDR_SHADOW2)) && !restart_write_d2) begin
         a_restart_cleared_by_take : assert (!shadow.restart);
       end
       if (shadow_d1.restart && !shadow.restart) begin
         a_restart_falls_on_take :
-        assert ((done_d1 && enable_d2 && !restart_write_d2) || (write_d1 && (address_d1 == ADDR_SHADOW2)));
+        assert ((done_d1 && !restart_write_d2) || (write_d1 && (address_d1 == ADDR_SHADOW2)));
       end
       // lemmas for the induction: the harness history is the unit's own
-      a_enable_history : assert (u_control.enable_s1 == enable_d1);
       a_restart_history : assert (u_control.restart_set_s1 == restart_write_d1);
       if (table_out != table_d1) begin
         a_table_after_write :

@@ -12,7 +12,6 @@ module cm_shadow_write_sva
     input logic          [                    3:0]                            apb_pstrb,
     input logic                                                               apb_pready,
     input logic                                                               apb_pslverr,
-    input logic                                                               ctl_all_enable,
     input cm_epoch_cfg_t                                                      ctl_tim_epoch_cfg,
     input logic          [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] ctl_tim_sym_table,
     input logic                                                               ctl_tim_commit_req,
@@ -57,17 +56,11 @@ module cm_shadow_write_sva
       restart_cleared
   ))));
 
+  // Every completed commit clears the restart bit, whether it was taken while enabled or not
   a_restart_cleared_by_take :
-  assert property (tim_ctl_commit_done && $past(
-      ctl_all_enable
-  ) && !write_shadow2 && !$past(
+  assert property (tim_ctl_commit_done && !write_shadow2 && !$past(
       restart_write
   ) |=> !ctl_tim_epoch_cfg.restart);
-
-  a_restart_kept_while_disabled :
-  assert property (ctl_tim_epoch_cfg.restart && !$past(
-      ctl_all_enable
-  ) && !write_shadow2 |=> ctl_tim_epoch_cfg.restart);
 
   a_table_after_write :
   assert property (!$stable(
@@ -95,7 +88,6 @@ bind cm_control cm_shadow_write_sva u_cm_shadow_write_sva (
     .apb_pstrb          (apb_pstrb),
     .apb_pready         (apb_pready),
     .apb_pslverr        (apb_pslverr),
-    .ctl_all_enable     (ctl_all_enable),
     .ctl_tim_epoch_cfg  (ctl_tim_epoch_cfg),
     .ctl_tim_sym_table  (ctl_tim_sym_table),
     .ctl_tim_commit_req (ctl_tim_commit_req),

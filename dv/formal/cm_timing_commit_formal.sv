@@ -219,8 +219,9 @@ module cm_timing_commit_formal
 
       a_done_needs_request : assert (!commit_done || request_d1);
 
-      // a restart is given exactly for a taken request whose shadow asks for it
-      a_restart_on_take : assert (restart == (take_d1 && shadow_d1.restart));
+      // a restart is given exactly for a completed request whose shadow asks for it, taken at a
+      // boundary or completed while disabled
+      a_restart_on_take : assert (restart == (commit_done && shadow_d1.restart));
 
       // lemma: the reference gap is the unit's own age counter
       a_age_range : assert (u_timing.commit_age <= COMMIT_GAP);

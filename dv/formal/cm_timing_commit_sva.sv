@@ -108,8 +108,15 @@ module cm_timing_commit_sva
   a_restart_on_take :
   assert property (take && ctl_tim_epoch_cfg.restart |=> tim_seq_restart);
 
-  a_restart_only_on_take :
-  assert property (tim_seq_restart |-> $past(take && ctl_tim_epoch_cfg.restart));
+  a_restart_on_disabled_done :
+  assert property (tim_ctl_commit_done && !$past(
+      ctl_all_enable
+  ) && $past(
+      ctl_tim_epoch_cfg.restart
+  ) |-> tim_seq_restart);
+
+  a_restart_only_on_done :
+  assert property (tim_seq_restart |-> tim_ctl_commit_done && $past(ctl_tim_epoch_cfg.restart));
 
   a_done_needs_request :
   assert property (tim_ctl_commit_done |-> $past(ctl_tim_commit_req));

@@ -268,8 +268,8 @@ module tb_timing;
   bit expect_retire_pulse;
   bit expect_restart_pulse;
   longint commit_cycles[$];  // leading boundaries where a commit was taken
-  int restart_pulses;
-  int restart_skipped;  // commits of a restart request while disabled
+  int restart_pulses;  // with a commit taken while enabled
+  int restart_disabled;  // with a request completed while disabled
 
   // ---------------------------------------------------------------------------
   // CONTROL REGISTER EMULATION
@@ -430,7 +430,8 @@ module tb_timing;
       if (restart !== expect_restart_pulse) begin
         fail($sformatf("restart %0b, expected %0b", restart, expect_restart_pulse));
       end
-      if (restart) restart_pulses++;
+      if (restart && epoch_commit) restart_pulses++;
+      if (restart && !enable_prior) restart_disabled++;
 
       // DL hold: the published symbol, the one 128 cycles ahead, or a sounding one within 128 cycles back
       begin
@@ -501,13 +502,13 @@ module tb_timing;
     expect_retire_pulse = 1'b0;
     expect_restart_pulse = 1'b0;
     if (!enable) begin
-      if (commit_req && !commit_done && shadow_cfg.restart) restart_skipped++;
       model_cur        = '{cfg: shadow_cfg, first_slot: '0};
       model_next       = '{cfg: shadow_cfg, first_slot: '0};
       model_table_cur  = shadow_table;
       model_table_next = shadow_table;
       model_age        = COMMIT_GAP;
       expect_done      = commit_req && !commit_done;
+      expect_restart_pulse = expect_done && shadow_cfg.restart;
     end else if (lead_boundary(cycle + 2)) begin
       age_before = model_age;
       age_boundary = cycle + 2;
@@ -838,7 +839,7 @@ module tb_timing;
     expect_retire_pulse     = 1'b0;
     expect_restart_pulse    = 1'b0;
     restart_pulses          = 0;
-    restart_skipped         = 0;
+    restart_disabled        = 0;
     last_sound              = -1000;
     last_disabled           = 0;
     enable_prior            = 1'b0;
@@ -955,7 +956,7 @@ module tb_timing;
     checking = 1'b0;
     repeat (4) @(negedge clk);
     checking = 1'b1;
-    // a commit request while disabled completes at once, and gives no restart
+    // a commit request while disabled completes at once, and gives its restart
     restart_cfg = random_cfg();
     restart_cfg.restart = 1'b1;
     shadow_write_at(cycle + 1, restart_cfg, random_table());
@@ -1006,10 +1007,10 @@ module tb_timing;
         errors);
     $display("DL hold: %0d cycles in %0d windows, %0d retirements", hold_cycles, hold_windows,
              retire_pulses);
-    $display("restart pulses %0d, restart requests committed while disabled %0d", restart_pulses,
-             restart_skipped);
+    $display("restart pulses %0d with commits taken, %0d with requests completed while disabled",
+             restart_pulses, restart_disabled);
     if (TRX_EN && (hold_windows == 0 || retire_pulses == 0)) fail("no DL hold window or retirement seen");
-    if (restart_skipped == 0) fail("no restart request committed while disabled");
+    if (restart_disabled == 0) fail("no restart request completed while disabled");
     if (restart_pulses == 0 || restart_pulses == commit_cycles.size()) begin
       fail("commits with and without a restart not both seen");
     end

@@ -155,7 +155,6 @@ module cm_control
   logic          [                   11:0]               pulse_window_q;
   cm_epoch_cfg_t                                         shadow_q;
   logic                                                  commit_req_q;
-  logic                                                  enable_s1;
   logic                                                  restart_set_s1;
   logic          [            ALARM_N-1:0]               status_q;
   logic          [            ALARM_N-1:0]               irq_enable_q;
@@ -435,12 +434,10 @@ module cm_control
     end
   end
 
-  // RESTART is cleared by the commit that carries it, which the timing unit takes only while enabled and
-  // acknowledges one cycle later. A 1 written in that cycle or the one before missed the epoch, so it stays.
-  logic restart_take;
+  // RESTART is cleared by the commit that carries it, enabled or not, which the timing unit acknowledges one
+  // cycle after it sampled the shadow. A 1 written in that cycle or the one before missed the commit, so it stays.
   logic restart_write;
 
-  assign restart_take  = tim_ctl_commit_done && enable_s1;
   assign restart_write = wr_shadow2 && byte_mask[0];
 
   // Shadow record
@@ -481,7 +478,7 @@ module cm_control
 
       if (restart_write) begin
         shadow_q.restart <= apb_pwdata[1];
-      end else if (restart_take && !restart_set_s1) begin
+      end else if (tim_ctl_commit_done && !restart_set_s1) begin
         shadow_q.restart <= 1'b0;
       end
     end
@@ -490,10 +487,8 @@ module cm_control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_set_s1 <= 1'b0;
-      enable_s1      <= 1'b0;
     end else begin
       restart_set_s1 <= restart_write && apb_pwdata[1];
-      enable_s1      <= enable_q;
     end
   end
 

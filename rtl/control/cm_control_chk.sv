@@ -63,15 +63,14 @@ module cm_control_chk
   ) |-> ctl_all_soft_reset [* 4]);
 
   // RESTART
-  // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. The commit is
-  // acknowledged in cycle B - 1 and clears the bit unless a 1 was written in B - 2 or B - 1, which
-  // missed the epoch. The enable is taken in B - 2, the cycle in which the timing unit takes the commit.
+  // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. Every completed
+  // commit, enabled or not, clears the bit in its done cycle unless a 1 was written then or one cycle
+  // earlier, which missed the commit.
   localparam logic [11:0] SHADOW2_ADDRESS = 12'h02C;
 
   logic restart_written;
   logic restart_set;
   logic restart_set_last;
-  logic commit_enabled;
   logic restart_model;
 
   assign restart_written = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
@@ -82,12 +81,10 @@ module cm_control_chk
     if (!rst_n) begin
       restart_model    <= 1'b0;
       restart_set_last <= 1'b0;
-      commit_enabled   <= 1'b0;
     end else begin
       restart_set_last <= restart_set;
-      commit_enabled   <= ctl_all_enable;
       if (restart_written) restart_model <= apb_pwdata[1];
-      else if (tim_ctl_commit_done && commit_enabled && !restart_set_last) restart_model <= 1'b0;
+      else if (tim_ctl_commit_done && !restart_set_last) restart_model <= 1'b0;
     end
   end
 
@@ -95,6 +92,9 @@ module cm_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) ctl_tim_epoch_cfg.restart == restart_model)
   else $error("RESTART offered to the timing unit is %0b, expected %0b", $sampled(ctl_tim_epoch_cfg.restart),
               $sampled(restart_model));
+
+  c_restart_cleared_while_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) tim_ctl_commit_done && !ctl_all_enable && restart_model);
 
   a_restart_read :
   assert property (@(posedge clk) disable iff (!rst_n)

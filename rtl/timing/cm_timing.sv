@@ -331,6 +331,7 @@ module cm_timing
   cm_epoch_t                   epoch_next;
   sym_table_t                  table_cur;
   sym_table_t                  table_next;
+  logic                        commit_complete;
   logic                        commit_done;
 
   assign lead_start = TRX_EN ? dl_slot_start_s0 : ul_slot_start_s0;
@@ -374,17 +375,19 @@ module cm_timing
     end
   end
 
+  // A request completes at once while disabled
+  assign commit_complete = ctl_all_enable ? commit_take : ctl_tim_commit_req && !commit_done;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_done <= 1'b0;
-    end else if (!ctl_all_enable) begin
-      commit_done <= ctl_tim_commit_req && !commit_done;
     end else begin
-      commit_done <= commit_take;
+      commit_done <= commit_complete;
     end
   end
 
-  // Registered beside the epochs, so each pulse marks the first cycle that shows the change
+  // Registered beside the epochs, so each pulse marks the first cycle that shows the change. The restart
+  // also follows a commit completed while disabled, because V valid does not depend on the timeline.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_ws_epoch_commit <= 1'b0;
@@ -393,7 +396,7 @@ module cm_timing
     end else begin
       tim_ws_epoch_commit <= ctl_all_enable && commit_take;
       tim_ws_epoch_retire <= ctl_all_enable && epoch_retire && !commit_take;
-      tim_seq_restart     <= ctl_all_enable && commit_take && ctl_tim_epoch_cfg.restart;
+      tim_seq_restart     <= commit_complete && ctl_tim_epoch_cfg.restart;
     end
   end
 

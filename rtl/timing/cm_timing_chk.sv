@@ -178,10 +178,11 @@ module cm_timing_chk
   a_commit_pulse_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) tim_ws_epoch_commit |-> tim_ctl_commit_done);
 
-  // A restart is a commit whose new epoch carries the restart bit, and only such a commit
+  // A restart is a completed commit whose new epoch carries the restart bit, whether it was taken at a
+  // boundary or completed while disabled. The epochs follow the shadow while disabled, so next holds it.
   a_restart_is_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tim_seq_restart == (tim_ws_epoch_commit && tim_all_ul_epoch_next.cfg.restart));
+    tim_seq_restart == (tim_ctl_commit_done && tim_all_ul_epoch_next.cfg.restart));
 
   // Every commit taken while enabled is marked, so none can pass a restart bit without a pulse
   a_commit_done_pulse :
