@@ -1319,7 +1319,10 @@ TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRACK_UL16_ONLY_CASES := restart_disabled restart_settings skip_mark
 $(foreach c,$(TRACK_UL16_ONLY_CASES),$(eval $(call track_test,$(c),ul16,amber)))
 
-# An ANT64 change with a closed occasion not yet taken and an open one. UL16 ignores ANT64.
+# An ANT64 change with a closed occasion not yet taken and an open one, on the 64-antenna builds only because UL16
+# ignores ANT64. A run takes about 130 CPU seconds on UL64 and 145 on TRX64, well over the 90 that a new CI test may
+# cost, so both stay in make regress, and the TRX64 entry also in make test-trx-full.
 $(eval $(call track_test,ant_pending,ul64,amber))
 $(eval $(call track_test,ant_pending,trx64,amber))
+REGRESS_ONLY_TESTS += sound_track_ant_pending_ul64 sound_track_ant_pending_trx64
 TRX_FULL_TESTS += sound_track_ant_pending_trx64

@@ -2270,7 +2270,8 @@ package cm_sound_test_pkg;
     // closed and not taken, and occasion 2 still open, when the block is
     // disabled. ANT64 is set once occasion 0 has reported, and the block
     // enabled. Neither occasion may give a job, and the first 64-antenna
-    // occasion is cold.
+    // occasion is cold. No set has gone live before it, so data is planned
+    // only from its go-live slot on, where every beam is built from it.
     task track_ant_pending();
       longint unsigned disabled;
       longint unsigned stall_from;
@@ -2325,7 +2326,7 @@ package cm_sound_test_pkg;
       env.new_channel();
       start_traffic();
       occasion(0, 3, 1);
-      data_around(2);
+      data_symbols(2, 0, 2);
       wait_done(3);
       expect_live(0, 2);
       expect_jobs(0, "cc");
