@@ -530,10 +530,16 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        at 64 antennas, then runs warm from that ``V``, which is the failing case of W4, and with ``k >= 1`` it
        also averages the 32-antenna matrix into its own.
      - medium
-     - Not fixed in the design. Proposed: a change of ``ANT64`` also abandons every open and closed occasion of
-       the covariance store, as a soft reset does. Until then software must soft reset the block after a change
-       of ``ANT64`` and before it sets ``ENABLE``.
-     - Not covered by a test.
+     - A change of ``ANT64`` on a 64-antenna build abandons the open occasion and every closed occasion that the
+       sequencer has not taken, through the soft reset's abandon path (covariance section, Antenna count
+       change). The first occasion opened after the change is accumulated afresh and its jobs are cold, and the
+       software rule of a soft reset before the enable is withdrawn. An occasion that the sequencer took before
+       the change still runs its remaining jobs from the old accumulation and sets V valid, so software changes
+       ``ANT64`` only after the reports of the slots before the disable (tracking section, 32 antennas on the
+       64-antenna build).
+     - The antenna change case of ``covariance_ul64`` with an open occasion, a closed one and a taken one at the
+       change, of which only the taken one is offered and averaged. ``a_ant64_abandon`` and
+       ``a_ant64_no_offer`` in the store's checker.
    * - W9
      - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
        enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
@@ -573,12 +579,15 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        warm from the ``V`` of occasion 2 across two slots of channel motion. The clear never reaches the jobs it
        was meant for.
      - low
-     - Not fixed in the design. Proposed: the covariance store marks the first occasion it opens after a skip,
-       and every job of a marked occasion is cold.
-     - ``sound_track_no_bank_ul16`` checks the rule as built. The skip lands in the bank wait of the warm first
-       job of occasion 1, whose write-back leaves V valid clear. The next job of every subband is cold (the later
-       jobs of occasion 1 and the first job of occasion 2), and the test's occasion 8, the first after the skip,
-       runs warm as described here. No test checks the proposed fix.
+     - The covariance store marks the first occasion it opens after a skip and offers the mark with it on
+       ``cov_seq_occ_cold``. Every job of a marked occasion is cold, and its write-back sets V valid as usual.
+       The ``no_bank`` pulse no longer clears any V valid flag, so the jobs of occasions opened before the skip
+       keep their decision. A soft reset drops a pending mark (covariance section, Skip mark).
+     - The skip cases of ``covariance_ul64`` and ``covariance_ul16``, which check the mark on the occasion after
+       the skip and on no other, and its drop by a soft reset. ``job_chain_track_ul16``, whose occasion after a
+       skip runs cold with V valid set and whose jobs before it run warm. ``a_skip_mark`` in the store's checker,
+       ``a_marked_cold`` in the sequencer's checker and the proof ``cm_vvalid``. ``sound_track_no_bank_ul16``
+       expects the rule as it was and must change with the top-level model.
    * - W13
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
        instead of ``8N``. The noise eigenvalues spread over about 12 dB, so pairs of noise positions whose

@@ -58,7 +58,8 @@ never makes a new slot look old. The closed slots then keep every beat of that s
 * A beat of a newer slot closes the open occasion, if any, and opens a new one. The occasion takes a free bank
   (A before B) and captures the settings of its slot's epoch (``cm_epoch_cfg_t``), using the next epoch when
   the slot is at or after its first slot and the current epoch otherwise. With no free bank
-  the occasion is skipped: its beats are dropped and ``no_bank`` pulses once.
+  the occasion is skipped: its beats are dropped and ``no_bank`` pulses once. The next occasion that opens is
+  marked (below).
 * A beat of the newest slot accumulates into its bank, or is dropped if that occasion was skipped or closed.
 * A beat of an older slot is dropped.
 * At each UL slot start the store notes the new slot. The open occasion closes ``CLOSE_GUARD`` cycles later
@@ -90,6 +91,19 @@ A closed occasion is offered to the job sequencer once none of its beats is left
 banks are closed the older occasion is offered first. The sequencer takes the occasion, and the bank is released
 after the averaging pass of the last subband (``n_subband - 1``) has read it.
 
+Skip mark
+~~~~~~~~~
+
+A skipped occasion leaves a gap in the channel history that the tracking jobs must not bridge. The store
+therefore keeps a pending mark, which a skip sets, and hands it to the next occasion it opens, whose bank keeps it
+until the bank is taken again. The mark is offered with the occasion on ``cov_seq_occ_cold``, and every job of a
+marked occasion is cold (tracking section, Cold or warm). Occasions opened before the skip are not marked.
+
+* A soft reset drops the pending mark, as it drops the occasions.
+* The mark of an occasion that is abandoned (soft reset, frame realignment, change of ``ANT64``) is lost with it.
+  The pending mark is not restored.
+* A second skip before the next open leaves one pending mark.
+
 Jobs and averaging
 ~~~~~~~~~~~~~~~~~~
 
@@ -114,8 +128,8 @@ marks the average as restarted. The flag is cleared by:
 * hardware reset,
 * a soft reset that lands inside that subband's averaging pass,
 * every change of the static antenna count setting ``ant64`` in UL64 and TRX64 (all subbands), so that a change
-  from 32 to 64 antennas never averages stale or power-up contents into the new matrix. UL16 has one antenna
-  count and ignores the setting.
+  from 32 to 64 antennas never averages stale or power-up contents into the new matrix (Antenna count change).
+  UL16 has one antenna count and ignores the setting.
 
 The flag is cleared when the pass starts and set after its last write, unless a soft reset or an antenna count
 change happened in between. A change in the start cycle of a pass also makes that pass a replace.
@@ -145,6 +159,23 @@ that drain after the soft reset open an occasion. The runs that the soft reset a
 the MAC array are missing from that occasion, as dropped vectors would be. While ``ctl_all_enable`` is low the store
 takes drain beats and discards them in the same way. ``cov_ctl_quiet`` is asserted from the cycle after
 the soft reset is seen until it ends.
+
+Antenna count change
+~~~~~~~~~~~~~~~~~~~~
+
+In UL64 and TRX64 a cycle in which ``ant64`` differs from its value in the previous cycle abandons the open
+occasion and every closed occasion that the sequencer has not taken, as a soft reset does. Their queued and
+in-flight drain beats are dropped, no RAM write of theirs happens from that cycle on, and their banks are free in
+the next cycle. A drain beat taken in the cycle of the change is discarded, and no occasion is offered in that
+cycle. An occasion that the sequencer has already taken keeps its bank and its averaging passes. The newest slot,
+the closed slots, the guards and the pending mark are kept, as are the occasions of a UL16 build, which ignores
+``ant64``.
+
+The control accepts a change of ``ant64`` only while the block is disabled. An occasion that was open or closed
+at the disable therefore gives no job after the enable, and the first occasion opened after the enable is
+accumulated at the new antenna count. Together with the clear of AVG valid and of every V valid flag, no job is
+decomposed from an accumulation of the old count unless the sequencer took its occasion before the change
+(tracking section, 32 antennas on the 64-antenna build).
 
 Ports
 ~~~~~
@@ -188,6 +219,10 @@ Ports
      - out
      - 1, 16, ``cm_epoch_cfg_t``
      - bank, slot and captured epoch settings of the offered occasion
+   * - ``cov_seq_occ_cold``
+     - out
+     - 1
+     - the offered occasion carries the skip mark
    * - ``seq_cov_avg_start``, ``seq_cov_avg_bank``, ``seq_cov_avg_subband``, ``seq_cov_avg_k``,
        ``seq_cov_avg_release``
      - in

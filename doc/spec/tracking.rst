@@ -180,6 +180,7 @@ averaging pass of the job ends (``cov_seq_avg_done``), before the normalizer sta
 these hold, and cold otherwise:
 
 - ``TRACK_EN`` is set in the occasion's epoch,
+- the occasion is not marked as the first after a skip (``cov_seq_occ_cold`` low when it was taken),
 - ``vvalid[s]`` is set,
 - the averaging pass did not restart AVG (``cov_seq_avg_restart`` low),
 - ``count[s]`` is below ``REFRESH`` of the occasion's epoch.
@@ -191,6 +192,13 @@ from 1 to 256 with no setting that never refreshes, because only a cold job remo
 every warm sweep adds. A ``REFRESH`` lowered below the count of a subband makes its next job cold. With
 ``REFRESH = 1`` warm and cold jobs alternate. The settings come from the epoch that the occasion captured when it
 opened (covariance section, Occasions), so every job of one occasion uses the same ones.
+
+The covariance store marks the first occasion that it opens after it has skipped one for want of a bank, and
+offers the mark with the occasion on ``cov_seq_occ_cold``. The sequencer keeps the mark of the occasion it takes,
+and every job of a marked occasion is cold whatever ``vvalid[s]`` and ``count[s]`` say. Its write-back sets
+``vvalid[s]`` and restarts the count like that of any other cold job, so the next occasion can be warm again. The
+skipped slot left a gap of at least two slots of channel motion behind the ``V`` of every subband, and only the
+jobs that come after the gap need the cold start (design review, W12).
 
 The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes every
 clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event has
@@ -224,9 +232,6 @@ seen:
        change of ``ANT64``)
      - ``cov_seq_avg_clear[s]``
      - those pulsed
-   * - an occasion skipped for want of a bank
-     - ``cov_seq_no_bank``
-     - all
    * - a soft reset while the sequencer is in ``SEQ_WBACK`` of ``s``
      - ``ctl_all_soft_reset``
      - ``s``
@@ -237,9 +242,9 @@ seen:
      - ``jac_seq_loss`` at the Jacobi done of a warm job
      - the job's subband
 
-The skipped occasion clears the flags when it is skipped, which comes before the jobs of the occasions still
-queued ahead of it, so the first job after the gap can still be warm (design review, W12). A restart committed
-while the block is disabled takes effect only with the first commit taken after the enable (design review, W9).
+An occasion skipped for want of a bank clears no flag. The jobs of the occasions opened before the skip keep their
+normal decision, and the mark of the next occasion makes its jobs cold (Cold or warm). A restart committed while
+the block is disabled takes effect only with the first commit taken after the enable (design review, W9).
 
 A clear event always wins over the write-back in the same cycle, so ``vvalid[s]`` is clear in the cycle after any
 clear event of ``s``. A clear event in the decision cycle makes the job cold, and leaves its clear-pending bit
@@ -291,9 +296,16 @@ The job keeps its sweep count and its cycles, and its weights go live as usual.
 The transform works at the full ``N`` of the build, like the Jacobi array. A 32-antenna run loads zeros outside
 the top-left 32 x 32 block of ``Rn``, and ``A0`` is exact for that. The V store always holds full ``N x N``
 matrices. A change of ``ANT64`` clears AVG valid of every subband and with it every ``vvalid``, so the first job
-of each subband after it is cold. Note that an occasion that was accumulated before the change can still be
-decomposed after it. Its cold job then stores a ``V`` of the old antenna count and sets ``vvalid`` (design
-review, W8).
+of each subband after it is cold. The change also abandons the open occasion and every closed occasion that the
+sequencer has not taken (covariance section, Antenna count change), so no occasion accumulated at the old count is
+decomposed after it, and the first occasion opened after the change is accumulated afresh (design review, W8).
+
+Note that an occasion which the sequencer took before the change keeps running. The control accepts the change
+only while the block is disabled, and the jobs of a taken occasion go on through a disable. A job of that
+occasion decided after the change replaces AVG from the old accumulation, runs cold and sets ``vvalid`` with a
+``V`` of the old antenna count. Software must therefore change ``ANT64`` only after the reports of every sounding
+slot before the disable have been written. A soft reset does not cover this case, because it does not clear a
+flag that a finished write-back has set.
 
 Reset
 ~~~~~
@@ -446,10 +458,10 @@ The sequencer gains these ports:
      - in
      - 4
      - one-cycle pulse for every clear of AVG valid, one bit a subband
-   * - ``cov_seq_no_bank``
+   * - ``cov_seq_occ_cold``
      - in
      - 1
-     - the covariance store's ``no_bank`` pulse
+     - the offered occasion is the first after a skip, and its jobs are cold
    * - ``tim_seq_restart``
      - in
      - 1
