@@ -37,6 +37,7 @@ module tb_cov_store;
   logic                                        cov_seq_occ_bank;
   logic           [ABS_SLOT_W-1:0]             cov_seq_occ_abs_slot;
   cm_epoch_cfg_t                               cov_seq_occ_cfg;
+  logic                                        cov_seq_occ_cold;
   logic                                        seq_cov_avg_start;
   logic                                        seq_cov_avg_bank;
   logic           [ SUBBAND_W-1:0]             seq_cov_avg_subband;
@@ -194,6 +195,11 @@ module tb_cov_store;
   int          model_no_bank;
   int          model_late_drops;
   bit          model_last_accept;
+  bit          model_mark_pending;  // a skip since the last open
+  bit          model_bank_marked   [2];
+  bit          model_ant64;
+  int          marked_offers;
+  bit          last_taken_cold;
   longint      model_last_take_cycle;
   longint      model_cycle;
   longint      last_start_cycle;
@@ -216,6 +222,8 @@ module tb_cov_store;
     model_no_bank = 0;
     model_late_drops = 0;
     model_last_accept = 1'b0;
+    model_mark_pending = 1'b0;
+    model_ant64 = 1'b1;
     model_last_take_cycle = -1;
     model_cycle = 0;
   endfunction
@@ -247,6 +255,7 @@ module tb_cov_store;
       model_reset();
     end else begin
       bit          active;
+      bit          ant_change;
       bit          take;
       bit          close_now;
       bit          open_new;
@@ -255,9 +264,18 @@ module tb_cov_store;
       int unsigned slot;
       model_cycle++;
 
+      // An antenna count change abandons what a soft reset would, but for a taken occasion, and offers nothing
+      ant_change  = (N_ANT == 64) && (ctl_all_static.ant64 !== model_ant64);
+      model_ant64 = ctl_all_static.ant64;
+
       // offers, each wrong offer reported once
       if (cov_seq_occ_valid) begin
         if (offer_reported) begin
+        end else if (ant_change) begin
+          offer_reported = 1'b1;
+          $error("cycle %0d: occasion of slot %0d offered in the cycle of an antenna count change", model_cycle,
+                 cov_seq_occ_abs_slot);
+          errors++;
         end else if (model_closed_order.size() == 0) begin
           offer_reported = 1'b1;
           $error("cycle %0d: occasion of slot %0d offered, no occasion closed", model_cycle, cov_seq_occ_abs_slot);
@@ -268,8 +286,13 @@ module tb_cov_store;
           $error("cycle %0d: offered bank %0d slot %0d, expected bank %0d slot %0d", model_cycle, cov_seq_occ_bank,
                  cov_seq_occ_abs_slot, model_closed_order[0], model_bank_slot[model_closed_order[0]]);
           errors++;
+        end else if (cov_seq_occ_cold !== model_bank_marked[model_closed_order[0]]) begin
+          offer_reported = 1'b1;
+          $error("cycle %0d: slot %0d offered with skip mark %0b, expected %0b", model_cycle, cov_seq_occ_abs_slot,
+                 cov_seq_occ_cold, model_bank_marked[model_closed_order[0]]);
+          errors++;
         end
-      end else if (model_closed_order.size() != 0 && !ctl_all_soft_reset &&
+      end else if (model_closed_order.size() != 0 && !ctl_all_soft_reset && !ant_change &&
                    model_cycle > model_closed_at + OFFER_LATENCY) begin
         $error("cycle %0d: slot %0d closed in cycle %0d and not offered", model_cycle,
                model_bank_slot[model_closed_order[0]], model_closed_at);
@@ -279,7 +302,7 @@ module tb_cov_store;
 
       if (!cov_seq_occ_valid || seq_cov_occ_take) offer_reported = 1'b0;
 
-      active = ctl_all_enable && !ctl_all_soft_reset;
+      active = ctl_all_enable && !ctl_all_soft_reset && !ant_change;
       take   = mac_cov_drain_valid && cov_mac_drain_ready;
       slot   = 32'(mac_cov_drain_abs_slot);
       if (take) begin
@@ -296,12 +319,18 @@ module tb_cov_store;
         model_closed_order.delete();
         model_open_valid      = 1'b0;
         model_release_pending = 1'b0;
+        model_mark_pending    = 1'b0;
       end else begin
         // sequencer
         if (seq_cov_occ_take && model_closed_order.size() != 0) begin
           model_bank[model_closed_order[0]] = MODEL_BUSY;
           void'(model_closed_order.pop_front());
           if (model_closed_order.size() != 0) model_closed_at = model_cycle;
+        end
+        if (ant_change) begin
+          for (int b = 0; b < 2; b++) if (model_bank[b] != MODEL_BUSY) model_bank[b] = MODEL_FREE;
+          model_closed_order.delete();
+          model_open_valid = 1'b0;
         end
         if (seq_cov_avg_start && seq_cov_avg_release) begin
           model_release_pending = 1'b1;
@@ -340,6 +369,7 @@ module tb_cov_store;
               model_accumulate(slot);
             end else begin
               model_no_bank++;
+              model_mark_pending = 1'b1;
             end
           end else if (slot == model_newest && model_open_valid && !tim_all_realign) begin
             model_last_accept = 1'b1;
@@ -357,6 +387,8 @@ module tb_cov_store;
         if (open_new) begin
           model_bank[free_bank] = MODEL_OPEN;
           model_bank_slot[free_bank] = slot;
+          model_bank_marked[free_bank] = model_mark_pending;
+          model_mark_pending = 1'b0;
           model_open_valid = 1'b1;
           model_open_bank = free_bank;
         end
@@ -537,6 +569,8 @@ module tb_cov_store;
     end
     bank = cov_seq_occ_bank;
     cfg = cov_seq_occ_cfg;
+    last_taken_cold = cov_seq_occ_cold;
+    if (cov_seq_occ_cold) marked_offers++;
     seq_cov_occ_take = 1'b1;
     @(negedge clk);
     seq_cov_occ_take = 1'b0;
@@ -647,6 +681,27 @@ module tb_cov_store;
     end
   endtask
 
+  task automatic expect_mark(int unsigned slot, bit expected);
+    if (last_taken_cold !== expected) begin
+      $error("slot %0d taken with skip mark %0b, expected %0b", slot, last_taken_cold, expected);
+      errors++;
+    end
+  endtask
+
+  // With the occasions of the old count abandoned, nothing is offered for a guard and more
+  task automatic expect_no_offer();
+    int offers;
+    offers = 0;
+    repeat (GUARD + OFFER_LATENCY + 16) begin
+      if (cov_seq_occ_valid) offers++;
+      @(negedge clk);
+    end
+    if (offers != 0) begin
+      $error("occasion of slot %0d offered after the antenna count change", cov_seq_occ_abs_slot);
+      errors++;
+    end
+  endtask
+
   task automatic sounding(int unsigned slot, int unsigned symbols, int unsigned subbands, int expect_taken);
     for (int unsigned symbol = 0; symbol < symbols; symbol++) begin
       for (int unsigned s = 0; s < subbands; s++) send_run(slot, s, expect_taken, 1'b1);
@@ -664,6 +719,7 @@ module tb_cov_store;
     late_drops = 0;
     checks = 0;
     no_bank_alarms = 0;
+    marked_offers = 0;
     build_diagonal();
     for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
     for (int slot = 0; slot < RING; slot++) clear_slot(slot);
@@ -751,11 +807,13 @@ module tb_cov_store;
     slot_start(101);
     wait_guard_checked();
     run_jobs(100, 4, 2);
+    expect_mark(100, 1'b1);
     clear_slot(102);
     sounding(102, 1, 2, 1'b1);
     slot_start(103);
     wait_guard_checked();
     take_occasion(102, bank, cfg);
+    expect_mark(102, 1'b0);
     start_pass(bank, 0, cfg.k_forget, 1'b0);
     finish_pass(102, 0, cfg.k_forget);
     check_avg(0);
@@ -1020,6 +1078,130 @@ module tb_cov_store;
     start_pass(bank, 1, cfg.k_forget, 1'b1);
     finish_pass(1, 1, cfg.k_forget);
     check_avg(1);
+
+    // The change in its start cycle leaves the flag of subband 0 clear after the pass as well
+    if (N_ANT == 64) avg_valid_model[0] = 1'b0;
+
+    // Two skips leave one mark, which goes to the next occasion opened and to no other
+    $display("case skip_mark");
+    clear_slot(3);
+    clear_slot(4);
+    sounding(3, 1, 2, 1'b1);
+    sounding(4, 1, 2, 1'b1);
+    slot_start(5);
+    wait_guard();
+    sounding(5, 1, 1, 1'b0);
+    sounding(6, 1, 1, 1'b0);
+    run_jobs(3, 2, 4);
+    expect_mark(3, 1'b0);
+    run_jobs(4, 2, 4);
+    expect_mark(4, 1'b0);
+    clear_slot(7);
+    sounding(7, 1, 2, 1'b1);
+    slot_start(8);
+    wait_guard_checked();
+    run_jobs(7, 2, 4);
+    expect_mark(7, 1'b1);
+    clear_slot(8);
+    sounding(8, 1, 2, 1'b1);
+    slot_start(9);
+    wait_guard_checked();
+    run_jobs(8, 2, 4);
+    expect_mark(8, 1'b0);
+
+    // A soft reset after a skip drops the pending mark
+    $display("case skip_mark_soft_reset");
+    clear_slot(10);
+    clear_slot(11);
+    sounding(10, 1, 2, 1'b1);
+    sounding(11, 1, 2, 1'b1);
+    slot_start(12);
+    wait_guard();
+    sounding(12, 1, 1, 1'b0);
+    soft_reset_for(3);
+    clear_slot(13);
+    sounding(13, 1, 2, 1'b1);
+    slot_start(14);
+    wait_guard_checked();
+    run_jobs(13, 2, 4);
+    expect_mark(13, 1'b0);
+
+    // A realignment abandons the marked occasion and its mark with it
+    $display("case mark_lost_with_realign");
+    clear_slot(14);
+    clear_slot(15);
+    sounding(14, 1, 2, 1'b1);
+    sounding(15, 1, 2, 1'b1);
+    slot_start(16);
+    wait_guard();
+    sounding(16, 1, 1, 1'b0);
+    run_jobs(14, 2, 4);
+    expect_mark(14, 1'b0);
+    sounding(17, 1, 1, 1'b1);
+    tim_all_realign = 1'b1;
+    @(negedge clk);
+    tim_all_realign = 1'b0;
+    clear_slot(18);
+    sounding(18, 1, 2, 1'b1);
+    run_jobs(15, 2, 4);
+    expect_mark(15, 1'b0);
+    slot_start(19);
+    wait_guard_checked();
+    run_jobs(18, 2, 4);
+    expect_mark(18, 1'b0);
+
+    // An antenna count change right after the last beats abandons a closed and an open occasion with the beats
+    // still in the drain pipeline. UL16 ignores the setting and decomposes both.
+    $display("case antenna_change_abandons");
+    clear_slot(20);
+    clear_slot(21);
+    sounding(20, 1, 2, 1'b1);
+    sounding(21, 1, 1, 1'b1);
+    ctl_all_enable = 1'b0;
+    ctl_all_static.ant64 = 1'b0;
+    @(negedge clk);
+    ctl_all_enable = 1'b1;
+    if (N_ANT == 64) begin
+      for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+      expect_no_offer();
+    end else begin
+      run_jobs(20, 2, 4);
+    end
+    clear_slot(22);
+    sounding(22, 1, 2, 1'b1);
+    if (N_ANT != 64) run_jobs(21, 2, 4);
+    slot_start(23);
+    wait_guard_checked();
+    run_jobs(22, 2, 4);
+
+    // A change between the passes of a taken occasion lets it finish and abandons the closed one behind it
+    $display("case antenna_change_keeps_taken");
+    clear_slot(24);
+    clear_slot(25);
+    sounding(24, 1, 2, 1'b1);
+    sounding(25, 1, 2, 1'b1);
+    slot_start(26);
+    wait_guard();
+    take_occasion(24, bank, cfg);
+    start_pass(bank, 0, cfg.k_forget, 1'b0);
+    finish_pass(24, 0, cfg.k_forget);
+    check_avg(0);
+    ctl_all_enable = 1'b0;
+    ctl_all_static.ant64 = 1'b1;
+    @(negedge clk);
+    ctl_all_enable = 1'b1;
+    if (N_ANT == 64) for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    start_pass(bank, 1, cfg.k_forget, 1'b1);
+    finish_pass(24, 1, cfg.k_forget);
+    check_avg(1);
+    if (N_ANT == 64) expect_no_offer();
+    else run_jobs(25, 2, 4);
+    checks++;
+    if (marked_offers != 2) begin
+      $error("%0d occasions taken with a skip mark, expected 2", marked_offers);
+      errors++;
+    end
+
     $display("late beats dropped %0d, expected %0d", model_late_drops, late_drops);
     checks++;
     if (model_late_drops != late_drops) begin
@@ -1028,11 +1210,11 @@ module tb_cov_store;
     end
 
     repeat (10) @(negedge clk);
-    check_no_bank(1);
+    check_no_bank(5);
     $display("AVG valid clears: %0d of every subband, %0d of one, %0d antenna count changes", clears_all,
              clears_single, ant64_changes);
     checks++;
-    if (ant64_changes != 2 || clears_all != ((N_ANT == 64) ? 2 : 0) || clears_single == 0) begin
+    if (ant64_changes != 4 || clears_all != ((N_ANT == 64) ? 4 : 0) || clears_single == 0) begin
       $error("AVG valid clears not all seen");
       errors++;
     end

@@ -7,6 +7,7 @@ module cm_track_cov
     input logic ctl_all_soft_reset,
     input logic decision,
     input logic track_en,
+    input logic occ_cold,
     input logic cov_seq_avg_restart,
     input logic vvalid_now,  // V valid of the job's subband, after this cycle's clears
     input logic [TRK_REFRESH_W-1:0] count_now,
@@ -14,7 +15,6 @@ module cm_track_cov
     input logic warm_now,
     input logic [SUBBAND_MAX-1:0] vvalid,
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input logic cov_seq_no_bank,
     input logic tim_seq_restart,
     input logic state_wback,
     input logic seq_ctl_track_loss
@@ -24,6 +24,7 @@ module cm_track_cov
     DECISION_NONE,
     DECISION_WARM,
     DECISION_DISABLED,
+    DECISION_MARKED,
     DECISION_AVG_RESTART,
     DECISION_NO_V,
     DECISION_REFRESH
@@ -33,7 +34,6 @@ module cm_track_cov
     CLEAR_NONE,
     CLEAR_HW_RESET,
     CLEAR_AVG,
-    CLEAR_NO_BANK,
     CLEAR_WBACK_SOFT_RESET,
     CLEAR_RESTART,
     CLEAR_LOSS
@@ -47,6 +47,7 @@ module cm_track_cov
     coverpoint cov_decision {
       bins warm = {DECISION_WARM};
       bins cold_disabled = {DECISION_DISABLED};
+      bins cold_marked = {DECISION_MARKED};
       bins cold_avg_restart = {DECISION_AVG_RESTART};
       bins cold_no_v = {DECISION_NO_V};
       bins cold_refresh = {DECISION_REFRESH};
@@ -54,7 +55,6 @@ module cm_track_cov
     coverpoint cov_clear {
       bins hw_reset = {CLEAR_HW_RESET};
       bins avg_clear = {CLEAR_AVG};
-      bins no_bank = {CLEAR_NO_BANK};
       bins wback_soft_reset = {CLEAR_WBACK_SOFT_RESET};
       bins restart = {CLEAR_RESTART};
       bins loss = {CLEAR_LOSS};
@@ -69,6 +69,7 @@ module cm_track_cov
   function automatic decision_e decision_reason();
     if (warm_now) return DECISION_WARM;
     if (!track_en) return DECISION_DISABLED;
+    if (occ_cold) return DECISION_MARKED;
     if (cov_seq_avg_restart) return DECISION_AVG_RESTART;
     if (!vvalid_now) return DECISION_NO_V;
     if (count_now >= refresh) return DECISION_REFRESH;
@@ -100,7 +101,6 @@ module cm_track_cov
         cg_track_inst.sample();
       end
       if (|(cov_seq_avg_clear & vvalid)) sample_clear(CLEAR_AVG);
-      if (cov_seq_no_bank && |vvalid) sample_clear(CLEAR_NO_BANK);
       if (ctl_all_soft_reset && state_wback) sample_clear(CLEAR_WBACK_SOFT_RESET);
       if (tim_seq_restart && |vvalid) sample_clear(CLEAR_RESTART);
       if (seq_ctl_track_loss) sample_clear(CLEAR_LOSS);
@@ -115,6 +115,7 @@ bind cm_job_seq cm_track_cov u_cm_track_cov (
     .ctl_all_soft_reset (ctl_all_soft_reset),
     .decision           (decision),
     .track_en           (occ_cfg.track_en),
+    .occ_cold           (occ_cold),
     .cov_seq_avg_restart(cov_seq_avg_restart),
     .vvalid_now         (vvalid[subband] && !vvalid_clear[subband]),
     .count_now          (count[subband]),
@@ -122,7 +123,6 @@ bind cm_job_seq cm_track_cov u_cm_track_cov (
     .warm_now           (warm_now),
     .vvalid             (vvalid),
     .cov_seq_avg_clear  (cov_seq_avg_clear),
-    .cov_seq_no_bank    (cov_seq_no_bank),
     .tim_seq_restart    (tim_seq_restart),
     .state_wback        (state == SEQ_WBACK),
     .seq_ctl_track_loss (seq_ctl_track_loss)

@@ -11,11 +11,11 @@ module cm_vvalid_formal
     input logic                            cov_seq_occ_bank,
     input logic          [ ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
     input cm_epoch_cfg_t                   cov_seq_occ_cfg,
+    input logic                            cov_seq_occ_cold,
     input logic                            cov_seq_avg_done,
     input logic                            cov_seq_avg_restart,
     input logic signed   [    TRACE_W-1:0] cov_seq_trace,
     input logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input logic                            cov_seq_no_bank,
     input logic                            tim_seq_restart,
     input logic                            nrm_seq_done,
     input logic signed   [            6:0] nrm_seq_shift,
@@ -59,6 +59,7 @@ module cm_vvalid_formal
       .cov_seq_occ_bank    (cov_seq_occ_bank),
       .cov_seq_occ_abs_slot(cov_seq_occ_abs_slot),
       .cov_seq_occ_cfg     (cov_seq_occ_cfg),
+      .cov_seq_occ_cold    (cov_seq_occ_cold),
       .seq_cov_avg_start   (seq_cov_avg_start),
       .seq_cov_avg_bank    (),
       .seq_cov_avg_subband (seq_cov_avg_subband),
@@ -68,7 +69,6 @@ module cm_vvalid_formal
       .cov_seq_avg_restart (cov_seq_avg_restart),
       .cov_seq_trace       (cov_seq_trace),
       .cov_seq_avg_clear   (cov_seq_avg_clear),
-      .cov_seq_no_bank     (cov_seq_no_bank),
       .tim_seq_restart     (tim_seq_restart),
       .seq_nrm_start       (seq_nrm_start),
       .seq_nrm_subband     (),
@@ -113,26 +113,30 @@ module cm_vvalid_formal
   );
 
   // ENVIRONMENT
-  // The control refuses a REFRESH outside 1 to 256, and an offered occasion keeps its settings until the
-  // cycle it is taken in.
+  // The control refuses a REFRESH outside 1 to 256, and an offered occasion keeps its settings and its skip
+  // mark until the cycle it is taken in.
   logic                     track_en_offered;
   logic [TRK_REFRESH_W-1:0] refresh_offered;
+  logic                     cold_offered;
 
   always_ff @(posedge clk) begin
     track_en_offered <= cov_seq_occ_cfg.track_en;
     refresh_offered  <= cov_seq_occ_cfg.refresh;
+    cold_offered     <= cov_seq_occ_cold;
   end
 
   always_comb begin
     if (!init) begin
       assume (cov_seq_occ_cfg.refresh >= TRK_REFRESH_W'(1) && cov_seq_occ_cfg.refresh <= TRK_REFRESH_W'(256));
       if (seq_cov_occ_take) begin
-        assume (cov_seq_occ_cfg.track_en == track_en_offered && cov_seq_occ_cfg.refresh == refresh_offered);
+        assume (cov_seq_occ_cfg.track_en == track_en_offered && cov_seq_occ_cfg.refresh == refresh_offered &&
+                cov_seq_occ_cold == cold_offered);
       end
     end
   end
 
   // TRACKING MODEL
+  logic                                      occ_cold;
   logic [  SUBBAND_W-1:0]                    job_subband;
   logic                                      load_open;
   logic                                      decomp_open;
@@ -156,12 +160,15 @@ module cm_vvalid_formal
   logic                   wb_next_d1 = '0;
   logic                   loss_event_d1 = '0;
   logic [SUBBAND_MAX-1:0] clear_event_d1 = '0;
+  logic [SUBBAND_MAX-1:0] marked_set_d1 = '0;  // a marked job's write-back that must set its flag
 
   always_ff @(posedge clk) begin
     decision_d1    <= decision;
     wb_next_d1     <= wb_next;
     loss_event_d1  <= loss_event;
     clear_event_d1 <= clear_event;
+    marked_set_d1  <= (wb_end && occ_cold && !job_loss && !clear_pending) ?
+        (SUBBAND_MAX'(1) << job_subband) & ~clear_event : '0;
   end
 
   // PROPERTIES
@@ -184,6 +191,10 @@ module cm_vvalid_formal
         a_warm_report : assert (seq_sel_warm == job_warm);
       end
       a_count_model : assert (u_seq.count == model_count);
+      if ((load_open || decomp_open || seq_sel_start) && occ_cold) begin
+        a_marked_cold : assert (!seq_trk_warm && !seq_sel_warm);
+      end
+      a_marked_wb_sets : assert ((marked_set_d1 & ~u_seq.vvalid) == '0);
 
       a_vvalid_model : assert (u_seq.vvalid == model_vvalid);
       a_vvalid_clear : assert ((u_seq.vvalid & clear_event_d1) == '0);

@@ -15,6 +15,7 @@ module cm_job_seq_env
     input  logic                            cov_seq_occ_bank,
     input  logic          [ ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
     input  cm_epoch_cfg_t                   cov_seq_occ_cfg,
+    input  logic                            cov_seq_occ_cold,
     output logic                            seq_cov_avg_start,
     output logic                            seq_cov_avg_bank,
     output logic          [  SUBBAND_W-1:0] seq_cov_avg_subband,
@@ -24,7 +25,6 @@ module cm_job_seq_env
     input  logic                            cov_seq_avg_restart,
     input  logic signed   [    TRACE_W-1:0] cov_seq_trace,
     input  logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input  logic                            cov_seq_no_bank,
 
     // timing
     input logic tim_seq_restart,

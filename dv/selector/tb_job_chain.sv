@@ -43,6 +43,7 @@ module tb_job_chain;
   logic cov_seq_occ_bank;
   logic [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot;
   cm_epoch_cfg_t cov_seq_occ_cfg;
+  logic cov_seq_occ_cold;
   logic seq_cov_avg_start;
   logic seq_cov_avg_bank;
   logic [SUBBAND_W-1:0] seq_cov_avg_subband;
@@ -129,8 +130,7 @@ module tb_job_chain;
 
   cm_job_seq u_seq (
       .*,
-      .cov_seq_no_bank(cov_ctl_alarm.no_bank),
-      .jac_seq_done   (jac_sel_done)
+      .jac_seq_done(jac_sel_done)
   );
 
   cm_subspace_sel #(
@@ -256,6 +256,7 @@ module tb_job_chain;
   typedef enum int {
     DECIDED_WARM,
     DECIDED_DISABLED,
+    DECIDED_MARKED,
     DECIDED_AVG_RESTART,
     DECIDED_NO_V,
     DECIDED_REFRESH,
@@ -265,7 +266,6 @@ module tb_job_chain;
   typedef enum int {
     CLEARED_HW_RESET,
     CLEARED_AVG,
-    CLEARED_NO_BANK,
     CLEARED_WBACK_SOFT_RESET,
     CLEARED_RESTART,
     CLEARED_LOSS,
@@ -277,6 +277,11 @@ module tb_job_chain;
   int               model_count        [N_SUB];
   logic             model_pending = 1'b0;
   cm_epoch_cfg_t    model_cfg;  // of the occasion taken last
+  bit               model_marked;  // the occasion taken last follows a skip
+  bit               mark_pending;  // a skip since the last occasion sent
+  bit               marked_slot        [int];
+  bit               skip_seen;  // a skip whose marked occasion is not yet taken
+  int               warm_after_skip;  // warm decisions between a skip and its marked occasion
   cm_epoch_cfg_t    job_cfg;  // of the decided job
   job_record_t      model_job;
   logic [SUBBAND_W-1:0] pass_subband;
@@ -324,6 +329,7 @@ module tb_job_chain;
       model_vvalid = '0;
       for (int s = 0; s < N_SUB; s++) model_count[s] = 0;
       model_pending = 1'b0;
+      mark_pending = 1'b0;
       job_running = 1'b0;
       in_wback = 1'b0;
     end else begin
@@ -332,17 +338,27 @@ module tb_job_chain;
       int s;
       s = int'(model_job.subband);
 
-      if (seq_cov_occ_take) model_cfg = cov_seq_occ_cfg;
+      if (seq_cov_occ_take) begin
+        model_cfg = cov_seq_occ_cfg;
+        model_marked = marked_slot.exists(int'(cov_seq_occ_abs_slot));
+        if (model_marked) skip_seen = 1'b0;
+      end
+
+      // A skip marks the next occasion that opens, and a soft reset drops a pending mark
+      if (cov_ctl_alarm.no_bank) begin
+        mark_pending = 1'b1;
+        skip_seen = 1'b1;
+      end
+      if (ctl_all_soft_reset) mark_pending = 1'b0;
       if (seq_cov_avg_start) pass_subband = seq_cov_avg_subband;
 
       // Clear events seen in this cycle
       loss_now = job_running && model_job.warm && jac_sel_done && jac_seq_loss;
       if (loss_now) model_job.loss = 1'b1;
       events = cov_seq_avg_clear[N_SUB-1:0];
-      if (cov_ctl_alarm.no_bank || tim_seq_restart) events = '1;
+      if (tim_seq_restart) events = '1;
       if ((ctl_all_soft_reset && in_wback) || loss_now) events[s] = 1'b1;
       if (|(cov_seq_avg_clear[N_SUB-1:0] & model_vvalid)) clear_count[CLEARED_AVG]++;
-      if (cov_ctl_alarm.no_bank && |model_vvalid) clear_count[CLEARED_NO_BANK]++;
       if (ctl_all_soft_reset && in_wback && model_vvalid[s]) clear_count[CLEARED_WBACK_SOFT_RESET]++;
       if (tim_seq_restart && |model_vvalid) clear_count[CLEARED_RESTART]++;
       if (loss_now && model_vvalid[s]) clear_count[CLEARED_LOSS]++;
@@ -355,6 +371,7 @@ module tb_job_chain;
         s = int'(pass_subband);
         no_v = !model_vvalid[s] || events[s];
         if (!model_cfg.track_en) kind = DECIDED_DISABLED;
+        else if (model_marked) kind = DECIDED_MARKED;
         else if (cov_seq_avg_restart) kind = DECIDED_AVG_RESTART;
         else if (no_v) kind = DECIDED_NO_V;
         else if (model_count[s] >= int'(model_cfg.refresh)) kind = DECIDED_REFRESH;
@@ -363,6 +380,7 @@ module tb_job_chain;
         if (kind == DECIDED_REFRESH && model_count[s] > int'(model_cfg.refresh)) lowered_refresh++;
         if (events[s] && model_vvalid[s]) decision_cycle_clears++;
         if (kind == DECIDED_WARM) model_count[s]++;
+        if (kind == DECIDED_WARM && skip_seen) warm_after_skip++;
         if (kind == DECIDED_WARM && cov_seq_trace == 0) warm_no_energy++;
         model_pending = 1'b0;
         model_job.subband = SUBBAND_W'(s);
@@ -713,10 +731,11 @@ module tb_job_chain;
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .action(ACT_RESTART_AT_WB_DONE));
     add_step(1'b1, 4, 2, 715, 2, 4'b0011);
 
-    // The third of three occasions finds no bank
+    // The third of three occasions finds no bank, and the next one opened is marked and cold
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0000), .gives_set(1'b0));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
 
     // Soft reset in the write-back of a warm job, then in an averaging pass
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_WBACK));
@@ -823,6 +842,8 @@ module tb_job_chain;
     tim_all_ul_epoch_next.cfg.restart = 1'b0;
     tim_all_ul_epoch_cur = tim_all_ul_epoch_next;
     track_slot += 2;
+    if (mark_pending) marked_slot[track_slot] = 1'b1;
+    mark_pending = 1'b0;
     for (int s = 0; s < N_SUB; s++) for (int e = 0; e < ENTRIES; e++) acc[s][e] = '{0, 0};
     for (int symbol = 0; symbol < 2; symbol++) begin
       for (int s = 0; s < int'(step.subbands); s++) if (step.energy[s]) send_run(track_slot, s);
@@ -895,9 +916,10 @@ module tb_job_chain;
   endfunction
 
   task automatic track_summary();
-    string names[CLEAR_KINDS] = '{"hardware reset", "AVG valid clear", "no_bank", "soft reset in a write-back",
-                                  "restart", "tracking loss"};
-    string kinds[DECISION_KINDS] = '{"warm", "TRACK_EN clear", "AVG restart", "V valid clear", "refresh count"};
+    string names[CLEAR_KINDS] = '{"hardware reset", "AVG valid clear", "soft reset in a write-back", "restart",
+                                  "tracking loss"};
+    string kinds[DECISION_KINDS] = '{"warm", "TRACK_EN clear", "first occasion after a skip", "AVG restart",
+                                     "V valid clear", "refresh count"};
     if (report_queue.size() != 0 || set_plan.size() != 0) begin
       $error("%0d reports and %0d sets not seen", report_queue.size(), set_plan.size());
       errors++;
@@ -920,10 +942,11 @@ module tb_job_chain;
              lowered_refresh, decision_cycle_clears, wb_end_clears);
     $display("clear pending %0d", pending_clears);
     $display("warm jobs without energy %0d, track_loss alarms %0d", warm_no_energy, loss_alarms);
+    $display("warm jobs between a skip and the occasion it marks %0d", warm_after_skip);
     $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
              header_checks, track_jobs);
     if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
-        warm_no_energy == 0 || loss_alarms == 0) begin
+        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0) begin
       $error("a planned case did not occur");
       errors++;
     end
@@ -950,6 +973,7 @@ module tb_job_chain;
     lowered_refresh = 0;
     decision_cycle_clears = 0;
     wb_end_clears = 0;
+    warm_after_skip = 0;
     pending_clears = 0;
     warm_no_energy = 0;
     loss_alarms = 0;

@@ -37,6 +37,7 @@ module cm_cov_store
     output logic                           cov_seq_occ_bank,
     output logic          [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
     output cm_epoch_cfg_t                  cov_seq_occ_cfg,
+    output logic                           cov_seq_occ_cold,
     input  logic                           seq_cov_avg_start,
     input  logic                           seq_cov_avg_bank,
     input  logic          [ SUBBAND_W-1:0] seq_cov_avg_subband,
@@ -115,11 +116,17 @@ module cm_cov_store
   logic active;
   logic soft_reset_s1;
   logic unused_static;
+  logic static_ant64_s1;
+  logic ant64_change;
 
   assign unused_static = ^{ctl_all_static, tim_all_ul_epoch_cur.first_slot};
   logic phase;
 
-  assign active = ctl_all_enable && !ctl_all_soft_reset;
+  // UL16 has one antenna count whatever the setting, so it never sees a change
+  assign ant64_change = (N_ANT == 64) && (ctl_all_static.ant64 != static_ant64_s1);
+
+  // The cycle of an antenna count change takes no beat into an occasion, like a soft reset
+  assign active = ctl_all_enable && !ctl_all_soft_reset && !ant64_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +159,8 @@ module cm_cov_store
   logic                           guard_pick;  // entry taken by the next slot start
   logic                           shut_valid;  // every slot before shut_slot is closed
   logic          [ABS_SLOT_W-1:0] shut_slot;
+  logic                           mark_pending;  // a skip since the last open
+  logic          [     BANKS-1:0] bank_marked;
 
   logic                           beat_take;
   logic                           beat_newer;
@@ -227,6 +236,8 @@ module cm_cov_store
       end
       shut_valid    <= 1'b0;
       shut_slot     <= '0;
+      mark_pending  <= 1'b0;
+      bank_marked   <= '0;
       cov_ctl_alarm <= '0;
     end else begin
       cov_ctl_alarm <= '0;
@@ -260,10 +271,16 @@ module cm_cov_store
 
       if (ctl_all_soft_reset) begin
         for (int unsigned b = 0; b < BANKS; b++) bank_state[b] <= BANK_FREE;
-        open_valid <= 1'b0;
+        open_valid   <= 1'b0;
+        mark_pending <= 1'b0;
       end else begin
-        // close, realign, open
-        if (tim_all_realign && open_valid) begin
+        // antenna count change, close, realign, open
+        if (ant64_change) begin
+          for (int unsigned b = 0; b < BANKS; b++) begin
+            if (bank_state[b] != BANK_BUSY) bank_state[b] <= BANK_FREE;
+          end
+          open_valid <= 1'b0;
+        end else if (tim_all_realign && open_valid) begin
           bank_state[open_bank] <= BANK_FREE;
           open_valid            <= 1'b0;
         end else if (close_open) begin
@@ -276,13 +293,16 @@ module cm_cov_store
           newest_valid <= 1'b1;
           newest_slot  <= mac_cov_drain_abs_slot;
           if (take_free) begin
-            bank_state[take_bank] <= BANK_OPEN;
-            bank_slot[take_bank]  <= mac_cov_drain_abs_slot;
-            bank_cfg[take_bank]   <= beat_cfg;
-            open_valid            <= 1'b1;
-            open_bank             <= take_bank;
+            bank_state[take_bank]  <= BANK_OPEN;
+            bank_slot[take_bank]   <= mac_cov_drain_abs_slot;
+            bank_cfg[take_bank]    <= beat_cfg;
+            bank_marked[take_bank] <= mark_pending;
+            open_valid             <= 1'b1;
+            open_bank              <= take_bank;
+            mark_pending           <= 1'b0;
           end else begin
             cov_ctl_alarm.no_bank <= 1'b1;
+            mark_pending          <= 1'b1;
           end
         end
 
@@ -300,19 +320,21 @@ module cm_cov_store
     end
     if ((bank_state[0] == BANK_CLOSED) && (bank_state[1] == BANK_CLOSED)) begin
       cov_seq_occ_bank  = closed_first;
-      cov_seq_occ_valid = bank_offerable[closed_first] && !ctl_all_soft_reset;
+      cov_seq_occ_valid = bank_offerable[closed_first] && !ctl_all_soft_reset && !ant64_change;
     end else begin
       cov_seq_occ_bank  = (bank_state[0] == BANK_CLOSED) ? 1'b0 : 1'b1;
-      cov_seq_occ_valid = (bank_offerable[0] || bank_offerable[1]) && !ctl_all_soft_reset;
+      cov_seq_occ_valid = (bank_offerable[0] || bank_offerable[1]) && !ctl_all_soft_reset && !ant64_change;
     end
   end
 
   assign cov_seq_occ_abs_slot = bank_slot[cov_seq_occ_bank];
   assign cov_seq_occ_cfg      = bank_cfg[cov_seq_occ_bank];
+  assign cov_seq_occ_cold     = bank_marked[cov_seq_occ_bank];
 
+  // A taken bank holds no drain beat, so killing every bank on an antenna count change spares its passes
   always_comb begin
     bank_kill = '0;
-    if (ctl_all_soft_reset) bank_kill = '1;
+    if (ctl_all_soft_reset || ant64_change) bank_kill = '1;
     else if (tim_all_realign && open_valid) bank_kill[open_bank] = 1'b1;
   end
 
@@ -503,9 +525,7 @@ module cm_cov_store
   logic                                     pass_release_flag;
   logic                                     pass_pending;  // started, trace not yet handed over
   logic        [     N_SUB-1:0]             avg_valid;
-  logic                                     static_ant64_s1;
   logic                                     pass_last_issue;
-  logic                                     ant64_change;
   logic                                     avg_write_valid;
   logic        [WORD_IDX_W-1:0]             avg_write_word;
   logic        [     LANES-1:0][LANE_W-1:0] avg_write_data;
@@ -516,9 +536,6 @@ module cm_cov_store
   assign pass_last_issue   = pass_issue && (32'(pass_word) == WORDS - 1);
   assign pass_release      = pass_last_issue && pass_release_flag;
   assign pass_release_bank = pass_bank;
-
-  // UL16 has one antenna count whatever the setting, so it never sees a change
-  assign ant64_change      = (N_ANT == 64) && (ctl_all_static.ant64 != static_ant64_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,9 +26,12 @@ module cm_cov_store_chk
     input logic        seq_cov_avg_start,
     input logic        seq_cov_occ_take,
     input logic        cov_seq_occ_valid,
+    input logic        cov_seq_occ_bank,
+    input logic        cov_seq_occ_cold,
     input logic        cov_seq_avg_done,
     input logic [ 1:0] bank_busy,               // taken by the sequencer
     input logic [ 1:0] bank_accumulating,       // open, or closed and not yet taken
+    input logic [ 1:0] bank_write,              // a drain write enabled on either RAM of the bank
     input logic        no_bank_alarm,
 
     // occasions and closed slots
@@ -42,6 +45,7 @@ module cm_cov_store_chk
     input logic                  newest_valid,
     input logic [ABS_SLOT_W-1:0] newest_slot,
     input logic                  open_valid,
+    input logic                  open_bank,
     input logic [ABS_SLOT_W-1:0] open_slot,
     input logic [           1:0] guard_active,
     input logic [           1:0] guard_expire,
@@ -246,6 +250,68 @@ module cm_cov_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) seq_cov_avg_start |-> pass_open == '0)
   else $error("averaging pass started while another is open");
 
+  // ANTENNA COUNT CHANGE
+  // The open occasion and the closed ones not yet taken are gone in the next cycle with every beat of theirs,
+  // and no drain write or offer happens in the cycle of the change. A taken bank stays taken.
+  a_ant64_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ant64_moved |=> bank_accumulating == '0 && !open_valid && !queue_valid[0] && !drain_valid_s3)
+  else $error("occasion or drain beat left after an ANT64 change");
+
+  a_ant64_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ant64_moved |-> bank_write == '0)
+  else $error("drain write in the cycle of an ANT64 change");
+
+  a_ant64_no_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) ant64_moved |-> !cov_seq_occ_valid)
+  else $error("occasion offered in the cycle of an ANT64 change");
+
+  a_ant64_keeps_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ant64_moved && !ctl_all_soft_reset && !pass_issue |=> (bank_busy & $past(bank_busy)) == $past(bank_busy))
+  else $error("taken occasion dropped by an ANT64 change");
+
+  // SKIP MARK
+  // An occasion opens when the open bank or its slot changes. The mark that a skip leaves goes to the next
+  // occasion that opens, and a soft reset drops it. The alarm and the open of one beat never meet in a cycle.
+  logic                  open_valid_s1;
+  logic                  open_bank_s1;
+  logic [ABS_SLOT_W-1:0] open_slot_s1;
+  logic                  open_event;
+  logic                  skip_pending;
+  logic [           1:0] marked_expected;
+
+  assign open_event = open_valid && (!open_valid_s1 || open_bank != open_bank_s1 || open_slot != open_slot_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_s1   <= 1'b0;
+      open_bank_s1    <= 1'b0;
+      open_slot_s1    <= '0;
+      skip_pending    <= 1'b0;
+      marked_expected <= '0;
+    end else begin
+      open_valid_s1 <= open_valid;
+      open_bank_s1  <= open_bank;
+      open_slot_s1  <= open_slot;
+      if (open_event) marked_expected[open_bank] <= skip_pending;
+      if (ctl_all_soft_reset || open_event) skip_pending <= 1'b0;
+      else if (no_bank_alarm) skip_pending <= 1'b1;
+    end
+  end
+
+  a_skip_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cov_seq_occ_valid |-> cov_seq_occ_cold == marked_expected[cov_seq_occ_bank])
+  else $error("offered occasion of bank %0d has skip mark %0b, expected %0b", cov_seq_occ_bank, cov_seq_occ_cold,
+              marked_expected[cov_seq_occ_bank]);
+
+  a_open_no_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) !(open_event && no_bank_alarm));
+
+  c_marked_offer :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_seq_occ_valid && cov_seq_occ_cold);
+
   // CLOSED SLOTS
   a_closed_slot_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) beat_closed |-> !beat_push);
@@ -294,6 +360,7 @@ bind cm_cov_store cm_cov_store_chk #(
 ) u_cm_cov_store_chk (
     .*,
     .open_slot(bank_slot[open_bank]),
+    .bank_write({ram_we[1][0] || ram_we[1][1], ram_we[0][0] || ram_we[0][1]}),
     .bank_busy({bank_state[1] == BANK_BUSY, bank_state[0] == BANK_BUSY}),
     .bank_accumulating({
       bank_state[1] == BANK_OPEN || bank_state[1] == BANK_CLOSED,

@@ -16,6 +16,7 @@ module cm_job_seq
     input  logic                            cov_seq_occ_bank,
     input  logic          [ ABS_SLOT_W-1:0] cov_seq_occ_abs_slot,
     input  cm_epoch_cfg_t                   cov_seq_occ_cfg,
+    input  logic                            cov_seq_occ_cold,
     output logic                            seq_cov_avg_start,
     output logic                            seq_cov_avg_bank,
     output logic          [  SUBBAND_W-1:0] seq_cov_avg_subband,
@@ -25,7 +26,6 @@ module cm_job_seq
     input  logic                            cov_seq_avg_restart,
     input  logic signed   [    TRACE_W-1:0] cov_seq_trace,
     input  logic          [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input  logic                            cov_seq_no_bank,
 
     // timing
     input logic tim_seq_restart,
@@ -98,6 +98,7 @@ module cm_job_seq
   logic                           occ_bank;
   logic          [ABS_SLOT_W-1:0] occ_slot;
   cm_epoch_cfg_t                  occ_cfg;
+  logic                           occ_cold;  // first occasion after a skip
   logic          [ SUBBAND_W-1:0] subband;
   logic          [ SUBBAND_W-1:0] last_subband;
   logic                           job_restart;
@@ -132,6 +133,7 @@ module cm_job_seq
       occ_bank          <= 1'b0;
       occ_slot          <= '0;
       occ_cfg           <= '0;
+      occ_cold          <= 1'b0;
       occ_last_subband  <= '0;
       subband           <= '0;
       job_restart       <= 1'b0;
@@ -168,6 +170,7 @@ module cm_job_seq
               occ_bank         <= cov_seq_occ_bank;
               occ_slot         <= cov_seq_occ_abs_slot;
               occ_cfg          <= cov_seq_occ_cfg;
+              occ_cold         <= cov_seq_occ_cold;
               occ_last_subband <= last_subband;
               subband          <= '0;
               seq_ws_set_mask  <= '0;
@@ -267,7 +270,7 @@ module cm_job_seq
 
   always_comb begin
     for (int s = 0; s < SUBBAND_MAX; s++) begin
-      vvalid_clear[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart;
+      vvalid_clear[s] = cov_seq_avg_clear[s] || tim_seq_restart;
       if (subband == SUBBAND_W'(s)) begin
         vvalid_clear[s] = vvalid_clear[s] || loss_now || (ctl_all_soft_reset && (state == SEQ_WBACK));
       end
@@ -275,8 +278,8 @@ module cm_job_seq
   end
 
   // A clear event in the decision cycle already makes the job cold
-  assign warm_now = occ_cfg.track_en && vvalid[subband] && !vvalid_clear[subband] && !cov_seq_avg_restart &&
-      (count[subband] < occ_cfg.refresh);
+  assign warm_now = occ_cfg.track_en && !occ_cold && vvalid[subband] && !vvalid_clear[subband] &&
+      !cov_seq_avg_restart && (count[subband] < occ_cfg.refresh);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

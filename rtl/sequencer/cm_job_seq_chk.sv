@@ -19,11 +19,11 @@ module cm_job_seq_chk
     input logic                   ctl_all_soft_reset,
     input logic                   seq_cov_occ_take,
     input cm_epoch_cfg_t          cov_seq_occ_cfg,
+    input logic                   cov_seq_occ_cold,
     input logic [  SUBBAND_W-1:0] seq_cov_avg_subband,
     input logic                   cov_seq_avg_done,
     input logic                   cov_seq_avg_restart,
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input logic                   cov_seq_no_bank,
     input logic                   tim_seq_restart,
     input logic                   seq_nrm_start,
     input logic                   nrm_seq_done,
@@ -67,6 +67,7 @@ module cm_job_seq_chk
   assert property (seq_cov_avg_start == seq_ws_job_valid);
 
   // TRACKING MODEL
+  logic                                      occ_cold;
   logic [  SUBBAND_W-1:0]                    job_subband;
   logic                                      load_open;
   logic                                      decomp_open;
@@ -108,6 +109,15 @@ module cm_job_seq_chk
 
   a_count_model :
   assert property (count == model_count);
+
+  // SKIP MARK
+  a_marked_cold :
+  assert property ((load_open || decomp_open || seq_sel_start) && occ_cold |-> !seq_trk_warm && !seq_sel_warm);
+
+  // The write-back of a marked job sets V valid like that of any cold job
+  a_marked_wb_sets :
+  assert property (wb_end && occ_cold && !job_loss && !clear_pending && !clear_event[job_subband]
+      |=> vvalid[job_subband]);
 
   // V VALID RULE
   a_vvalid_model :

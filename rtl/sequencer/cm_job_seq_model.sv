@@ -7,12 +7,12 @@ module cm_job_seq_model
     input  logic                                               ctl_all_soft_reset,
     input  logic                                               seq_cov_occ_take,
     input  cm_epoch_cfg_t                                      cov_seq_occ_cfg,
+    input  logic                                               cov_seq_occ_cold,
     input  logic                                               seq_cov_avg_start,
     input  logic                               [SUBBAND_W-1:0] seq_cov_avg_subband,
     input  logic                                               cov_seq_avg_done,
     input  logic                                               cov_seq_avg_restart,
     input  logic                             [SUBBAND_MAX-1:0] cov_seq_avg_clear,
-    input  logic                                               cov_seq_no_bank,
     input  logic                                               tim_seq_restart,
     input  logic                                               nrm_seq_done,
     input  logic                                               nrm_seq_no_energy,
@@ -21,6 +21,7 @@ module cm_job_seq_model
     input  logic                                               seq_sel_start,
     input  logic                                               sel_seq_done,
     input  logic                                               trk_seq_wb_done,
+    output logic                                               occ_cold,
     output logic                               [SUBBAND_W-1:0] job_subband,
     output logic                                               load_open,
     output logic                                               decomp_open,
@@ -65,6 +66,7 @@ module cm_job_seq_model
     if (!rst_n) begin
       occ_track_en <= 1'b0;
       occ_refresh  <= '0;
+      occ_cold     <= 1'b0;
       job_subband  <= '0;
       job_energy   <= 1'b0;
       avg_open     <= 1'b0;
@@ -77,6 +79,7 @@ module cm_job_seq_model
       if (seq_cov_occ_take) begin
         occ_track_en <= cov_seq_occ_cfg.track_en;
         occ_refresh  <= cov_seq_occ_cfg.refresh;
+        occ_cold     <= cov_seq_occ_cold;
       end
       if (seq_cov_avg_start) job_subband <= seq_cov_avg_subband;
       if (load_open && nrm_seq_done) job_energy <= !nrm_seq_no_energy;
@@ -105,16 +108,17 @@ module cm_job_seq_model
 
   assign loss_event = jacobi_end && job_warm && jac_seq_loss;
 
-  // Clear events as the V valid table lists them
+  // Clear events as the V valid table lists them. A skipped occasion is not one of them.
   for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_clear
     logic own;
     assign own = subband_now == SUBBAND_W'(s);
-    assign clear_event[s] = cov_seq_avg_clear[s] || cov_seq_no_bank || tim_seq_restart ||
+    assign clear_event[s] = cov_seq_avg_clear[s] || tim_seq_restart ||
         (own && ctl_all_soft_reset && wb_open) || (own && loss_event);
   end
 
   assign stale_now = clear_event[subband_now];
-  assign warm_now  = occ_track_en && model_vvalid[subband_now] && !stale_now && !cov_seq_avg_restart &&
+  // Every job of the first occasion after a skip is cold
+  assign warm_now  = occ_track_en && !occ_cold && model_vvalid[subband_now] && !stale_now && !cov_seq_avg_restart &&
       (model_count[subband_now] < occ_refresh);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -216,6 +216,7 @@ module cm_top
   logic cov_seq_occ_bank;
   logic [ABS_SLOT_W-1:0] cov_seq_occ_abs_slot;
   cm_epoch_cfg_t cov_seq_occ_cfg;
+  logic cov_seq_occ_cold;
   logic seq_cov_avg_start;
   logic seq_cov_avg_bank;
   logic [SUBBAND_W-1:0] seq_cov_avg_subband;
@@ -225,7 +226,6 @@ module cm_top
   logic cov_seq_avg_restart;
   logic signed [TRACE_W-1:0] cov_seq_trace;
   logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
-  logic cov_seq_no_bank;
   logic tim_seq_restart;
   logic nrm_cov_rd_valid;
   logic [SUBBAND_W-1:0] nrm_cov_rd_subband;
@@ -593,6 +593,7 @@ module cm_top
       .cov_seq_occ_bank        (cov_seq_occ_bank),
       .cov_seq_occ_abs_slot    (cov_seq_occ_abs_slot),
       .cov_seq_occ_cfg         (cov_seq_occ_cfg),
+      .cov_seq_occ_cold        (cov_seq_occ_cold),
       .seq_cov_avg_start       (seq_cov_avg_start),
       .seq_cov_avg_bank        (seq_cov_avg_bank),
       .seq_cov_avg_subband     (seq_cov_avg_subband),
@@ -623,6 +624,7 @@ module cm_top
       .cov_seq_occ_bank    (cov_seq_occ_bank),
       .cov_seq_occ_abs_slot(cov_seq_occ_abs_slot),
       .cov_seq_occ_cfg     (cov_seq_occ_cfg),
+      .cov_seq_occ_cold    (cov_seq_occ_cold),
       .seq_cov_avg_start   (seq_cov_avg_start),
       .seq_cov_avg_bank    (seq_cov_avg_bank),
       .seq_cov_avg_subband (seq_cov_avg_subband),
@@ -632,7 +634,6 @@ module cm_top
       .cov_seq_avg_restart (cov_seq_avg_restart),
       .cov_seq_trace       (cov_seq_trace),
       .cov_seq_avg_clear   (cov_seq_avg_clear),
-      .cov_seq_no_bank     (cov_seq_no_bank),
       .tim_seq_restart     (tim_seq_restart),
       .seq_nrm_start       (seq_nrm_start),
       .seq_nrm_subband     (seq_nrm_subband),
@@ -680,8 +681,6 @@ module cm_top
     all_ctl_alarm[SRC_SEQUENCER]            = '0;
     all_ctl_alarm[SRC_SEQUENCER].track_loss = seq_ctl_track_loss;
   end
-
-  assign cov_seq_no_bank = all_ctl_alarm[SRC_COVARIANCE].no_bank;
 
   // ---------------------------------------------------------------------------
   // NORMALIZER AND LOADER
