@@ -537,9 +537,12 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        the change still runs its remaining jobs from the old accumulation and sets V valid, so software changes
        ``ANT64`` only after the reports of the slots before the disable (tracking section, 32 antennas on the
        64-antenna build).
-     - The antenna change case of ``covariance_ul64`` with an open occasion, a closed one and a taken one at the
-       change, of which only the taken one is offered and averaged. ``a_ant64_abandon`` and
-       ``a_ant64_no_offer`` in the store's checker.
+     - The antenna change cases of ``covariance_ul64``. A change right after the last drain beats abandons a
+       closed and an open occasion with beats still in the pipeline, and a change between the passes of a taken
+       occasion lets it finish and abandons the closed one behind it. ``covariance_ul16`` runs the same cases and
+       decomposes every occasion. ``a_ant64_abandon``, ``a_ant64_no_write``, ``a_ant64_no_offer`` and
+       ``a_ant64_keeps_taken`` in the store's checker. No top-level test makes the change with an occasion open
+       or closed.
    * - W9
      - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
        enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
@@ -584,9 +587,10 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        The ``no_bank`` pulse no longer clears any V valid flag, so the jobs of occasions opened before the skip
        keep their decision. A soft reset drops a pending mark (covariance section, Skip mark).
      - The skip cases of ``covariance_ul64`` and ``covariance_ul16``, which check the mark on the occasion after
-       the skip and on no other, and its drop by a soft reset. ``job_chain_track_ul16``, whose occasion after a
-       skip runs cold with V valid set and whose jobs before it run warm. ``a_skip_mark`` in the store's checker,
-       ``a_marked_cold`` in the sequencer's checker and the proof ``cm_vvalid``. ``sound_track_no_bank_ul16``
+       the skip and on no other, one mark for two skips, its drop by a soft reset and its loss with a realigned
+       occasion. ``job_chain_track_ul16``, whose occasion after a skip runs cold with V valid set and whose jobs
+       before it run warm. ``a_skip_mark`` in the store's checker, ``a_marked_cold`` and ``a_marked_wb_sets`` in
+       the sequencer's checker and the proof ``cm_vvalid``. Mutants M56 to M58. ``sound_track_no_bank_ul16``
        expects the rule as it was and must change with the top-level model.
    * - W13
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots

@@ -124,6 +124,23 @@ line and a build folder of its own. It has 899,285 cells and met the clock by 41
 differs from d4b54be only in the transform's beat row counter. It took 23 minutes of wall time and
 5.2 GB.
 
+Skip mark and antenna count change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The skip mark and the abandon on a change of ``ANT64`` changed the covariance store and the job sequencer. We
+synthesized both again on the RTL of commit 5e867be, each by its own target
+(``make build/synth/ul64/cm_cov_store/sta.rpt`` and ``make build/synth/ul64/cm_job_seq/sta.rpt``). Both meet the
+clock and neither relaxed it. The store's worst path now ends at a bank state flop, whose next state also depends on
+the antenna count change, and it has more slack than the old worst path had. Netlist recovery in the store is -2597.4 ps,
+as before left out of the figure. The other units were not run again.
+
+=================== ======= ========== ============= ============================================================
+Unit                Cells   Slack (ps) Estimate (ps) Worst path
+=================== ======= ========== ============= ============================================================
+``cm_cov_store``    137,828 +670.1     288           mac_cov_drain_abs_slot[1] to bank_state[1][0]$_DFFE_PN0P_/D
+``cm_job_seq``      759     +995.2     910           ctl_all_soft_reset to seq_ctl_quiet
+=================== ======= ========== ============= ============================================================
+
 Large units
 ~~~~~~~~~~~
 

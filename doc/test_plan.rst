@@ -219,9 +219,9 @@ The cover points are covergroups of the environment, collected in Verilator, whi
    * - ``cg_reset``
      - hardware and soft reset, each idle and in mid-traffic
    * - ``cg_track``
-     - the cold or warm decision of every job: warm, or cold with ``TRACK_EN`` clear, after an AVG restart, with
-       V valid clear, or at the refresh count. Every V valid clear event that clears a set flag: hardware reset,
-       AVG valid clear, skipped occasion, soft reset in a write-back, restart, tracking loss
+     - the cold or warm decision of every job: warm, or cold with ``TRACK_EN`` clear, in the first occasion after a
+       skip, after an AVG restart, with V valid clear, or at the refresh count. Every V valid clear event that
+       clears a set flag: hardware reset, AVG valid clear, soft reset in a write-back, restart, tracking loss
 
 ``make coverage`` hits these bins with one UL16 top-level run for each error kind, for each commit phase
 (``commit_before``, ``commit_late``, ``commit_live_near``, ``commit_gap``) and for each ``full_load`` pattern of
@@ -1027,7 +1027,9 @@ expected values that never come from the design. The top-level tracking tests ar
   testbench keeps ``V`` at the identity, so a warm job loads the normalized matrix unchanged ``C_trk`` cycles after
   the normalizer's start, and it raises ``jac_seq_loss`` from the Jacobi done of a chosen warm job until the next
   start. A model of the sequencer's tracking rules, written from the tracking section, keeps the V valid flags, the
-  clear-pending bit and the counts from the sequencer's inputs and predicts every decision.
+  clear-pending bit and the counts from the sequencer's inputs and predicts every decision. It takes the skip mark
+  from the covariance section: a ``no_bank`` alarm marks the next occasion that the testbench sends, and a soft
+  reset before it drops the mark.
 * ``tb_track_chain`` (``dv/track_chain``) runs the real normalizer, transform, Jacobi array, eigenvector array and
   selector through chains of cold and warm jobs. Every job's weights are compared bit for bit with the Jacobi job
   model, and a NumPy script checks each job against ``numpy.linalg.eigh`` of its average and every stored ``V``
@@ -1089,10 +1091,11 @@ expected values that never come from the design. The top-level tracking tests ar
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
    * - ``job_chain_track_ul16``, ``job_chain_track_ul64`` (regression only)
-     - 54 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
+     - 56 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
        the refresh count and ``REFRESH`` lowered below it, restarts after the decision, in the decision cycle and in
        the cycle of a write-back end, tracking loss, soft resets in an averaging pass, in a write-back and after a
-       loss, a skipped occasion, a hardware reset with V valid set and a warm job without energy
+       loss, a skipped occasion with warm jobs of the occasions before it and a cold first occasion after it, a
+       hardware reset with V valid set and a warm job without energy
      - ``seq_trk_warm``, ``seq_trk_subband`` and ``seq_trk_sweeps`` in every cycle from the first beat to the Jacobi
        start, ``seq_jac_threshold``, ``seq_sel_warm``, ``seq_sel_loss`` and ``seq_sel_sweeps``, the header's
        ``warm``, ``track_loss`` and ``sweeps``, one ``track_loss`` alarm for each loss, ``seq_trk_wb_start`` two
@@ -1116,12 +1119,13 @@ table.
    * - Covergroup
      - Bins
    * - ``cg_track``
-     - the decision: ``warm``, and cold with ``TRACK_EN`` clear (``cold_disabled``), after an AVG restart
-       (``cold_avg_restart``), with V valid clear (``cold_no_v``) or at the refresh count (``cold_refresh``)
+     - the decision: ``warm``, and cold with ``TRACK_EN`` clear (``cold_disabled``), in the first occasion after a
+       skip (``cold_marked``), after an AVG restart (``cold_avg_restart``), with V valid clear (``cold_no_v``) or
+       at the refresh count (``cold_refresh``)
    * - ``cg_track``
      - the clear event: hardware reset with a V valid flag set (``hw_reset``), AVG valid clear (``avg_clear``),
-       skipped occasion (``no_bank``), soft reset in a write-back, which interrupts it (``wback_soft_reset``),
-       restart (``restart``) and tracking loss (``loss``)
+       soft reset in a write-back, which interrupts it (``wback_soft_reset``), restart (``restart``) and tracking
+       loss (``loss``)
 
 CI and the regression
 ---------------------

@@ -96,7 +96,7 @@ Skip mark
 
 A skipped occasion leaves a gap in the channel history that the tracking jobs must not bridge. The store
 therefore keeps a pending mark, which a skip sets, and hands it to the next occasion it opens, whose bank keeps it
-until the bank is taken again. The mark is offered with the occasion on ``cov_seq_occ_cold``, and every job of a
+until another occasion opens in that bank. The mark is offered with the occasion on ``cov_seq_occ_cold``, and every job of a
 marked occasion is cold (tracking section, Cold or warm). Occasions opened before the skip are not marked.
 
 * A soft reset drops the pending mark, as it drops the occasions.

@@ -197,8 +197,8 @@ The covariance store marks the first occasion that it opens after it has skipped
 offers the mark with the occasion on ``cov_seq_occ_cold``. The sequencer keeps the mark of the occasion it takes,
 and every job of a marked occasion is cold whatever ``vvalid[s]`` and ``count[s]`` say. Its write-back sets
 ``vvalid[s]`` and restarts the count like that of any other cold job, so the next occasion can be warm again. The
-skipped slot left a gap of at least two slots of channel motion behind the ``V`` of every subband, and only the
-jobs that come after the gap need the cold start (design review, W12).
+skipped occasion leaves a gap in the channel history behind the ``V`` of every subband, and only the jobs that
+come after the gap need the cold start (design review, W12).
 
 The decision was first planned for the start of the job. Taking it when the averaging pass ends instead makes every
 clear event that lands during the pass give a cold job, so a job never runs warm from a ``V`` that an event has
