@@ -590,7 +590,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        the skip and on no other, one mark for two skips, its drop by a soft reset and its loss with a realigned
        occasion. ``job_chain_track_ul16``, whose occasion after a skip runs cold with V valid set and whose jobs
        before it run warm. ``a_skip_mark`` in the store's checker, ``a_marked_cold`` and ``a_marked_wb_sets`` in
-       the sequencer's checker and the proof ``cm_vvalid``. Mutants M56 to M58. ``sound_track_no_bank_ul16``
+       the sequencer's checker and the proof ``cm_vvalid``. Mutants M57 to M59. ``sound_track_no_bank_ul16``
        expects the rule as it was and must change with the top-level model.
    * - W13
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
