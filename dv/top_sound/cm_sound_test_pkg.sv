@@ -2463,7 +2463,8 @@ package cm_sound_test_pkg;
     // As above with sounding in slots 0 to 5. Occasion 4 opens after the skip
     // while the warm jobs of occasions 1 and 2 are still to run, so the mark
     // must stay with occasion 4: occasions 1 and 2 are warm, occasion 4 is
-    // cold and sets V valid, and occasion 5 is warm again.
+    // cold and sets V valid, and occasion 5 is warm again. The run ends at
+    // the start of slot 9, where set 5 goes live, so that slot has no data.
     task track_skip_mark();
       cm_sound_set set;
       track_on();
@@ -2471,11 +2472,11 @@ package cm_sound_test_pkg;
       for (int slot = 0; slot <= 5; slot++) env.sounding_at(slot, 6);
       env.new_channel();
       start_traffic();
-      for (int slot = 0; slot <= 9; slot++) begin
-        if (slot >= 3) data_symbols(slot, 0, 1);
+      for (int slot = 0; slot <= 8; slot++) begin
+        if (slot >= 4 && slot != 7) data_symbols(slot, 0, 1);
         if (slot <= 5) occasion(slot, 6, 1);
       end
-      wait_done(10);
+      wait_done(9);
       expect_live(0, 4);
       expect_live(1, 5);
       expect_live(2, 6);
