@@ -546,7 +546,13 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        taken while enabled does (registers section, Commit). The V valid flags do not depend on the timeline, so
        the pulse need not wait for a boundary. Every V valid flag is cleared before the enable, and the first job
        of every subband after it is cold. The software rule of committing ``RESTART`` after the enable is dropped.
-     - Not yet covered by a test.
+     - ``commit_ul`` and ``commit_trx``: a request pending at the disable, ``RESTART`` alone and with ``SHADOW1``
+       in one request, a 1 written in the done cycle, and the first commit after the enable, which gives no
+       pulse. ``control_*``: the clear while disabled, with other settings, and writes around the acknowledgement
+       while disabled. The timing bench's model (``timing_*``, ``sva_timing``), ``a_restart_is_commit`` of the
+       timing checker, ``a_restart_offered`` of the control checker, ``a_restart_pulse_given`` and
+       ``a_restart_pulse_caused`` of the top checker, the proofs ``cm_timing_commit`` and ``cm_shadow_write``,
+       and mutant M56. No top-level test commits ``RESTART`` while disabled.
    * - W10
      - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at
        (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of a 74-bit

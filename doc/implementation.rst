@@ -124,6 +124,23 @@ line and a build folder of its own. It has 899,285 cells and met the clock by 41
 differs from d4b54be only in the transform's beat row counter. It took 23 minutes of wall time and
 5.2 GB.
 
+Restart while disabled
+~~~~~~~~~~~~~~~~~~~~~~
+
+The change that lets a commit completed while the block is disabled give the restart pulse (design review, W9)
+adds a select on the enable ahead of the restart register of ``cm_timing`` and removes one register from
+``cm_control``. We synthesized both units by their own targets (``make build/synth/ul64/UNIT/sta.rpt``) on the RTL
+of commit 88810bf, and ``make synth-report`` with ``SYNTH_UNITS="cm_timing cm_control"`` printed the table below
+and passed. No unit relaxed the clock. Netlist recovery, left out of the figure, was -2437.0 ps in the timing unit
+and -1366.0 ps in the control unit. The TRX64 set was not run again.
+
+================================ ======= ========== ============= ===========================================================
+Unit                             Cells   Slack (ps) Estimate (ps) Worst path
+================================ ======= ========== ============= ===========================================================
+``cm_timing``                    5,171   +834.6     555           ctl_all_static[20] to u_ul_line.line_abs[15]$_DFFE_PN0P_/D
+``cm_control``                   4,774   +313.4     94            apb_pstrb[0] to apb_pslverr
+================================ ======= ========== ============= ===========================================================
+
 Large units
 ~~~~~~~~~~~
 
@@ -275,6 +292,22 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
+Timing and control units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the restart change of design review W9 we laid out the UL16 timing and control units again on commit
+88810bf, each by ``make pnr-UNIT`` followed by ``make equivalence-UNIT``, with three cores for the layout on a
+machine shared at a load of about 50. Synthesis gave 5,171 and 4,807 cells. Both layouts passed, and both routed
+netlists were proved equivalent to their RTL. With its synthesis a layout took 11 minutes (``cm_timing``) and 8
+minutes (``cm_control``) of wall time, and each equivalence check under a minute. The TRX16 set was not run again.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_control``          14,055    0   0        +281.8   +43.2   +1489.0     +73.2      +657.5   +19.0   +1643.3     +81.6
+``ul16/cm_timing``           16,061    0   0        +1014.7  +29.6   +1706.8     +39.2      +1407.9  +20.3   +1749.6     +65.3
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
 Run times
 ~~~~~~~~~
 
@@ -365,6 +398,10 @@ against that test.
 The ten rows drawn on the tracking lines, M46 to M55, were run on their own by ``make mutants`` with ``ONLY`` set,
 two at a time, and every one was killed. M54 is killed in ``job_chain_ul16`` only by ``a_warm_decision`` of the
 sequencer's checker, because that bench runs with ``TRACK_EN`` clear and its own checks pass with the mutant.
+
+M56 was drawn on the lines of the W9 change in the timing unit and turns the restart register's AND into an OR.
+Run on its own by ``dv/mutants/run.sh one M56`` on commit 928cd3a, it was killed in ``commit_ul`` by
+``a_restart_is_commit`` and ``a_restart_single`` of the timing checker, in 112 s of wall time.
 
 M03 and M07 are waived, with their reasons in ``dv/mutants/waived.txt``. M03's line is built only in the UL
 builds, so no TRX test can reach it. M06, M20 and M25 are proved equivalent by ``make mutants-equivalence``.
