@@ -132,7 +132,10 @@ adds a select on the enable ahead of the restart register of ``cm_timing`` and r
 ``cm_control``. We synthesized both units by their own targets (``make build/synth/ul64/UNIT/sta.rpt``) on the RTL
 of commit 88810bf, and ``make synth-report`` with ``SYNTH_UNITS="cm_timing cm_control"`` printed the table below
 and passed. No unit relaxed the clock. Netlist recovery, left out of the figure, was -2437.0 ps in the timing unit
-and -1366.0 ps in the control unit. The TRX64 set was not run again.
+and -1366.0 ps in the control unit. The same two units of the TRX64 set, built by ``make
+build/synth/trx64/UNIT/sta.rpt`` on the same commit and reported with ``SYNTH_BUILD=trx64``, met the clock by
+869.2 ps (``cm_timing``, 7,119 cells) and 319.1 ps (``cm_control``, 4,754 cells), with netlist recovery at -2830.6
+and -1369.0 ps. The other units of the TRX64 set were not run again.
 
 ================================ ======= ========== ============= ===========================================================
 Unit                             Cells   Slack (ps) Estimate (ps) Worst path
