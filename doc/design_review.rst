@@ -541,8 +541,11 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        closed and an open occasion with beats still in the pipeline, and a change between the passes of a taken
        occasion lets it finish and abandons the closed one behind it. ``covariance_ul16`` runs the same cases and
        decomposes every occasion. ``a_ant64_abandon``, ``a_ant64_no_write``, ``a_ant64_no_offer`` and
-       ``a_ant64_keeps_taken`` in the store's checker. No top-level test makes the change with an occasion open
-       or closed.
+       ``a_ant64_keeps_taken`` in the store's checker. ``sound_track_ant_pending_ul64`` and
+       ``sound_track_ant_pending_trx64`` (regression) make the change at 32 antennas with a closed occasion that
+       the sequencer has not taken and an open one. Neither gives a job or a report, and the first 64-antenna
+       occasion is cold. On the design before the fix the closed occasion was decomposed after the enable, and a
+       later warm job lost track.
    * - W9
      - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
        enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
@@ -561,7 +564,12 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        while disabled. The timing bench's model (``timing_*``, ``sva_timing``), ``a_restart_is_commit`` of the
        timing checker, ``a_restart_offered`` of the control checker, ``a_restart_pulse_given`` and
        ``a_restart_pulse_caused`` of the top checker, the proofs ``cm_timing_commit`` and ``cm_shadow_write``,
-       and mutant M56. No top-level test commits ``RESTART`` while disabled.
+       and mutant M56. At the top level ``sound_track_restart_disabled_ul16`` commits ``RESTART`` alone while the
+       block is disabled, and ``sound_track_restart_settings_ul16`` commits it with the warm sweep count, refresh
+       period, beam count and symbol table in one request. In both ``RESTART`` reads 0 after the request, the
+       first job of every subband after the enable is cold and the next occasion warm, bit-exact against the
+       model and live on the predicted cycle. Both failed on the design before the fix, with ``RESTART`` still
+       set and warm first jobs.
    * - W10
      - A phase 2 sum of the transform reaches 2^73 when each of its 64 terms is 2^67, which needs ``V[r][i]`` at
        (-2^31, -2^31) in every row and ``T[r][j]`` at (-2^35, -2^35). That is one above the range of a 74-bit
@@ -598,8 +606,11 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        the skip and on no other, one mark for two skips, its drop by a soft reset and its loss with a realigned
        occasion. ``job_chain_track_ul16``, whose occasion after a skip runs cold with V valid set and whose jobs
        before it run warm. ``a_skip_mark`` in the store's checker, ``a_marked_cold`` and ``a_marked_wb_sets`` in
-       the sequencer's checker and the proof ``cm_vvalid``. Mutants M57 to M59. ``sound_track_no_bank_ul16``
-       expects the rule as it was and must change with the top-level model.
+       the sequencer's checker and the proof ``cm_vvalid``. Mutants M57 to M59. ``sound_track_no_bank_ul16``,
+       whose occasions before the skip stay warm and whose occasion after it is cold, and
+       ``sound_track_skip_mark_ul16``, whose marked occasion opens while the warm jobs of two earlier occasions
+       are still to run and whose next occasion is warm again. On the design before the fix the skip made the
+       jobs after it cold and left the marked occasion warm.
    * - W13
      - 64 antennas, three warm sweeps at 2 degrees a move, a sample-covariance noise floor of ``2N`` snapshots
        instead of ``8N``. The noise eigenvalues spread over about 12 dB, so pairs of noise positions whose
