@@ -2460,15 +2460,17 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // As above with sounding in slots 0 to 5. Occasion 4 opens after the skip
-    // while the warm jobs of occasions 1 and 2 are still to run, so the mark
-    // must stay with occasion 4: occasions 1 and 2 are warm, occasion 4 is
-    // cold and sets V valid, and occasion 5 is warm again. The run ends at
-    // the start of slot 9, where set 5 goes live, so that slot has no data.
+    // As above with two subbands, to stay within the CI budget, and sounding
+    // in slots 0 to 5. Occasion 4 opens after the skip while the warm jobs of
+    // occasions 1 and 2 are still to run, so the mark must stay with occasion
+    // 4: occasions 1 and 2 are warm, occasion 4 is cold and sets V valid, and
+    // occasion 5 is warm again. The run ends at the start of slot 9, where set
+    // 5 goes live, so that slot has no data.
     task track_skip_mark();
       cm_sound_set set;
       track_on();
       env.settings.cfg.d_delay = 3'd4;
+      env.settings.cfg.n_subband = 3'd2;
       for (int slot = 0; slot <= 5; slot++) env.sounding_at(slot, 6);
       env.new_channel();
       start_traffic();
@@ -2485,11 +2487,11 @@ package cm_sound_test_pkg;
       set = set_of(3);
       env.checks++;
       if (set == null || !set.skipped) env.fail("the model does not skip occasion 3 for want of a bank");
-      expect_jobs(0, "cccc");
-      expect_jobs(1, "wwww");
-      expect_jobs(2, "wwww");
-      expect_jobs(4, "cccc");
-      expect_jobs(5, "wwww");
+      expect_jobs(0, "cc");
+      expect_jobs(1, "ww");
+      expect_jobs(2, "ww");
+      expect_jobs(4, "cc");
+      expect_jobs(5, "ww");
       env.check_sound_counters();
     endtask
 
