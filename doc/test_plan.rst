@@ -318,11 +318,20 @@ The sounding model keeps, per subband, the V valid flag, the count of warm jobs 
 that the last job with energy wrote back. It takes the cold or warm decision at the end of each averaging pass,
 runs a warm job through the reference model's warm run and expects the warm and loss bits of the report header, the
 ``track_loss`` counter at 0x0A0 and ``STATUS`` bit 16. Every write of a V valid flag is known to a window of
-cycles: a write-back, a tracking loss, or a clear event (restart pulse, AVG valid clear, ``no_bank``, soft reset in
-a write-back). A clear event inside a job sets that job's clear-pending bit. A ``no_bank`` is only known when the
-skipped occasion closes, which can be after the model has computed jobs that it changes, so the model then runs
-those occasions again from its state before the first of them. A run fails when a flag write falls inside the
-window of a decision that it would change.
+cycles: a write-back, a tracking loss, or a clear event (restart pulse, AVG valid clear, soft reset in a
+write-back). A clear event inside a job sets that job's clear-pending bit. A restart or a soft reset can be known
+only after the model has computed jobs that it changes, so the model then runs those occasions again from its
+state before the first of them. A run fails when a flag write falls inside the window of a decision that it would
+change.
+
+A skipped occasion clears no flag. The model links every occasion to the one the covariance store opened before
+it, and a soft reset or a hardware reset breaks the link. An occasion whose predecessor was skipped is marked, and
+all its jobs are cold. Whether an occasion is skipped is known when it closes, which is always before its
+successor is run. A restart committed while the block is disabled is a clear event two cycles after the access
+phase of the ``COMMIT`` write. On a 64-antenna build a change of ``ANT64`` abandons the open occasion and every
+closed occasion whose first job would start after the disable, because the sequencer takes nothing while the block
+is disabled. The model drops the jobs it had computed for them and goes back to its state before the first of
+them. A run fails when the first job of an occasion may start on either side of the disable.
 
 The model places a warm job between a lower bound (averaging pass, ``N^2`` cycles of the first transform phase,
 ``4(P+1)N`` of the second, the Jacobi sweeps and the selector) and an upper bound that adds the normalizer beats
@@ -337,8 +346,10 @@ no-energy tests need AVG replaced, so they run with ``k = 0`` on the full band i
 of a fixed channel stay below 4 degrees.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
-the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI, and on UL64 and TRX64 in
-the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep target, which is set at 64 antennas.
+the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI. Those whose last column
+names UL64 and TRX64 also run there in the regression, and TRX64 also in ``make test-trx-full``.
+``sound_track_ant_pending`` runs on UL64 and TRX64 only, in the regression, because UL16 ignores ``ANT64``.
+Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep target, which is set at 64 antennas.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +367,15 @@ the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 ru
      - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
        Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
      - UL64, TRX64
+   * - ``sound_track_restart_disabled``
+     - a cold occasion, then ``RESTART`` alone committed while the block is disabled. ``COMMIT.REQUEST`` and
+       ``RESTART`` read 0 once the request has completed, the first job of every subband after the enable is cold
+       and the next occasion warm, each set live on its predicted cycle (design review, W9)
+     - none
+   * - ``sound_track_restart_settings``
+     - as ``sound_track_restart_disabled``, with the warm sweep count, refresh period, beam count and sounding
+       symbol committed in the same request, which the jobs after the enable must use
+     - none
    * - ``sound_track_loss``
      - the channel is replaced after a cold occasion. Every first warm job loses track (report, ``STATUS``,
        counter, ``irq``) and the next jobs are cold
@@ -364,6 +384,11 @@ the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 ru
      - ``ANT64`` cleared while disabled after a warm 64-antenna occasion. At 64 antennas the next job is cold and
        bit-exact, on UL16 it stays warm
      - UL64, TRX64
+   * - ``sound_track_ant_pending``
+     - 32 antennas. A no-energy occasion holds the sequencer while the report port stalls, so at the disable
+       occasion 1 is closed and not taken and occasion 2 is open. ``ANT64`` is set and the block enabled. Neither
+       occasion gives a job or a report, and the first 64-antenna occasion is cold (design review, W8)
+     - UL64 and TRX64 only
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
      - UL64, TRX64
@@ -371,9 +396,13 @@ the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 ru
      - hardware reset inside a warm job, then cold and warm occasions after a new bring-up
      - UL64, TRX64
    * - ``sound_track_no_bank``
-     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait, the next job of every subband
-       is cold, and the first occasion after the skip runs warm (design review, W12)
+     - the ``no_bank`` case with tracking. The skip lands in a warm job's bank wait and clears nothing, so the
+       occasions opened before it stay warm, and the first occasion after the skip is cold (design review, W12)
      - UL64, TRX64
+   * - ``sound_track_skip_mark``
+     - as ``sound_track_no_bank`` with sounding in slots 0 to 5. The marked occasion 4 opens while the warm jobs of
+       occasions 1 and 2 are still to run. Occasions 1 and 2 are warm, occasion 4 cold and occasion 5 warm again
+     - none
    * - ``sound_track_no_energy``
      - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
      - UL64, TRX64
@@ -454,6 +483,54 @@ Test                                Result Wall s
 ``sound_track_cycles_trx64``        pass      472
 ``sound_track_deadline_trx64``      pass      705
 =================================== ====== ======
+
+We ran the new and changed tests of the skip mark, the abandon on a change of ``ANT64`` and the restart committed
+while disabled (design review, W8, W9 and W12) first on the RTL of commit 6577d03, before the fixes, and then on the
+RTL of commit f6d2e05, which has all three. Each test ran through its ``$(BUILD)/test/<name>.rc`` target, at most
+two at a time on a machine with a load average of about 60, and the CPU time is user plus system time from
+``/usr/bin/time``. Every test that we ran on 6577d03 failed there as its design review row predicts. On f6d2e05 all
+passed, and so did the 12 other UL16 tracking tests and ``sound_ant_change_ul64`` with the changed model. The UL64
+and TRX64 entries of the other tracking cases were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On 6577d03
+     - On f6d2e05
+     - CPU s
+   * - ``sound_track_restart_disabled_ul16``
+     - ``RESTART`` reads 1 after the request, and the jobs of occasion 0 after the enable are warm
+     - pass
+     - 54
+   * - ``sound_track_restart_settings_ul16``
+     - the same, with warm jobs of three sweeps
+     - pass
+     - 83
+   * - ``sound_track_no_bank_ul16``
+     - jobs ``wccc`` in occasion 1 and ``cwww`` in occasion 2, and occasion 8 warm
+     - pass
+     - 67
+   * - ``sound_track_no_bank_ul64``
+     - not run
+     - pass
+     - 240
+   * - ``sound_track_no_bank_trx64``
+     - not run
+     - pass
+     - 244
+   * - ``sound_track_skip_mark_ul16``
+     - jobs ``wc`` in occasion 1 and ``cw`` in occasion 2, and occasion 4 warm
+     - pass
+     - 71
+   * - ``sound_track_ant_pending_ul64``
+     - the closed occasion 1 is decomposed after the enable, and a later warm job loses track
+     - pass
+     - 130
+   * - ``sound_track_ant_pending_trx64``
+     - not run
+     - pass
+     - 136
 
 Soak
 ----
@@ -1222,6 +1299,9 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - the UL64 and TRX64 entries of the top-level tracking tests (``TRACK_UL64_CASES`` and
        ``TRACK_TRX64_CASES``, for example ``sound_track_loss_trx64``)
      - the UL16 entry of each case. The one-sweep target of 16,000 cycles has none
+   * - ``sound_track_ant_pending_ul64`` and ``sound_track_ant_pending_trx64``
+     - none at the top level, because UL16 ignores ``ANT64``. The antenna change case of ``covariance_ul64`` checks
+       the abandon in the covariance store
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
        ``track_chain_sweep3_sample_ul64`` (``TRACK_CHAIN_LONG``)
      - ``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64``, at one and three sweeps over eight warm jobs,
