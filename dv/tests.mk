@@ -1315,12 +1315,12 @@ REGRESS_ONLY_TESTS += $(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64) \
 TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 
 # A restart committed while disabled and the skip mark do not depend on the antenna count, and the UL64 and
-# TRX64 runs of restart and no_bank already cover those paths at 64 antennas, so these run on UL16 only.
+# TRX64 runs of no_bank already take the skip mark at 64 antennas, so these run on UL16 only.
 TRACK_UL16_ONLY_CASES := restart_disabled restart_settings skip_mark
 $(foreach c,$(TRACK_UL16_ONLY_CASES),$(eval $(call track_test,$(c),ul16,amber)))
 
 # An ANT64 change with a closed occasion not yet taken and an open one, on the 64-antenna builds only because UL16
-# ignores ANT64. A run takes about 130 CPU seconds on UL64 and 145 on TRX64, well over the 90 that a new CI test may
+# ignores ANT64. A run takes about 130 CPU seconds on UL64 and on TRX64, well over the 90 that a new CI test may
 # cost, so both stay in make regress, and the TRX64 entry also in make test-trx-full.
 $(eval $(call track_test,ant_pending,ul64,amber))
 $(eval $(call track_test,ant_pending,trx64,amber))
