@@ -383,6 +383,17 @@ The ten rows drawn on the tracking lines, M46 to M55, were run on their own by `
 two at a time, and every one was killed. M54 is killed in ``job_chain_ul16`` only by ``a_warm_decision`` of the
 sequencer's checker, because that bench runs with ``TRACK_EN`` clear and its own checks pass with the mutant.
 
+The skip mark and the antenna count change added three rows, drawn by ``dv/mutants/draw.py`` with ``--since`` on
+the lines that the two changes touched in the covariance store and the sequencer. The store was drawn twice,
+because its first row fell on a skip mark line, and the second fell on one as well, so no row lies on the antenna
+count lines. Each was run by ``dv/mutants/run.sh one ID`` with ``ALL`` set against the test it was drawn with, and
+killed: M57 and M59 (the pending mark set on an open or on a soft reset) by ``covariance_ul64``, and M58 (the
+refresh term of the warm decision) by ``job_chain_track_ul16``. ``dv/mutants/run.sh try`` then showed
+``covariance_ul16`` to kill M57 and M59 and ``job_chain_ul16`` to kill M58, so the rows name those tests and run in
+CI. In ``job_chain_ul16`` M58 is killed by ``a_warm_decision`` and ``a_count_model`` of the sequencer's checker,
+because the mutated line makes a job warm whenever its count is below ``REFRESH``, even with ``TRACK_EN`` clear. M54 follows the split ``warm_now`` line with the same operator and is still killed in
+``job_chain_ul16`` by ``a_warm_decision``.
+
 M03 and M07 are waived, with their reasons in ``dv/mutants/waived.txt``. M03's line is built only in the UL
 builds, so no TRX test can reach it. M06, M20 and M25 are proved equivalent by ``make mutants-equivalence``.
 M20's proof on the UL16 covariance store joins the bits of the RAM write data and of the drain sums into one
