@@ -292,9 +292,10 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
-After the skip mark and the antenna count change, ``make pnr-cm_job_seq`` laid out the UL16 sequencer on the RTL of commit
-5e867be in 11 minutes of wall time on three cores of a heavily loaded machine, and ``make equivalence-cm_job_seq``
-proved the routed netlist equivalent to its RTL. The layout passed with the figures below.
+After the skip mark and the antenna count change, ``make pnr-cm_job_seq`` laid out the UL16 sequencer on the RTL
+of commit 5e867be in 11 minutes of wall time on three cores of a heavily loaded machine, and
+``make equivalence-cm_job_seq`` proved the routed netlist equivalent to its RTL. The layout passed with the figures
+below.
 
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
