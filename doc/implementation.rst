@@ -312,6 +312,17 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
+After the skip mark and the antenna count change, ``make pnr-cm_job_seq`` laid out the UL16 sequencer on the RTL
+of commit 5e867be in 11 minutes of wall time on three cores of a heavily loaded machine, and
+``make equivalence-cm_job_seq`` proved the routed netlist equivalent to its RTL. The layout passed with the figures
+below.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_job_seq``          2,344     0   0        +902.5   +27.2   +1773.8     +49.5      +978.7   +21.5   +1799.0     +61.7
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
 Timing and control units
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -422,6 +433,17 @@ sequencer's checker, because that bench runs with ``TRACK_EN`` clear and its own
 M56 was drawn on the lines of the W9 change in the timing unit and turns the restart register's AND into an OR.
 Run on its own by ``dv/mutants/run.sh one M56`` on commit 928cd3a, it was killed in ``commit_ul`` by
 ``a_restart_is_commit`` and ``a_restart_single`` of the timing checker, in 112 s of wall time.
+
+The skip mark and the antenna count change added three rows, drawn by ``dv/mutants/draw.py`` with ``--since`` on
+the lines that the two changes touched in the covariance store and the sequencer. The store was drawn twice,
+because its first row fell on a skip mark line, and the second fell on one as well, so no row lies on the antenna
+count lines. Each was run by ``dv/mutants/run.sh one ID`` with ``ALL`` set against the test it was drawn with, and
+killed: M57 and M59 (the pending mark set on an open or on a soft reset) by ``covariance_ul64``, and M58 (the
+refresh term of the warm decision) by ``job_chain_track_ul16``. ``dv/mutants/run.sh try`` then showed
+``covariance_ul16`` to kill M57 and M59 and ``job_chain_ul16`` to kill M58, so the rows name those tests and run in
+CI. In ``job_chain_ul16`` M58 is killed by ``a_warm_decision`` and ``a_count_model`` of the sequencer's checker,
+because the mutated line makes a job warm whenever its count is below ``REFRESH``, even with ``TRACK_EN`` clear. M54 follows the split ``warm_now`` line with the same operator and is still killed in
+``job_chain_ul16`` by ``a_warm_decision``.
 
 M03 and M07 are waived, with their reasons in ``dv/mutants/waived.txt``. M03's line is built only in the UL
 builds, so no TRX test can reach it. M06, M20 and M25 are proved equivalent by ``make mutants-equivalence``.
