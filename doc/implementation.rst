@@ -292,15 +292,17 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
-After the skip mark and the antenna count change, ``make pnr-cm_job_seq`` laid out the UL16 sequencer on the RTL
-of commit 5e867be in 11 minutes of wall time on three cores of a heavily loaded machine, and
-``make equivalence-cm_job_seq`` proved the routed netlist equivalent to its RTL. The layout passed with the figures
-below.
+After the skip mark and the antenna count change, the two changed UL16 units were laid out again on the RTL of
+commit 5e867be, each by ``make pnr-UNIT`` on three cores of a heavily loaded machine. The sequencer took 11 minutes
+of wall time and the covariance store 48, both with their synthesis. Both layouts passed, and
+``make equivalence-cm_job_seq`` proved the routed sequencer equivalent to its RTL. The store's WC setup slack moved
+from +163.9 to +113.2 ps and its WC recovery from +555.4 to +542.2 ps.
 
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 ``ul16/cm_job_seq``          2,344     0   0        +902.5   +27.2   +1773.8     +49.5      +978.7   +21.5   +1799.0     +61.7
+``ul16/cm_cov_store``        555,463   0   0        +113.2   +51.5   +542.2      +144.2     +497.0   +17.2   +1016.8     +170.4
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
 Run times
