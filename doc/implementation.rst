@@ -296,8 +296,8 @@ After the skip mark and the antenna count change, the two changed UL16 units wer
 commit 5e867be, each by ``make pnr-UNIT`` on three cores of a heavily loaded machine. The sequencer took 11 minutes
 of wall time and the covariance store 48, both with their synthesis. Both layouts passed, and
 ``make equivalence-cm_job_seq`` and ``make equivalence-cm_cov_store`` proved each routed netlist equivalent to its
-RTL, in 14 s and 103 s. The store's WC setup slack moved
-from +163.9 to +113.2 ps and its WC recovery from +555.4 to +542.2 ps.
+RTL, in 14 s and 103 s. The store's WC setup slack moved from +163.9 to +113.2 ps and its WC recovery from +555.4
+to +542.2 ps.
 
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
