@@ -257,10 +257,10 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   // Averaging pass, load, Jacobi and selector, from the averaging start to the
-  // last weight write. A warm job puts the transform between the averaging
-  // pass and the Jacobi start. Its multiply cycles are fixed (N^2 in the first
-  // phase, 4(P+1) passes of N in the second), the beats it absorbs and its
-  // pipeline are not, so they only widen the late bound.
+  // last weight write. A warm job puts the transform between the load and the
+  // Jacobi start: N^2 multiply cycles in the first phase, 4(P+1) passes of N
+  // in the second and the pipeline latency L_trk. The late bound keeps a
+  // wider slack for the transform.
   function int job_cycles(int sweeps, bit warm = 1'b0, bit late_bound = 1'b0);
     int n = n_build;
     int words = (n * (n + 1) + 31) / 32;
@@ -270,7 +270,7 @@ class cm_sound_model extends cm_sounding_sink;
     int sweep_count = (sweeps == 0) ? 16 : sweeps;
     int front;
     for (int r = 0; r < n; r++) beats += n / 8 - r / 8;
-    front = warm ? transform_cycles() + (late_bound ? beats + 7 + TRACK_LATENCY_SLACK : 0) : beats + 7;
+    front = warm ? beats + 7 + transform_cycles() + (late_bound ? TRACK_LATENCY_SLACK : track_latency()) : beats + 7;
     return (words + 12) + front + (sweep_count * sweep_cycles() + SOUND_JAC_TAIL) +
         (stages + 2 + n_beam_build * beam_period);
   endfunction
@@ -284,6 +284,11 @@ class cm_sound_model extends cm_sounding_sink;
 
   function int sweep_cycles();
     return (n_build - 1) * SOUND_JAC_STEP;
+  endfunction
+
+  // L_trk of the tracking section's cycle counts
+  function int track_latency();
+    return (n_build == 64) ? 26 : 20;
   endfunction
 
   function int transform_cycles();
