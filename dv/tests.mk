@@ -974,6 +974,16 @@ trx_long_disable_no_soft_reset_FILES := dv/top_trx/tb_trx.f
 trx_long_disable_no_soft_reset_TOP := tb_trx
 trx_long_disable_no_soft_reset_SEED := 1
 trx_long_disable_no_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_no_soft_reset +SEED=linden
+# The worst warm mix of the DL deadline table on each side of its largest DL_ADVANCE
+TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
+trx_track_deadline_advance7_FILES := dv/top_trx/tb_trx.f
+trx_track_deadline_advance7_TOP := tb_trx
+trx_track_deadline_advance7_SEED := 1
+trx_track_deadline_advance7_ARGS := --timescale 1ns/1ps +TEST=trx_track_deadline_advance7 +SEED=sloe
+trx_track_deadline_advance8_FILES := dv/top_trx/tb_trx.f
+trx_track_deadline_advance8_TOP := tb_trx
+trx_track_deadline_advance8_SEED := 1
+trx_track_deadline_advance8_ARGS := --timescale 1ns/1ps +TEST=trx_track_deadline_advance8 +SEED=sloe
 
 # TOP LEVEL, UPLINK TESTS ON TRX64 (a subset in the regression, all of them in test-trx-full)
 TESTS += top_full_load_trx64 \
@@ -1282,6 +1292,8 @@ REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
 REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY) job_chain_track_ul64
+# About 145 CPU seconds each, and the DL deadline table they check has no 16-antenna form for a CI twin
+REGRESS_ONLY_TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 
 # The whole regression, each test once: every entry of TESTS and of test-trx-full
 REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))

@@ -45,6 +45,8 @@ class cm_trx_test;
       "trx_dl_drain_wait": dl_drain_wait();
       "trx_long_disable_soft_reset": long_disable(1'b1);
       "trx_long_disable_no_soft_reset": long_disable(1'b0);
+      "trx_track_deadline_advance7": track_deadline_limit(7);
+      "trx_track_deadline_advance8": track_deadline_limit(8);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     sample_ready_modes();
@@ -701,4 +703,5 @@ class cm_trx_test;
 
   `include "cm_trx_long_disable.svh"
   `include "cm_trx_drain_wait.svh"
+  `include "cm_trx_track_deadline.svh"
 endclass

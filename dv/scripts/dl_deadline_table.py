@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Recompute the DL deadline tables of the selector section and the mixes at 4 cold and 3 warm sweeps."""
+
+import sys
+
+SLOT = 184_320  # 30 kHz slot
+SYMBOL = 13_152  # normal symbol
+ADVANCE_MAX = 13
+CLOSE = 2_048  # UL boundary into n + 1 to the occasion close
+HANDOFFS = 163  # per set, sequencer and selector hand-offs
+SUBBANDS = 4
+
+JOB_FIXED = 988  # C_avg + C_load + C_sel
+JACOBI_8 = 31_766
+SWEEP = 3_969
+TRANSFORM = 6_426  # C_trk
+WRITE_BACK = 69  # C_wb
+
+# (sweeps, complete, largest DL_ADVANCE, margin) as printed
+COLD_ROWS = [
+    (4, 69_930, 8, 9_174),
+    (5, 85_806, 7, 6_450),
+    (6, 101_682, 6, 3_726),
+    (7, 117_558, 5, 1_002),
+    (8, 133_434, 3, 11_430),
+    (9, 149_310, 2, 8_706),
+    (10, 165_186, 1, 5_982),
+]
+WARM_ROWS = [
+    (1, 48_006, 10, 4_794),
+    (2, 63_882, 9, 2_070),
+    (3, 79_758, 7, 12_498),
+]
+
+
+def jacobi(sweeps):
+    return JACOBI_8 + (sweeps - 8) * SWEEP
+
+
+def cold(sweeps):
+    return JOB_FIXED + jacobi(sweeps) + WRITE_BACK
+
+
+def warm(sweeps):
+    return JOB_FIXED + TRANSFORM + jacobi(sweeps) + WRITE_BACK
+
+
+def complete(warm_jobs, cold_sweeps, warm_sweeps):
+    """Last weight write of the set, in cycles after the UL boundary into n + 1."""
+    jobs = warm_jobs * warm(warm_sweeps) + (SUBBANDS - warm_jobs) * cold(cold_sweeps)
+    return CLOSE + HANDOFFS + jobs - WRITE_BACK
+
+
+def dl_boundary(advance):
+    """DL boundary into n + 2, in cycles after the UL boundary into n + 1."""
+    return SLOT - advance * SYMBOL
+
+
+def largest_advance(done):
+    meets = [a for a in range(ADVANCE_MAX + 1) if done < dl_boundary(a)]
+    if not meets:
+        return None, None
+    best = max(meets)
+    return best, dl_boundary(best) - done
+
+
+def check(title, rows, done_of):
+    errors = 0
+    print(title)
+    print(f"{'sweeps':>8} {'complete':>10} {'advance':>8} {'margin':>8}")
+    for sweeps, printed_done, printed_advance, printed_margin in rows:
+        done = done_of(sweeps)
+        advance, margin = largest_advance(done)
+        flag = ""
+        if (done, advance, margin) != (printed_done, printed_advance, printed_margin):
+            flag = f"  printed {printed_done}, {printed_advance}, {printed_margin}"
+            errors += 1
+        print(f"{sweeps:>8} {done:>10,} {advance:>8} {margin:>8,}{flag}")
+    print()
+    return errors
+
+
+def main():
+    errors = check("Four cold jobs", COLD_ROWS, lambda s: complete(0, s, 1))
+    errors += check("Four warm jobs", WARM_ROWS, lambda s: complete(SUBBANDS, 8, s))
+
+    # the only pairing where a warm job is longer than a cold one
+    longer = [(s, w) for s in range(4, 11) for w in range(1, 4) if warm(w) > cold(s)]
+    print(f"warm job longer than cold (cold sweeps, warm sweeps): {longer}")
+    print()
+
+    print("Mixes at 4 cold and 3 warm sweeps")
+    print(f"{'warm':>6} {'complete':>10} {'advance 7':>12} {'advance 8':>12}")
+    for k in range(SUBBANDS + 1):
+        done = complete(k, 4, 3)
+        sides = []
+        for advance in (7, 8):
+            slack = dl_boundary(advance) - done
+            sides.append(f"{'meets' if slack > 0 else 'misses'} {abs(slack):>5,}")
+        print(f"{k:>6} {done:>10,} {sides[0]:>12} {sides[1]:>12}")
+
+    if errors:
+        print(f"{errors} printed rows differ from the computation")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
