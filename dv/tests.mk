@@ -1292,7 +1292,7 @@ REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
 REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY) job_chain_track_ul64
-# About 145 CPU seconds each, and the DL deadline table they check has no 16-antenna form for a CI twin
+# 142 to 207 CPU seconds each, and the DL deadline table they check has no 16-antenna form for a CI twin
 REGRESS_ONLY_TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 
 # The whole regression, each test once: every entry of TESTS and of test-trx-full
