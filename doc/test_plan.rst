@@ -389,8 +389,13 @@ the regression, TRX64 also in ``make test-trx-full``. Only the UL64 and TRX64 ru
        antennas and the same for every matrix, and two more sweeps must add exactly two sweeps
      - UL64, TRX64
    * - ``sound_track_deadline``
-     - ``D = 2``, 10 sweeps, sounding in every slot, cold and warm occasions in turn, with no deadline alarm
+     - ``D = 2``, 10 sweeps, sounding in every slot, cold and warm occasions in turn, with no deadline alarm. On
+       TRX64 it runs at ``DL_ADVANCE`` 0, where the DL and UL boundaries coincide
      - UL64, TRX64
+
+The DL side of the deadline with tracking is tested on TRX64 by ``trx_track_deadline_advance7`` and
+``trx_track_deadline_advance8`` (TRX64 downlink, Tests), which place the worst warm mix of the table on each side
+of its largest ``DL_ADVANCE``.
 
 The cycle test and the write-back reset read four strobes inside the block through probes of the testbench
 (``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
@@ -429,6 +434,11 @@ The measured job cycles, from the averaging start, are:
 A cold job keeps the specification's count to its last weight write, and the write-back adds ``N + 5`` cycles. A
 warm job is the same for every subband and matrix, and two more sweeps add exactly two sweeps (1,890 and 7,938
 cycles). The warm job of one sweep at 64 antennas is 4,534 cycles under the target of 16,000.
+
+The sounding model takes the early bound of a warm job from the same count, with the load and ``L_trk`` before the
+Jacobi start, and keeps its slack on the late bound only. Without the load and ``L_trk`` the early bound was 328
+cycles short a warm job at 64 antennas, and the completion window of four warm jobs held the DL boundary at
+``DL_ADVANCE`` 8.
 
 On TRX64 all 13 tracking tests pass. We ran each by the rule that ``make test-trx-full`` runs for it,
 ``make BUILD=<folder> <folder>/test/sound_track_NAME_trx64.rc``, at most three at a time with the default time-out.
@@ -636,8 +646,12 @@ that predicts the output buffer, an on-time vector that arrives while 130 earlie
 counted as well.
 
 The model makes a set live at the DL boundary of its go-live slot, which comes first in TRX64. The sounding model
-judges deadlines at UL boundaries, so a test fails its own set-up when a set could complete between the DL and the
-UL boundary of a slot.
+judges deadlines at UL boundaries, and the TRX environment judges each set again at the DL boundary, as the weights
+section states. A set that completes between the DL and the UL boundary of its go-live slot raises ``deadline``
+after the DL boundary and goes live for UL in that slot and for DL in the next, so DL vectors of that slot keep the
+old set. A test fails its own set-up when the completion window of a set holds a DL boundary, and when an occasion
+closes while an earlier set still waits for its DL go-live, because the sounding model does not hold that set's
+bank until then.
 
 Scoreboard and port checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -785,6 +799,14 @@ Tests
      - the same without the soft reset: every held vector is presented, in order, 2^16 + ``L_DL`` cycles after
        its take (its wrapped age is 42 to 75 when it reaches egress, so it counts as on time), bit-exact against
        the model, with no DL alarm
+   * - ``trx_track_deadline_advance7``
+     - sloe
+     - the deadline with tracking at ``DL_ADVANCE`` 7 (below). Every set goes live at ``n + 2`` in both directions
+       and no ``deadline`` is raised
+   * - ``trx_track_deadline_advance8``
+     - sloe
+     - the same stimulus at ``DL_ADVANCE`` 8. The four warm jobs miss the DL boundary of slot 6, so ``deadline``
+       is raised once and that set goes live for UL at slot 6 and for DL at slot 7
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -792,6 +814,88 @@ entry and every ``dv/top_sound`` scenario has a ``_trx64`` entry in ``make test-
 ``top_full_load`` on TRX64, and ``make regress`` adds ``top_err_tag_mismatch``, ``sound_accuracy`` and
 ``top_reset_hw_traffic`` besides the whole of ``make test-trx-full``, because a TRX64 run of the simulator takes
 two to three times as long as a UL64 run and the full set takes about two CPU hours (Uplink tests on TRX64, below).
+
+Deadline with tracking at the DL limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 64 antennas and 30 kHz a warm job of 3 sweeps (19,404 cycles) is longer than a cold job of 4 sweeps (16,947),
+the only such pairing in the programmable ranges. A set of ``k`` warm and ``4 - k`` cold jobs then completes
+``69,930 + 2,457 k`` cycles after the UL boundary into ``n + 1`` (selector section, Deadline with tracking), and
+the DL boundary into ``n + 2`` comes ``184,320 - 13,152 DL_ADVANCE`` cycles after it. ``dv/scripts/dl_deadline_table.py``
+recomputes both deadline tables of the selector section from the job counts, agrees with every printed row, and
+lists the mixes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Warm jobs
+     - Set complete
+     - ``DL_ADVANCE`` 7 (boundary at 92,256)
+     - ``DL_ADVANCE`` 8 (boundary at 79,104)
+   * - 3
+     - 77,301
+     - meets by 14,955
+     - meets by 1,803
+   * - 4
+     - 79,758
+     - meets by 12,498
+     - misses by 654
+
+The two tests run the same stimulus and differ only in ``DL_ADVANCE``. We sound the full band of 273 PRBs with
+``k = 3``, ``D = 2``, 4 cold and 3 warm sweeps, in symbol 3 of slots 0, 2 and 4. Subband 3 is silent in the first
+occasion, so its V valid flag stays clear, and the occasions run the jobs ``cccc``, ``wwwc`` and ``wwww``. DL
+symbol 5 of slots 2 and 4 to 7 carries a full symbol of DL vectors, and UL data runs in the last symbol before and
+the first two symbols of each go-live slot. ``ANGLE_THR`` is 4095, above the largest rotation of pi/4, because at
+the reset threshold the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe), which
+turned the next job cold and changed the mix. The loss flags are still compared with the model.
+
+Besides the checks of every TRX test, each run checks:
+
+* the model's jobs and keep mask against the pattern above, and its go-live slots in both directions and its
+  ``deadline`` against the table,
+* that the weights of occasions 2 and 4 differ, so that a DL vector precoded with the wrong set fails,
+* ``ALARM_COUNT`` of ``deadline`` 400 cycles before and 400 cycles after the DL boundary of slot 6, against the
+  model's window,
+* ``irq`` with only the ``deadline`` bit in ``IRQ_ENABLE``: it must stay low at ``DL_ADVANCE`` 7 and rise once,
+  inside the model's window, at 8,
+* the address phase of each set's last report against the model's completion window.
+
+Both tests pass on commit 5580319, which adds them. We ran each on its own with
+``make BUILD=<folder> <folder>/test/NAME.rc``, two at a time on a shared machine with a load average of about 65 on
+its eight cores. Earlier runs of the same stimulus at a lower load took 147 and 142 CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Last report of occasion 4
+     - Go-live of occasion 4
+     - ``deadline``
+     - DL vectors compared
+     - CPU s
+   * - ``trx_track_deadline_advance7``
+     - 79,609 cycles after the UL boundary into slot 5, model window 79,580 to 81,316
+     - slot 6, both directions
+     - none
+     - 16,380
+     - 200
+   * - ``trx_track_deadline_advance8``
+     - the same
+     - slot 6 for UL, slot 7 for DL
+     - once, ``irq`` 3 cycles after the DL boundary of slot 6
+     - 16,380
+     - 207
+
+The design completes the four warm jobs before the 79,758 cycles of the selector section. The address phase of
+the last report, which follows the last weight write, comes 79,609 cycles after the UL boundary. Most of the 163
+cycles of hand-offs that the section takes from the 10-sweep measurement are absent here, so the miss at
+``DL_ADVANCE`` 8 is at most 505 cycles rather than 654.
+
+The DL comparison tells the two sets apart. With the model's DL delay removed, the run at ``DL_ADVANCE`` 8 fails
+from the first DL vector of slot 6 (subcarrier 0 of subband 0, antenna 0 expected I -10802 Q -9819 from occasion
+4, seen I -10935 Q -9774 from occasion 2). With both model changes the 13 UL16 tracking tests,
+``trx_r3_d_lowered_trx16`` and ``trx_r7_soft_reset_split_trx16`` pass. The other TRX tests and the UL64 and TRX64
+tracking entries were not run again.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1225,5 +1329,8 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - the five ``track_study_*`` runs (``TRACK_STUDY``)
      - none, because the study runs the job model alone. ``track_model`` checks the transform model against real
        arithmetic
+   * - ``trx_track_deadline_advance7`` and ``trx_track_deadline_advance8``
+     - none, because the DL deadline table is set at 64 antennas and 30 kHz and has no 16-antenna form. Each run
+       took 142 to 207 CPU seconds, over the 90 that a new CI test may take
    * - the other 47 entries of ``make test-trx-full``
      - their UL64 and UL16 entries
