@@ -894,8 +894,8 @@ cycles of hand-offs that the section takes from the 10-sweep measurement are abs
 The DL comparison tells the two sets apart. With the model's DL delay removed, the run at ``DL_ADVANCE`` 8 fails
 from the first DL vector of slot 6 (subcarrier 0 of subband 0, antenna 0 expected I -10802 Q -9819 from occasion
 4, seen I -10935 Q -9774 from occasion 2). With both model changes the 13 UL16 tracking tests,
-``sound_track_cycles_ul64``, ``sound_track_deadline_ul64``, ``trx_r3_d_lowered_trx16`` and
-``trx_r7_soft_reset_split_trx16`` pass. The other TRX tests and the other UL64 and TRX64 tracking entries were not
+``sound_track_cycles_ul64``, ``sound_track_deadline_ul64``, ``trx_r3_d_lowered`` (whose late set now has its
+alarm window at the DL boundary), ``trx_r3_d_lowered_trx16`` and ``trx_r7_soft_reset_split_trx16`` pass. The other TRX tests and the other UL64 and TRX64 tracking entries were not
 run again.
 
 Cover points
