@@ -357,6 +357,8 @@ or proved equivalent. A row may name a cheaper test than the one it was drawn wi
 ``dv/mutants/run.sh try ID TEST`` has shown that test to kill it. M02 runs against ``commit_ul``, whose commit-gap
 check fails within seconds, where ``timing_ul`` took about a minute of CPU time. M27 runs against
 ``jacobi_diag_seed_one``, in which the diagonal processor's assertions fail as they did in ``jacobi_core_ul16``.
+M55 runs against ``job_chain_track_ul16``, where the job chain's model and the sequencer's checker both flag the
+missing tracking-loss bit within seconds, in place of ``sound_track_loss_ul16`` at about 50 CPU seconds.
 With three mutants at a time on a loaded machine the 36 rows before M46 took 180 to 190 CPU seconds. M01 and M03
 stay on ``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``,
 ``timing_trx_hold_lead``, ``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived
