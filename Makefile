@@ -144,14 +144,15 @@ $(TEST_DIR)/%.batch:
 	@$(foreach t,$(test_group_$*),$(if $($(t)_POST),if [ "$$(cat $(TEST_DIR)/$(t).rc)" = 0 ]; then \
 	  $($(t)_POST) >> $(TEST_DIR)/$(t).log 2>&1; echo $$? > $(TEST_DIR)/$(t).rc; fi;)) touch $@
 
-# One test on its own
+# One test on its own, as a group of one. A batch of one row costs less CPU time than a plain run of the
+# simulator, which starts build threads of its own, and the mutants run their tests this way.
 $(TEST_DIR)/%.rc:
 	@mkdir -p $(@D)
 	@echo "run   $*"
-	@timeout $(TEST_TIMEOUT) $(call SIM_RUN,$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS)) \
-	  > $(TEST_DIR)/$*.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && [ -n "$($*_POST)" ]; then $($*_POST) >> $(TEST_DIR)/$*.log 2>&1; rc=$$?; fi; \
-	  echo $$rc > $@
+	@printf '%s\n' '$(call SIM_LANE,$($*_SEED),$($*_ARGS))' > $(TEST_DIR)/$*.lanes
+	@$(call SIM_BATCH,$(TEST_TIMEOUT),$(TEST_DIR)/$*.lanes,$(TEST_DIR)/$*.rows,$(TEST_DIR),$($*_FILES),$($*_TOP),$*)
+	@if [ "$$(cat $@)" = 0 ] && [ -n "$($*_POST)" ]; then \
+	  $($*_POST) >> $(TEST_DIR)/$*.log 2>&1; echo $$? > $@; fi
 
 # Long random activation runs, outside CI
 soak:

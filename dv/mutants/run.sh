@@ -46,8 +46,9 @@ PY
     printf '%s\tsurvived\t%s\n' "$id" "$test"
   elif [ "$rc" = "124" ]; then
     printf '%s\ttimeout\t%s\n' "$id" "$test"
-  elif [ "$rc" -ge 128 ] 2>/dev/null; then
-    # A run ended by a signal is a crash of the simulator or the machine, not a failed test
+  elif [ "$rc" = "125" ] || [ "$rc" -ge 128 ] 2>/dev/null; then
+    # A run ended by a signal is a crash of the simulator or the machine, not a failed test. Code 125 is a
+    # batch row with no exit status.
     printf '%s\tcrashed\t%s\n' "$id" "$test"
   else
     printf '%s\tkilled\t%s\n' "$id" "$test"
