@@ -364,8 +364,14 @@ The full set, then 75 runs, took about 7,400 CPU seconds in a clean-clone ``make
 The two top-level builds are the long ones. The UL16 build takes 412 CPU seconds, of which Verilator takes about 20
 and the C++ compile of 181 files the rest, and the TRX16 build takes 591 seconds for 232 files. With a serial
 compile on the loaded machine they took 953 and 1,575 s of wall time, and under ``make ci`` the compile is spread
-over the free job slots. Of the compile time, 146 small class files take about 1.2 s each, mostly to load the
-precompiled header. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
+over the free job slots. Of the compile time, 146 small class files took about 1.2 s each, mostly to load the
+precompiled header, so Verilator now writes the run-once code in groups (``COV_OUTPUT_GROUPS``, 16). In the UL16
+build its 133 files become 13 groups and the 10 large files of the design, and the fast code keeps its 65 files.
+Each group only includes the files that Verilator wrote before, which stay the same. On the loaded machine 26 of
+those files took 48 CPU seconds one by one and 6.6 s as their three groups, and all 123 small files took about
+270 s against 29 s for the 13 groups at a higher load, so the UL16 build saves about 200 s. The ``err_symbol``
+run wrote byte-identical coverage data and the same log from the grouped and the ungrouped UL16 build. The TRX16
+build takes the same option, and we did not measure it on its own. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
 compared (198 to 130 s on 58 files), so about 70 s a build. We did not take it, because unoptimized code slows
 every run, by an amount we have not measured.
 

@@ -4,8 +4,13 @@ COV_TIMEOUT ?= 1200
 COV_OPT_FAST ?= -O1
 COV_OPT_SLOW ?= -O0
 
+# Verilator writes every testbench class to a small file of its own, and each compile of one loads the
+# precompiled header again, so the files are compiled in groups. The generated code is the same.
+COV_OUTPUT_GROUPS ?= 16
+
 COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --coverage-user \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  --output-groups $(COV_OUTPUT_GROUPS)
 
 COV_TOP_F := -f rtl/cm_macros_sim.f -f rtl/cm_top.f -f rtl/cm_chk.f -f dv/top/cm_tb.f
 
