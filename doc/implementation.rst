@@ -370,8 +370,10 @@ build its 133 files become 13 groups and the 10 large files of the design, and t
 Each group only includes the files that Verilator wrote before, which stay the same. On the loaded machine 26 of
 those files took 48 CPU seconds one by one and 6.6 s as their three groups, and all 123 small files took about
 270 s against 29 s for the 13 groups at a higher load, so the UL16 build saves about 200 s. The ``err_symbol``
-run wrote byte-identical coverage data and the same log from the grouped and the ungrouped UL16 build. The TRX16
-build takes the same option, and we did not measure it on its own. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
+run wrote byte-identical coverage data and the same log from the grouped and the ungrouped UL16 build. In the TRX16
+build 159 run-once files become 13 groups, which compile, so it should save somewhat more. We did not build and
+run the grouped TRX16 build whole. The unit builds of the CI set have too few files for Verilator to group, and
+they compile as before. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
 compared (198 to 130 s on 58 files), so about 70 s a build. We did not take it, because unoptimized code slows
 every run, by an amount we have not measured.
 
