@@ -379,6 +379,27 @@ release, with 1,055,192 cells:
 Check run costs
 ---------------
 
+Simulation
+~~~~~~~~~~
+
+``make test`` runs the tests of one testbench in groups of about ``TEST_GROUP_SECONDS`` of recorded duration, and
+each group compiles every distinct build of its tests once. The 191 tests of the CI list form 53 groups with 95
+builds, 71 of them distinct. A run stopped after its first time step took 0.1 to 0.7 CPU seconds on a unit
+testbench, 1.3 to 2.4 s on the top-level, sounding and TRX testbenches at 16 antennas and 7 to 12 s at 64 antennas.
+The compiles of ``make test`` therefore come to about 190 CPU seconds, of which about 110 s are the 24 builds that
+a later group of the same testbench compiles again. The simulator's cache keeps no image of those testbenches
+(``tools/README.rst``), so the groups cannot share one.
+
+We kept the groups as they are. On the loaded machine the group of ``sound_random_ul16_damson`` and
+``sound_random_ul16_fig`` took 177 CPU seconds as one batch and 164 s as two batches of one, with the same logs,
+and two runs of the UL16 24-PRB test took 82 s in one batch and 59 s in two. Larger groups would therefore not
+save CPU time. Single-test groups for the top-level testbenches may save more than their extra compiles cost,
+which we could not settle within the noise of the loaded machine.
+
+A test on its own (``make test-NAME``, and so every mutant) runs as a batch of one row. On the loaded machine that
+took 1.3 CPU seconds for ``mac_ul16`` against 2.9 s for a plain simulator run, 35 and 40 s for the UL16 24-PRB
+test against 56 and 57 s, and about the same for ``timing_trx_hold_lead`` (15 to 17 s either way).
+
 Coverage
 ~~~~~~~~
 
@@ -410,8 +431,16 @@ The full set, then 75 runs, took about 7,400 CPU seconds in a clean-clone ``make
 The two top-level builds are the long ones. The UL16 build takes 412 CPU seconds, of which Verilator takes about 20
 and the C++ compile of 181 files the rest, and the TRX16 build takes 591 seconds for 232 files. With a serial
 compile on the loaded machine they took 953 and 1,575 s of wall time, and under ``make ci`` the compile is spread
-over the free job slots. Of the compile time, 146 small class files take about 1.2 s each, mostly to load the
-precompiled header. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
+over the free job slots. Of the compile time, 146 small class files took about 1.2 s each, mostly to load the
+precompiled header, so Verilator now writes the run-once code in groups (``COV_OUTPUT_GROUPS``, 16). In the UL16
+build its 133 files become 13 groups and the 10 large files of the design, and the fast code keeps its 65 files.
+Each group only includes the files that Verilator wrote before, which stay the same. On the loaded machine 26 of
+those files took 48 CPU seconds one by one and 6.6 s as their three groups, and all 123 small files took about
+270 s against 29 s for the 13 groups at a higher load, so the UL16 build saves about 200 s. The ``err_symbol``
+run wrote byte-identical coverage data and the same log from the grouped and the ungrouped UL16 build. In the TRX16
+build 159 run-once files become 13 groups, which compile, so it should save somewhat more. We did not build and
+run the grouped TRX16 build whole. The unit builds of the CI set have too few files for Verilator to group, and
+they compile as before. Compiling the fast code at ``-O0`` instead of ``-O1`` saved about a third on the files
 compared (198 to 130 s on 58 files), so about 70 s a build. We did not take it, because unoptimized code slows
 every run, by an amount we have not measured.
 
@@ -424,6 +453,8 @@ or proved equivalent. A row may name a cheaper test than the one it was drawn wi
 ``dv/mutants/run.sh try ID TEST`` has shown that test to kill it. M02 runs against ``commit_ul``, whose commit-gap
 check fails within seconds, where ``timing_ul`` took about a minute of CPU time. M27 runs against
 ``jacobi_diag_seed_one``, in which the diagonal processor's assertions fail as they did in ``jacobi_core_ul16``.
+M55 runs against ``job_chain_track_ul16``, where the job chain's model and the sequencer's checker both flag the
+missing tracking-loss bit within seconds, in place of ``sound_track_loss_ul16`` at about 50 CPU seconds.
 With three mutants at a time on a loaded machine the 36 rows before M46 took 180 to 190 CPU seconds. M01 and M03
 stay on ``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``,
 ``timing_trx_hold_lead``, ``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived
