@@ -455,6 +455,61 @@ Test                                Result Wall s
 ``sound_track_deadline_trx64``      pass      705
 =================================== ====== ======
 
+Random tracking
+~~~~~~~~~~~~~~~
+
+``sound_track_random`` runs the tracking rules in random order on UL16, with ``k = 0`` on the full band of 273
+PRBs, so that every AVG is the occasion's own sample covariance. The run draws ``D``, the cold sweep count, the
+subband and beam counts and the sounding symbol (3 to 6) once. Each slot gets data in symbols 0 and 13, and an
+occasion with a chance of 70% when the slot before it has none. Per occasion it draws:
+
+* a move of the channel, each user column turned by 0 to 3 degrees towards an independent one, or (12%) a
+  replacement by an unrelated channel,
+* a silent subband (20%), which gives a no-energy job,
+* report port back-pressure, with ``awready`` and ``wready`` ready 40% to 100% of the cycles and (25%) a stall
+  that the model carries as the port's closed window,
+* a soft reset inside a write-back (20%). The occasion must then have finished every job before the next
+  occasion's slot, and data symbol 0 of the slot after it is left out so that no vector is in flight.
+
+A commit is requested from 1,000 to 40,000 cycles ahead of a boundary at least 8 slots after the previous one. Its
+``SHADOW2`` write draws ``TRACK_EN``, ``WARM_SWEEPS`` (always a new value), ``REFRESH`` (half the time below the
+largest warm count when that is 2 or more), ``ANGLE_THR`` (715 half the time, else from 1 to 4,095) and
+``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
+``B + 1`` or 5 to 500 cycles ahead, and joins the epoch only from ``B - 3`` or earlier. ``SHADOW2`` is read back
+after each write, in ``B - 1`` and from ``B`` on, against the register as the test keeps it: ``RESTART`` clears
+at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job, set or occasion in
+flight is drawn in 30% of the slots.
+
+Three cases are kept out of the draws: an occasion skipped for want of a bank, a restart committed while the block
+is disabled and a change of ``ANT64``. The run fails if the model skips an occasion. A restart is also left out
+when its pulse would meet a job window that the model cannot resolve, that is the job's averaging start, its
+decision or its last V word.
+
+Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of
+every set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs
+the test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the
+same subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or
+less. At the end it prints what was drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of
+two sweep counts, two commits, a restart, a replacement, a stall and a write-back reset. A run of 40 slots or more
+must also have every warm sweep count, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle
+soft reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Slots
+     - Make target
+   * - ``sound_track_random_ul16_robin``
+     - robin
+     - 14
+     - ``make test``
+   * - ``sound_track_random_ul16_*``
+     - kestrel, plover, dunlin
+     - 60 each
+     - ``make regress``
+
 Soak
 ----
 

@@ -1313,3 +1313,15 @@ sound_track_repeated_trx64_POST := python3 dv/scripts/check_top_sound.py $(BUILD
 REGRESS_ONLY_TESTS += $(foreach c,$(TRACK_UL64_CASES),sound_track_$(c)_ul64) \
   $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
+
+# TOP LEVEL, RANDOM TRACKING
+# SHADOW2 commits with writes around the boundary, channel moves and replacements, silent subbands, report port
+# stalls and soft resets on UL16. CI runs the short seed, make regress the longer ones.
+TRACK_RANDOM_LONG := sound_track_random_ul16_kestrel sound_track_random_ul16_plover sound_track_random_ul16_dunlin
+TESTS += sound_track_random_ul16_robin $(TRACK_RANDOM_LONG)
+sound_track_random_ul16_robin_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random +SEED=robin +SLOTS=14
+$(foreach t,$(TRACK_RANDOM_LONG),$(eval $(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random \
+  +SEED=$(lastword $(subst _, ,$(t))) +SLOTS=60))
+$(foreach t,sound_track_random_ul16_robin $(TRACK_RANDOM_LONG),$(eval $(t)_FILES := dv/top_sound/tb_sound.f)\
+  $(eval $(t)_TOP := tb_sound)$(eval $(t)_SEED := 1))
+REGRESS_ONLY_TESTS += $(TRACK_RANDOM_LONG)

@@ -1,5 +1,6 @@
 +incdir+dv/model
 +incdir+dv/top
++incdir+dv/top_sound
 dv/model/cm_model_pkg.sv
 dv/model/cm_jacobi_model.sv
 dv/model/cm_sound_pkg.sv

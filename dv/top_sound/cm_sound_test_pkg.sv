@@ -833,6 +833,7 @@ package cm_sound_test_pkg;
         "sound_track_enable_edge": track_enable_edge();
         "sound_track_cycles": track_cycles();
         "sound_track_deadline": track_deadline();
+        "sound_track_random": track_random();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -2501,6 +2502,8 @@ package cm_sound_test_pkg;
       if (env.sound.deadlines != 0) env.fail($sformatf("the model predicts %0d deadline alarms", env.sound.deadlines));
       env.check_sound_counters();
     endtask
+
+`include "cm_sound_track_random.svh"
   endclass
 
 endpackage

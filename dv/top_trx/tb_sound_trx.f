@@ -3,6 +3,7 @@
 -f rtl/cm_chk.f
 +incdir+dv/model
 +incdir+dv/top
++incdir+dv/top_sound
 +incdir+dv/top_trx
 dv/model/cm_model_pkg.sv
 dv/model/cm_jacobi_model.sv
