@@ -477,8 +477,9 @@ largest warm count when that is 2 or more), ``ANGLE_THR`` (715 half the time, el
 ``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
 ``B + 1`` or 5 to 500 cycles ahead, and joins the epoch only from ``B - 3`` or earlier. ``SHADOW2`` is read back
 after each write, in ``B - 1`` and from ``B`` on, against the register as the test keeps it: ``RESTART`` clears
-at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job, set or occasion in
-flight is drawn in 30% of the slots.
+at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job or occasion in flight is
+drawn in 30% of the slots. A complete set that still waits to go live is abandoned by it, and its write-backs stay,
+so the next job of each subband can run warm from the V of a set that never went live.
 
 Three cases are kept out of the draws: an occasion skipped for want of a bank, a restart committed while the block
 is disabled and a change of ``ANT64``. The run fails if the model skips an occasion. A restart is also left out
@@ -490,8 +491,8 @@ every set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared w
 the test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the
 same subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or
 less. At the end it prints what was drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of
-two sweep counts, two commits, a restart, a replacement, a stall and a write-back reset. A run of 40 slots or more
-must also have every warm sweep count, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle
+two sweep counts, a restart, a replacement, a stall and a write-back reset. A run of 40 slots or more must also
+have every warm sweep count, two commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle
 soft reset.
 
 .. list-table::
@@ -503,7 +504,7 @@ soft reset.
      - Make target
    * - ``sound_track_random_ul16_robin``
      - robin
-     - 14
+     - 12
      - ``make test``
    * - ``sound_track_random_ul16_*``
      - kestrel, plover, dunlin

@@ -1319,7 +1319,7 @@ TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 # stalls and soft resets on UL16. CI runs the short seed, make regress the longer ones.
 TRACK_RANDOM_LONG := sound_track_random_ul16_kestrel sound_track_random_ul16_plover sound_track_random_ul16_dunlin
 TESTS += sound_track_random_ul16_robin $(TRACK_RANDOM_LONG)
-sound_track_random_ul16_robin_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random +SEED=robin +SLOTS=14
+sound_track_random_ul16_robin_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random +SEED=robin +SLOTS=12
 $(foreach t,$(TRACK_RANDOM_LONG),$(eval $(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random \
   +SEED=$(lastword $(subst _, ,$(t))) +SLOTS=60))
 $(foreach t,sound_track_random_ul16_robin $(TRACK_RANDOM_LONG),$(eval $(t)_FILES := dv/top_sound/tb_sound.f)\

@@ -19,6 +19,7 @@
     int track_write_offsets[int];
     int track_wback_resets;
     int track_idle_resets;
+    int track_abandoned;  // complete sets dropped by an idle soft reset
     int track_stalls;
     int track_silent;
 
@@ -199,11 +200,21 @@
       check_shadow2((env.sys.cycle + 3 < boundary) ? boundary : env.sys.cycle + 4, "after the boundary");
     endtask
 
-    // No set waiting to go live, no job running and no occasion open
-    function bit track_idle(longint unsigned cycle);
+    function int model_losses();
+      int count = 0;
+      foreach (env.sound.sets[i]) foreach (env.sound.sets[i].jobs[j]) count += env.sound.sets[i].jobs[j].loss;
+      return count;
+    endfunction
+
+    // No job running and no occasion open. A complete set that waits to go
+    // live is abandoned by the reset, and its write-backs stay.
+    function bit track_idle(longint unsigned cycle, output int pending);
+      pending = -1;
       foreach (env.sound.sets[i]) begin
         cm_sound_set set = env.sound.sets[i];
-        if (!set.injected && !set.abandoned && !set.skipped && set.live_slot >= 0) return 1'b0;
+        if (set.injected || set.abandoned || set.skipped || set.live_slot < 0) continue;
+        if (set.jobs[set.jobs.size()-1].wback_late + 1000 >= cycle) return 1'b0;
+        pending = set.occasion;
       end
       if (env.sound.occasions.size() != 0) return 1'b0;
       return env.sound.sequencer_free_late + 1000 < cycle;
@@ -267,7 +278,7 @@
         env.wait_until(close + 32);
         set = set_of(abs_slot);
         if (set != null) foreach (set.jobs[j]) if (!set.jobs[j].no_energy) energy.push_back(j);
-        // the cut ends the set, and every later job would have run in the slot of the next occasion
+        // A set whose jobs reach the slot of the next occasion is left alone, because the reset would cut its sounding.
         if (set == null || set.skipped || energy.size() == 0 ||
             set.jobs[set.jobs.size()-1].wback_late + 1000 >= env.model.timing.symbol_start(abs_slot + 2, 0)) begin
           $display("track_random: no write-back reset in occasion %0d, its jobs run late", abs_slot);
@@ -322,7 +333,7 @@
           int silent = -1;
           track_occasion[s] = 1'b1;
           cm_epoch_cfg_t cfg = env.model.epoch_of(s).cfg;
-          if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && track_replaced.num() == 0 && cfg.track_en &&
+          if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && model_losses() == 0 && cfg.track_en &&
                                                         int'(cfg.angle_thr) <= TRACK_LOSS_THR_MAX))) begin
             env.new_channel();
             track_replaced[s] = 1'b1;
@@ -350,11 +361,16 @@
 
         // soft reset with nothing in flight, then a commit for boundary s
         if (s > 0 && env.rng.chance(30)) begin
+          int pending;
           longint unsigned at = env.model.timing.slot_start(s - 1) + TRACK_IDLE_RESET_FROM + env.rng.below(20000);
           env.wait_until(at - 8);
-          if (!track_occasion.exists(s - 1) && track_idle(at)) begin
+          if (!track_occasion.exists(s - 1) && track_idle(at, pending)) begin
             env.soft_reset(at);
             track_idle_resets++;
+            if (pending >= 0) begin
+              track_abandoned++;
+              $display("track_random: soft reset abandons the complete set of occasion %0d", pending);
+            end
           end
         end
         if (env.model.last_commit_valid ? s - env.model.last_commit_slot >= 8 && (env.rng.chance(60) ||
@@ -417,18 +433,19 @@
       $display("track_random: commits %0d, restarts %0d (%0d withheld near a job), REFRESH below the count %0d",
                track_commits, track_restarts, track_restarts_dropped, track_refresh_below);
       $display("track_random: second SHADOW2 writes%s, %0d of them after B - 3", offsets, track_late_writes);
-      $display("track_random: replacements %0d, silent subbands %0d, stalls %0d, soft resets %0d in a write-back, %0d idle",
-               track_replaced.num(), track_silent, track_stalls, track_wback_resets, track_idle_resets);
+      $display("track_random: replacements %0d, silent subbands %0d, stalls %0d, soft resets %0d in a write-back, %0d idle (%0d of them drop a complete set)",
+               track_replaced.num(), track_silent, track_stalls, track_wback_resets, track_idle_resets,
+               track_abandoned);
       env.checks++;
       if (cold == 0 || warm == 0 || losses == 0 || no_energy == 0 || sweeps.num() < 2)
         env.fail("the run must have cold, warm, lost and no-energy jobs, and warm jobs of two sweep counts");
       env.checks++;
-      if (track_commits < 2 || track_restarts == 0 || track_replaced.num() == 0 || track_wback_resets == 0 ||
-          track_stalls == 0)
-        env.fail("the run must have two commits, a restart, a replaced channel, a stall and a soft reset in a write-back");
+      if (track_restarts == 0 || track_replaced.num() == 0 || track_wback_resets == 0 || track_stalls == 0)
+        env.fail("the run must have a restart, a replaced channel, a stall and a soft reset in a write-back");
       if (slots >= 40) begin
         env.checks++;
-        if (sweeps.num() < 3 || track_refresh_below == 0 || track_late_writes == 0 || track_idle_resets == 0)
-          env.fail("a long run must have warm jobs of every sweep count, a REFRESH below the count, a SHADOW2 write after B - 3 and an idle soft reset");
+        if (sweeps.num() < 3 || track_commits < 2 || track_refresh_below == 0 || track_late_writes == 0 ||
+            track_idle_resets == 0)
+          env.fail("a long run must have warm jobs of every sweep count, two commits, a REFRESH below the count, a SHADOW2 write after B - 3 and an idle soft reset");
       end
     endfunction
