@@ -331,8 +331,8 @@
         if (!track_quiet.exists(s)) data_symbols(s, 0, 1);
         if (s <= last_sound && !track_occasion.exists(s - 1) && env.rng.chance(70)) begin
           int silent = -1;
-          track_occasion[s] = 1'b1;
           cm_epoch_cfg_t cfg = env.model.epoch_of(s).cfg;
+          track_occasion[s] = 1'b1;
           if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && model_losses() == 0 && cfg.track_en &&
                                                         int'(cfg.angle_thr) <= TRACK_LOSS_THR_MAX))) begin
             env.new_channel();
