@@ -31,7 +31,7 @@
       if (first) cfg.warm_sweeps = 2'(env.rng.range(1, 3));
       else cfg.warm_sweeps = 2'((int'(cfg.warm_sweeps) + env.rng.range(0, 1)) % 3 + 1);
       foreach (env.sound.warm_count[s]) if (env.sound.warm_count[s] > count) count = env.sound.warm_count[s];
-      if (!first && count >= 2 && env.rng.chance(50)) begin
+      if (!first && count >= 2 && (env.rng.chance(50) || track_refresh_below == 0)) begin
         cfg.refresh = TRK_REFRESH_W'(env.rng.range(1, count - 1));
         track_refresh_below++;
         $display("track_random: REFRESH %0d drawn below the warm count %0d", cfg.refresh, count);
