@@ -511,6 +511,41 @@ soft reset.
      - 60 each
      - ``make regress``
 
+We ran the three regression seeds, the CI seed and RESULTS_30 more seeds of 30 slots (stonechat, twite, whinchat,
+linnet, yellowhammer, wagtail, bunting) on UL16 with the final draws, at most two at a time. Each run was started
+with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` set as in the table. Every run passed, so
+the design and the model agree on every report, beam, alarm count and ``SHADOW2`` read. Together the nine
+runs of 30 and 60 slots gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drawn or predicted
+     - Count
+   * - slots
+     - 360
+   * - cold, warm and lost jobs
+     - 210, 158 and 70
+   * - no-energy jobs
+     - 32
+   * - commits, with a restart
+     - 41, 18
+   * - channel replacements
+     - 37
+   * - report port stalls
+     - 23
+   * - soft resets in a write-back
+     - 26
+   * - idle soft resets, of them dropping a complete set
+     - 63, 31
+
+Earlier versions of the draws ran nine more seeds of 30 slots and eight of 12 to 60 slots. None found a mismatch
+between the design and the model. Five short runs failed only their draw counts, which led to the forced draws
+above (a replacement until a loss is seen, a restart in the first commit of a short run, a ``REFRESH`` below the
+count at the first chance). The CI seed took CPU_ROBIN CPU seconds (user and system) and WALL_ROBIN s of wall time
+through ``make BUILD=<folder> <folder>/test/sound_track_random_ul16_robin.rc``, on a machine with a load average of
+LOAD_ROBIN on eight cores. A run of 60 slots took 165 to 210 CPU seconds.
+
 Soak
 ----
 

@@ -200,10 +200,18 @@
       check_shadow2((env.sys.cycle + 3 < boundary) ? boundary : env.sys.cycle + 4, "after the boundary");
     endtask
 
-    function int model_losses();
-      int count = 0;
-      foreach (env.sound.sets[i]) foreach (env.sound.sets[i].jobs[j]) count += env.sound.sets[i].jobs[j].loss;
-      return count;
+    // Lost and no-energy jobs of the model that ran, a cut set counting up to its cut
+    function void model_jobs(output int losses, output int no_energy);
+      losses = 0;
+      no_energy = 0;
+      foreach (env.sound.sets[i]) begin
+        cm_sound_set set = env.sound.sets[i];
+        int ran = set.completes() ? set.jobs.size() : set.partial_reports;
+        for (int j = 0; j < ran && j < set.jobs.size(); j++) begin
+          losses += set.jobs[j].loss;
+          no_energy += set.jobs[j].no_energy;
+        end
+      end
     endfunction
 
     // No job running and no occasion open. A complete set that waits to go
@@ -331,14 +339,17 @@
         if (!track_quiet.exists(s)) data_symbols(s, 0, 1);
         if (s <= last_sound && !track_occasion.exists(s - 1) && env.rng.chance(70)) begin
           int silent = -1;
+          int losses;
+          int no_energy;
           cm_epoch_cfg_t cfg = env.model.epoch_of(s).cfg;
+          model_jobs(losses, no_energy);
           track_occasion[s] = 1'b1;
-          if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && model_losses() == 0 && cfg.track_en &&
+          if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && losses == 0 && cfg.track_en &&
                                                         int'(cfg.angle_thr) <= TRACK_LOSS_THR_MAX))) begin
             env.new_channel();
             track_replaced[s] = 1'b1;
           end else if (occasions > 0) move_channel(env.rng.range(0, 30) / 10.0);
-          if (env.rng.chance(20) || (occasions == 2 && track_silent == 0))
+          if (env.rng.chance(20) || (occasions >= 2 && no_energy == 0))
             silent = env.rng.below(int'(env.model.epoch_of(s).cfg.n_subband));
           if (silent >= 0) begin
             env.silent[silent] = 1'b1;
