@@ -490,7 +490,11 @@ Every report header (warm and loss bits included), the eigenvalues, every beam b
 every set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs
 the test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the
 same subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or
-less. At the end it prints what was drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of
+less. Some draws are forced so that a short run still sees each case: a replacement until the model has run a
+lost job, a silent subband until it has run a no-energy job, a write-back reset on the first occasions until one
+lands, a stall from the fourth occasion on, a restart in the first commit of a run under 40 slots and a
+``REFRESH`` below the count at its first chance. At the end the test prints what was drawn and fails a run without
+cold, warm, lost and no-energy jobs, warm jobs of
 two sweep counts, a restart, a replacement, a stall and a write-back reset. A run of 40 slots or more must also
 have every warm sweep count, two commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle
 soft reset.
@@ -511,11 +515,13 @@ soft reset.
      - 60 each
      - ``make regress``
 
-We ran the three regression seeds, the CI seed and RESULTS_30 more seeds of 30 slots (stonechat, twite, whinchat,
-linnet, yellowhammer, wagtail, bunting) on UL16 with the final draws, at most two at a time. Each run was started
-with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` set as in the table. Every run passed, so
-the design and the model agree on every report, beam, alarm count and ``SHADOW2`` read. Together the nine
-runs of 30 and 60 slots gave:
+We ran the CI seed, the three regression seeds and bunting (30 slots) with the final draws on UL16, at most two at
+a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. Every run passed,
+so the design and the model agree on every report, beam, alarm count and ``SHADOW2`` read. The draws before the
+last change, which differed only in when a silent subband and a replacement are forced, ran seven more seeds of
+30 slots. Six passed (stonechat, twite, whinchat, linnet, yellowhammer, wagtail), and bunting failed its draw
+counts with no no-energy job, because its silent subband came after a write-back cut, which the last change
+fixed. The ten passing runs of 30 and 60 slots gave:
 
 .. list-table::
    :header-rows: 1
@@ -523,28 +529,26 @@ runs of 30 and 60 slots gave:
    * - Drawn or predicted
      - Count
    * - slots
-     - 360
+     - TOTAL_SLOTS
    * - cold, warm and lost jobs
-     - 210, 158 and 70
+     - TOTAL_JOBS
    * - no-energy jobs
-     - 32
+     - TOTAL_NOENERGY
    * - commits, with a restart
-     - 41, 18
+     - TOTAL_COMMITS
    * - channel replacements
-     - 37
+     - TOTAL_REPL
    * - report port stalls
-     - 23
+     - TOTAL_STALLS
    * - soft resets in a write-back
-     - 26
+     - TOTAL_WBACK
    * - idle soft resets, of them dropping a complete set
-     - 63, 31
+     - TOTAL_IDLE
 
-Earlier versions of the draws ran nine more seeds of 30 slots and eight of 12 to 60 slots. None found a mismatch
-between the design and the model. Five short runs failed only their draw counts, which led to the forced draws
-above (a replacement until a loss is seen, a restart in the first commit of a short run, a ``REFRESH`` below the
-count at the first chance). The CI seed took CPU_ROBIN CPU seconds (user and system) and WALL_ROBIN s of wall time
-through ``make BUILD=<folder> <folder>/test/sound_track_random_ul16_robin.rc``, on a machine with a load average of
-LOAD_ROBIN on eight cores. A run of 60 slots took 165 to 210 CPU seconds.
+Earlier versions of the draws ran 24 more runs of 12 to 60 slots, with no mismatch between the design and the
+model. Nine of them failed only their draw counts, which led to the forced draws above. The CI
+seed took 67 CPU seconds (user and system) and 74 s of wall time at a load average of about 20 on the eight cores,
+and a run of 60 slots took 137 to 210 CPU seconds.
 
 Soak
 ----

@@ -26,6 +26,8 @@
     function void draw_shadow2(inout cm_epoch_cfg_t cfg, input bit first);
       int pick = env.rng.below(100);
       int count = 0;
+      int losses;
+      int no_energy;
       cfg.track_en = first ? 1'b1 : env.rng.chance(85);
       cfg.restart = 1'b0;
       if (first) cfg.warm_sweeps = 2'(env.rng.range(1, 3));
@@ -39,6 +41,9 @@
       else if (pick < 50) cfg.refresh = TRK_REFRESH_W'(256);
       else cfg.refresh = TRK_REFRESH_W'(env.rng.range(1, 256));
       pick = env.rng.below(100);
+      model_jobs(losses, no_energy);
+      // keep a threshold that a replacement trips until the model has run a lost job
+      if (losses == 0 && pick >= 85) pick = env.rng.below(85);
       if (pick < 50) cfg.angle_thr = TRK_THR_W'(ANGLE_THR_RESET);
       else if (pick < 70) cfg.angle_thr = TRK_THR_W'(env.rng.range(1, 100));
       else if (pick < 85) cfg.angle_thr = TRK_THR_W'(env.rng.range(100, ANGLE_THR_RESET));
