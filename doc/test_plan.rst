@@ -486,18 +486,17 @@ is disabled and a change of ``ANT64``. The run fails if the model skips an occas
 when its pulse would meet a job window that the model cannot resolve, that is the job's averaging start, its
 decision or its last V word.
 
-Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of
-every set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs
-the test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the
-same subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or
-less. Some draws are forced so that a short run still sees each case: a replacement until the model has run a
-lost job, a silent subband until it has run a no-energy job, a write-back reset on the first occasions until one
-lands, a stall from the fourth occasion on, a restart in the first commit of a run under 40 slots and a
-``REFRESH`` below the count at its first chance. At the end the test prints what was drawn and fails a run without
-cold, warm, lost and no-energy jobs, warm jobs of
-two sweep counts, a restart, a replacement, a stall and a write-back reset. A run of 40 slots or more must also
-have every warm sweep count, two commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle
-soft reset.
+Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
+set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs the
+test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the same
+subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or less.
+Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost job,
+with ``ANGLE_THR`` at 715 or below until then, a silent subband until it has run a no-energy job, a write-back
+reset on the first occasions until one lands, a stall from the fourth occasion on, a restart in the first commit of
+a run under 40 slots and a ``REFRESH`` below the count at its first chance. At the end the test prints what was
+drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of two sweep counts, a restart, a
+replacement, a stall and a write-back reset. A run of 40 slots or more must also have every warm sweep count, two
+commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle soft reset.
 
 .. list-table::
    :header-rows: 1
@@ -516,12 +515,12 @@ soft reset.
      - ``make regress``
 
 We ran the CI seed, the three regression seeds and bunting (30 slots) with the final draws on UL16, at most two at
-a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. Every run passed,
-so the design and the model agree on every report, beam, alarm count and ``SHADOW2`` read. The draws before the
-last change, which differed only in when a silent subband and a replacement are forced, ran seven more seeds of
-30 slots. Six passed (stonechat, twite, whinchat, linnet, yellowhammer, wagtail), and bunting failed its draw
-counts with no no-energy job, because its silent subband came after a write-back cut, which the last change
-fixed. The ten passing runs of 30 and 60 slots gave:
+a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. The CI seed and the
+three regression seeds passed, so the design and the model agree on every report, beam, alarm count and ``SHADOW2``
+read. Bunting showed no mismatch either, but failed its draw counts, because ``TRACK_EN`` was off from slot 11 to
+slot 27 and the run had one warm job.
+
+The three regression seeds gave:
 
 .. list-table::
    :header-rows: 1
@@ -529,26 +528,28 @@ fixed. The ten passing runs of 30 and 60 slots gave:
    * - Drawn or predicted
      - Count
    * - slots
-     - TOTAL_SLOTS
+     - 180
    * - cold, warm and lost jobs
-     - TOTAL_JOBS
+     - 108, 86 and 39
    * - no-energy jobs
-     - TOTAL_NOENERGY
+     - 13
    * - commits, with a restart
-     - TOTAL_COMMITS
+     - 21, 7
    * - channel replacements
-     - TOTAL_REPL
+     - 16
    * - report port stalls
-     - TOTAL_STALLS
+     - 11
    * - soft resets in a write-back
-     - TOTAL_WBACK
+     - 9
    * - idle soft resets, of them dropping a complete set
-     - TOTAL_IDLE
+     - 30, 16
 
-Earlier versions of the draws ran 24 more runs of 12 to 60 slots, with no mismatch between the design and the
-model. Nine of them failed only their draw counts, which led to the forced draws above. The CI
-seed took 67 CPU seconds (user and system) and 74 s of wall time at a load average of about 20 on the eight cores,
-and a run of 60 slots took 137 to 210 CPU seconds.
+Earlier versions of the draws, which differed in the forced draws or in the test's own checks, ran 36 more runs of
+12 to 60 slots. None showed a mismatch between the design and the model. Eleven failed only their draw counts (no
+lost job, no no-energy job, a single warm sweep count or no ``REFRESH`` below the count), which led to the forced
+draws above. The CI seed took 55 CPU seconds (user and system) and 49 s of wall time at a load average of about 20
+on the eight cores, and a run of 60 slots took 98 to 152 CPU seconds. At a load average of about 60 the same kind
+of run of 12 to 16 slots took up to 102 CPU seconds.
 
 Soak
 ----
