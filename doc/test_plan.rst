@@ -547,9 +547,10 @@ The three regression seeds gave:
 Earlier versions of the draws, which differed in the forced draws or in the test's own checks, ran 36 more runs of
 12 to 60 slots. None showed a mismatch between the design and the model. Eleven failed only their draw counts (no
 lost job, no no-energy job, a single warm sweep count or no ``REFRESH`` below the count), which led to the forced
-draws above. The CI seed took 55 CPU seconds (user and system) and 49 s of wall time at a load average of about 20
-on the eight cores, and a run of 60 slots took 98 to 152 CPU seconds. At a load average of about 60 the same kind
-of run of 12 to 16 slots took up to 102 CPU seconds.
+draws above. The CI seed took 58 CPU seconds (user and system) and 39 s of wall time through ``make BUILD=<folder>
+<folder>/test/sound_track_random_ul16_robin.rc`` at a load average of about 20 on the eight cores, and a run of 60
+slots took 98 to 152 CPU seconds. At a load average of about 60 the same kind of run of 12 to 16 slots took up to
+102 CPU seconds.
 
 Soak
 ----
