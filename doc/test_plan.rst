@@ -542,6 +542,103 @@ and TRX64 entries of the other tracking cases were not run again.
      - pass
      - 136
 
+Random tracking
+~~~~~~~~~~~~~~~
+
+``sound_track_random`` runs the tracking rules in random order on UL16, with ``k = 0`` on the full band of 273
+PRBs, so that every AVG is the occasion's own sample covariance. The run draws ``D``, the cold sweep count, the
+subband and beam counts and the sounding symbol (3 to 6) once. Each slot gets data in symbols 0 and 13, and an
+occasion with a chance of 70% when the slot before it has none. Per occasion it draws:
+
+* a move of the channel, each user column turned by 0 to 3 degrees towards an independent one, or (12%) a
+  replacement by an unrelated channel,
+* a silent subband (20%), which gives a no-energy job,
+* report port back-pressure, with ``awready`` and ``wready`` ready 40% to 100% of the cycles and (25%) a stall
+  that the model carries as the port's closed window,
+* a soft reset inside a write-back (20%). The occasion must then have finished every job before the next
+  occasion's slot, and data symbol 0 of the slot after it is left out so that no vector is in flight.
+
+A commit is requested from 1,000 to 40,000 cycles ahead of a boundary at least 8 slots after the previous one. Its
+``SHADOW2`` write draws ``TRACK_EN``, ``WARM_SWEEPS`` (always a new value), ``REFRESH`` (half the time below the
+largest warm count when that is 2 or more), ``ANGLE_THR`` (715 half the time, else from 1 to 4,095) and
+``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
+``B + 1`` or 5 to 500 cycles ahead, and joins the epoch only from ``B - 3`` or earlier. ``SHADOW2`` is read back
+after each write, in ``B - 1`` and from ``B`` on, against the register as the test keeps it: ``RESTART`` clears
+at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job or occasion in flight is
+drawn in 30% of the slots. A complete set that still waits to go live is abandoned by it, and its write-backs stay,
+so the next job of each subband can run warm from the V of a set that never went live.
+
+Three cases are kept out of the draws: an occasion skipped for want of a bank, a restart committed while the block
+is disabled and a change of ``ANT64``. The run fails if the model skips an occasion. A restart is also left out
+when its pulse would meet a job window that the model cannot resolve, that is the job's averaging start, its
+decision or its last V word.
+
+Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
+set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs the
+test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the same
+subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or less.
+Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost job,
+with ``ANGLE_THR`` at 715 or below until then, a silent subband until it has run a no-energy job, a write-back
+reset on the first occasions until one lands, a stall from the fourth occasion on, a restart in the first commit of
+a run under 40 slots and a ``REFRESH`` below the count at its first chance. At the end the test prints what was
+drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of two sweep counts, a restart, a
+replacement, a stall and a write-back reset. A run of 40 slots or more must also have every warm sweep count, two
+commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an idle soft reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Slots
+     - Make target
+   * - ``sound_track_random_ul16_robin``
+     - robin
+     - 12
+     - ``make test``
+   * - ``sound_track_random_ul16_*``
+     - kestrel, plover, dunlin
+     - 60 each
+     - ``make regress``
+
+We ran the CI seed, the three regression seeds and bunting (30 slots) with the final draws on UL16, at most two at
+a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. The CI seed and the
+three regression seeds passed, so the design and the model agree on every report, beam, alarm count and ``SHADOW2``
+read. Bunting showed no mismatch either, but failed its draw counts, because ``TRACK_EN`` was off from slot 11 to
+slot 27 and the run had one warm job.
+
+The three regression seeds gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drawn or predicted
+     - Count
+   * - slots
+     - 180
+   * - cold, warm and lost jobs
+     - 108, 86 and 39
+   * - no-energy jobs
+     - 13
+   * - commits, with a restart
+     - 21, 7
+   * - channel replacements
+     - 16
+   * - report port stalls
+     - 11
+   * - soft resets in a write-back
+     - 9
+   * - idle soft resets, of them dropping a complete set
+     - 30, 16
+
+Earlier versions of the draws, which differed in the forced draws or in the test's own checks, ran 36 more runs of
+12 to 60 slots. None showed a mismatch between the design and the model. Eleven failed only their draw counts (no
+lost job, no no-energy job, a single warm sweep count or no ``REFRESH`` below the count), which led to the forced
+draws above. The CI seed took 58 CPU seconds (user and system) and 39 s of wall time through ``make BUILD=<folder>
+<folder>/test/sound_track_random_ul16_robin.rc`` at a load average of about 20 on the eight cores, and a run of 60
+slots took 98 to 152 CPU seconds. At a load average of about 60 the same kind of run of 12 to 16 slots took up to
+102 CPU seconds.
+
 Soak
 ----
 

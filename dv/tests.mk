@@ -1338,3 +1338,15 @@ $(eval $(call track_test,ant_pending,ul64,amber))
 $(eval $(call track_test,ant_pending,trx64,amber))
 REGRESS_ONLY_TESTS += sound_track_ant_pending_ul64 sound_track_ant_pending_trx64
 TRX_FULL_TESTS += sound_track_ant_pending_trx64
+
+# TOP LEVEL, RANDOM TRACKING
+# SHADOW2 commits with writes around the boundary, channel moves and replacements, silent subbands, report port
+# stalls and soft resets on UL16. CI runs the short seed, make regress the longer ones.
+TRACK_RANDOM_LONG := sound_track_random_ul16_kestrel sound_track_random_ul16_plover sound_track_random_ul16_dunlin
+TESTS += sound_track_random_ul16_robin $(TRACK_RANDOM_LONG)
+sound_track_random_ul16_robin_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random +SEED=robin +SLOTS=12
+$(foreach t,$(TRACK_RANDOM_LONG),$(eval $(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_track_random \
+  +SEED=$(lastword $(subst _, ,$(t))) +SLOTS=60))
+$(foreach t,sound_track_random_ul16_robin $(TRACK_RANDOM_LONG),$(eval $(t)_FILES := dv/top_sound/tb_sound.f)\
+  $(eval $(t)_TOP := tb_sound)$(eval $(t)_SEED := 1))
+REGRESS_ONLY_TESTS += $(TRACK_RANDOM_LONG)
