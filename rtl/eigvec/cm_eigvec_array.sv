@@ -138,6 +138,7 @@ module cm_eigvec_array
           .arr_proc_load_data (load_data_q[B*j+:B]),
           .arr_proc_rd_col    (sel_eig_rd_col[2:0]),
           .arr_proc_rd_row    (trk_eig_rd_row[2:0]),
+          .arr_proc_rd_block  (trk_eig_rd_row[5:3] & 3'(P - 1)),
           .proc_arr_entry     (proc_entry[i][j]),
           .proc_arr_rd_s1     (proc_rd_s1[i][j]),
           .proc_arr_rd_row_s1 (proc_rd_row_s1[i][j])

@@ -20,6 +20,7 @@ module cm_eigvec_proc
     input cm_jac_cpx_t [JAC_BLOCK-1:0] arr_proc_load_data,
     input logic [2:0] arr_proc_rd_col,
     input logic [2:0] arr_proc_rd_row,
+    input logic [2:0] arr_proc_rd_block,  // block row of the row read
     output cm_jac_cpx_t [JAC_BLOCK*JAC_BLOCK-1:0] proc_arr_entry,
     output cm_jac_cpx_t [JAC_BLOCK-1:0] proc_arr_rd_s1,  // column read, one cycle later
     output cm_jac_cpx_t [JAC_BLOCK-1:0] proc_arr_rd_row_s1  // row read, one cycle later
@@ -88,8 +89,12 @@ module cm_eigvec_proc
     for (int r = 0; r < B; r++) proc_arr_rd_s1[r] <= entry[r][arr_proc_rd_col];
   end
 
+  // The array takes the row read from one block row only, so the other block
+  // rows hold their row registers.
   always_ff @(posedge clk) begin
-    for (int c = 0; c < B; c++) proc_arr_rd_row_s1[c] <= entry[arr_proc_rd_row][c];
+    if (arr_proc_rd_block == 3'(ROW_BLOCK)) begin
+      for (int c = 0; c < B; c++) proc_arr_rd_row_s1[c] <= entry[arr_proc_rd_row][c];
+    end
   end
 
 endmodule
