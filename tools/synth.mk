@@ -263,6 +263,33 @@ equivalence-trx16-%:
 equivalence-%:
 	$(call EQUIVALENCE_UNIT,$*,ul16)
 
+# FAN-OUT PATHS
+# The worst path and the reach of each broadcast source of a unit, in a synthesized netlist
+# (build/synth/BUILD/UNIT/fanout.rpt) and, by make fanout-pnr-UNIT once the layout is there, in
+# the routed UL16 layout with its wires (fanout.rpt in the layout folder). A source is an input
+# bus or a pattern of register names.
+FANOUT_FROM_cm_eigvec_proc := arr_proc_rd_row arr_proc_rd_block arr_proc_rd_col arr_proc_start arr_proc_exchange \
+  arr_proc_upd_valid arr_proc_upd_slot arr_proc_load_valid arr_proc_load_row arr_proc_rot_latch
+FANOUT_FROM_cm_eigvec_array := trk_eig_rd_row sel_eig_rd_col jac_eig_rot_valid
+FANOUT_FROM_cm_track_mac := operand_en_s2 neg_ii_s2 neg_ri_s2 neg_ir_s2 a_s2 b_re_s2 b_im_s2 mul_en_s3 acc_en_s4 \
+  acc_first_s4 acc_phase2_s4 low_en_s5 high_en_s6 saturate_en_s7 saturate_phase2_s7
+FANOUT_FROM_cm_track := valid_pipe\[1\]* valid_pipe\[2\]* valid_pipe\[3\]* valid_pipe\[4\]* first_pipe\[4\]* \
+  upper_s2* tag_s2* tag_s4* tag_s5* tag_s7* end_pipe\[1\]* end_pipe\[2\]* rn_entry_s2* v_row_s2* t_row_s2* inner*
+
+# $(1) unit, $(2) netlist, $(3) SPEF or nothing, $(4) report
+define FANOUT_PATHS
+@DESIGN_NAME=$(1) TIME_NETLIST=$(2) FANOUT_SPEF=$(3) TIME_SDC=syn/cm_top.sdc FANOUT_REPORT=$(4) \
+	  FANOUT_FROM='$(FANOUT_FROM_$(1))' TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  sta -threads $(SYN_THREADS) -no_splash -exit syn/fanout_paths.tcl > $(4:.rpt=.log) 2>&1
+@cat $(4)
+endef
+
+$(SYN_DIR)/%/fanout.rpt: $(SYN_DIR)/%/sta.rpt syn/fanout_paths.tcl
+	$(call FANOUT_PATHS,$(notdir $*),$(@D)/netlist_sta.v,,$@)
+
+fanout-pnr-%: syn/fanout_paths.tcl
+	$(call FANOUT_PATHS,$*,$(call pnr_results,$*,ul16)/6_final.v,$(call pnr_results,$*,ul16)/6_final.spef,$(PNR_DIR)/ul16/$*/fanout.rpt)
+
 # GATE-LEVEL TESTS
 # The whole UL16 netlist runs under dv/gate/cm_top_gate.sv, which gives it the parameters of the
 # RTL top, so the top-level testbench runs on it unchanged. Cells have no delays and every
