@@ -276,19 +276,21 @@ FANOUT_FROM_cm_track_mac := operand_en_s2 neg_ii_s2 neg_ri_s2 neg_ir_s2 a_s2 b_r
 FANOUT_FROM_cm_track := valid_pipe\[1\]* valid_pipe\[2\]* valid_pipe\[3\]* valid_pipe\[4\]* first_pipe\[4\]* \
   upper_s2* tag_s2* tag_s4* tag_s5* tag_s7* end_pipe\[1\]* end_pipe\[2\]* rn_entry_s2* v_row_s2* t_row_s2* inner*
 
-# $(1) unit, $(2) netlist, $(3) SPEF or nothing, $(4) report
+# The layout's own constraints carry the latency that the router gave the virtual clock.
+# $(1) unit, $(2) netlist, $(3) SPEF or nothing, $(4) report, $(5) constraints
 define FANOUT_PATHS
-@DESIGN_NAME=$(1) TIME_NETLIST=$(2) FANOUT_SPEF=$(3) TIME_SDC=syn/cm_top.sdc FANOUT_REPORT=$(4) \
+@DESIGN_NAME=$(1) TIME_NETLIST=$(2) FANOUT_SPEF=$(3) TIME_SDC=$(5) FANOUT_REPORT=$(4) \
 	  FANOUT_FROM='$(FANOUT_FROM_$(1))' TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" \
 	  sta -threads $(SYN_THREADS) -no_splash -exit syn/fanout_paths.tcl > $(4:.rpt=.log) 2>&1
 @cat $(4)
 endef
 
+.PRECIOUS: $(SYN_DIR)/%/sta.rpt
 $(SYN_DIR)/%/fanout.rpt: $(SYN_DIR)/%/sta.rpt syn/fanout_paths.tcl
-	$(call FANOUT_PATHS,$(notdir $*),$(@D)/netlist_sta.v,,$@)
+	$(call FANOUT_PATHS,$(notdir $*),$(@D)/netlist_sta.v,,$@,syn/cm_top.sdc)
 
 fanout-pnr-%: syn/fanout_paths.tcl
-	$(call FANOUT_PATHS,$*,$(call pnr_results,$*,ul16)/6_final.v,$(call pnr_results,$*,ul16)/6_final.spef,$(PNR_DIR)/ul16/$*/fanout.rpt)
+	$(call FANOUT_PATHS,$*,$(call pnr_results,$*,ul16)/6_final.v,$(call pnr_results,$*,ul16)/6_final.spef,$(PNR_DIR)/ul16/$*/fanout.rpt,$(call pnr_results,$*,ul16)/6_final.sdc)
 
 # GATE-LEVEL TESTS
 # The whole UL16 netlist runs under dv/gate/cm_top_gate.sv, which gives it the parameters of the
