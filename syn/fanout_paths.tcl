@@ -16,10 +16,10 @@ if {[info exists ::env(FANOUT_SPEF)] && $::env(FANOUT_SPEF) ne ""} {
 # port endpoints in its fan-out.
 set report [open $::env(FANOUT_REPORT) w]
 puts $report [format "%-28s %6s %9s %10s %9s  %s" source bits "slack ps" "arrival ps" endpoints "worst endpoint"]
-foreach source $::env(FANOUT_FROM) {
+foreach source [regexp -all -inline {\S+} $::env(FANOUT_FROM)] {
   set from [get_ports -quiet $source]
   if {[llength $from] == 0} {
-    set from [get_ports -quiet "$source\\[*\\]"]
+    set from [get_ports -quiet [string cat $source {\[*\]}]]
   }
   set outputs $from
   if {[llength $from] == 0} {
