@@ -275,6 +275,126 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul16/cm_eigvec_proc``      177,348   0   0        +410.2   +33.1   +1745.3     +61.1      +1243.9  +25.1   +1734.7     +81.1
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
+Broadcasts between the transform and the eigenvector array
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No layout holds the UL64 transform or the UL64 eigenvector array, so we checked their broadcasts against the port
+budgets of the unit runs. ``make build/synth/BUILD/UNIT/fanout.rpt`` times each broadcast source of a unit netlist
+(an input bus or a group of registers) and counts the register endpoints it reaches. ``make fanout-pnr-UNIT`` does
+the same on a routed UL16 layout, with its wires and the layout's own constraints. Every unit input carries 813.9
+ps of input delay for the wires and buffers in front of it, so the net from a source in another unit may take that
+budget plus the slack of the input.
+
+Row address
+^^^^^^^^^^^
+
+``trk_eig_rd_row`` comes straight from the transform's row counter ``inner`` and reaches the read selects of all 64
+processors without a register. In each processor its three low bits select one of eight element rows for 512
+row-read register bits, 32,768 select loads over the array. Each processor's synthesis builds the buffer tree to
+its own 512 loads inside its input budget, so only the net from ``inner`` to the 64 processor pins depends on
+distance. The table gives the processor inputs in the UL64 netlist of commit fb21832 (``make
+build/synth/ul64/cm_eigvec_proc/fanout.rpt``). ``arr_proc_rd_block`` is the block row of the read, which the load
+enable below added. On the parent commit 6577d03 the same measurement gave ``arr_proc_rd_row`` a slack of +1335.9
+ps to the same 512 endpoints.
+
+======================= ==== ========================= ==========
+Processor input         Bits Endpoints in a processor  Slack (ps)
+======================= ==== ========================= ==========
+``arr_proc_rd_row``     3    512                       +1326.4
+``arr_proc_rd_block``   3    512                       +1107.2
+``arr_proc_rd_col``     3    512                       +1302.7
+``arr_proc_exchange``   1    4,096                     +1080.3
+``arr_proc_start``      1    4,096                     +1166.9
+``arr_proc_load_valid`` 1    4,096                     +1345.5
+``arr_proc_upd_valid``  1    223                       +1256.1
+``arr_proc_upd_slot``   5    222                       +1301.0
+======================= ==== ========================= ==========
+
+The block row is the tighter of the two row-read inputs, so the net from ``inner`` to the farthest processor pin
+may take 1,921.1 ps (813.9 + 1,107.2) less the counter's clock-to-q. The UL64 array holds 64 processors of 7,410
+square microns and a shell of 9,124 square microns of cells (areas of the UL64 synthesis), about 1.04 mm square at
+the 45% utilization of our unit layouts. The farthest processor then lies about 1.6 mm from the middle of the side
+where the transform sits, and the net meets its budget while its buffered route takes less than about 1.1 ns a
+millimetre. The array's own sequencer drives ``arr_proc_exchange`` and ``arr_proc_start`` from the shell to 4,096
+registers in every processor, over the same distances and with less slack, so the row address is not the tightest
+broadcast into the processors. We have not measured a buffered route of that length, because no layout of ours
+spans more than the 317.6 um of the UL16 transform.
+
+We left the row address as it is. A copy beside each processor would have to load the row one cycle before
+``trk_eig_rd_row`` gives it, and no port of the transform or of the array carries the row that early, so the copies
+would need a new port on both units. The path back, from the processors' row-read registers through the shell's
+block-row select into ``eig_trk_row``, runs from register to register in one cycle like the column read. The shell
+run does not time it, because it starts inside the black boxes.
+
+Transform shell registers
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The shell's pipeline registers (``valid_pipe``, ``first_pipe``, ``end_pipe`` and the ``tag`` stages) enable and
+steer all 64 accumulators, and the operand selects feed their A and B inputs. The UL64 accumulator netlist of
+commit fb21832 (``make build/synth/ul64/cm_track_mac/fanout.rpt``) gives the room at each accumulator input.
+
+======================================================== ==== ============================ ===============
+Accumulator input                                        Bits Endpoints in an accumulator  Slack (ps)
+======================================================== ==== ============================ ===============
+``operand_en_s2``                                        1    201                          +1319.0
+``neg_ii_s2``, ``neg_ri_s2``, ``neg_ir_s2``              1    32                           +1658.6 or more
+``a_s2``                                                 64   129                          +603.3
+``b_re_s2``, ``b_im_s2``                                 36   36                           +1834.9 or more
+``mul_en_s3``                                            1    550                          +1396.8
+``acc_en_s4``                                            1    296                          +1513.6
+``acc_first_s4``                                         1    296                          +1194.1
+``acc_phase2_s4``                                        1    16                           +1478.3
+``low_en_s5``, ``high_en_s6``, ``saturate_en_s7``        1    72 to 168                    +1449.7 or more
+``saturate_phase2_s7``                                   1    70                           +1261.8
+======================================================== ==== ============================ ===============
+
+Every enable and flag keeps at least 1,194.1 ps of slack, so a shell register has over 2.0 ns for its tree to the
+64 accumulators and the wires. At UL64 the transform holds about 173,000 square microns of cells (the 43,852 of the
+UL16 run, scaled by the cell count) and 88,262 square microns of RAM macros, about 0.76 mm square at 45%, so these
+nets are shorter than the row address. The A operand is the tightest input. It passes the shell's phase-2 select,
+and the whole UL64 transform, synthesized once with its accumulators (Warm tracking units), met the clock by 411.9
+ps with that select and its trees in place but without wires. We left the shell registers as they are.
+
+Row-read load enable
+^^^^^^^^^^^^^^^^^^^^
+
+Every processor loaded its 512 row-read register bits in every cycle. The transform steps ``inner`` in both of its
+phases as well as in the write-back, and V changes under a fixed address in every Jacobi step, so these 32,768 bits
+took new values in most cycles of a job, although V is read only in the write-back. The array takes a row only from
+the block row of its address (``rd_row_block_s1``), so since commit fb21832 a processor loads its row-read
+registers only in a cycle whose address names its block row. In every cycle 4,096 of the 32,768 bits load and the
+rest hold, and the array ports keep every cycle and bit. The synthesis script leaves out the clock-gate and scan
+cells, so the enable is a hold select in front of each flip-flop. It saves the toggling of the held registers, of
+their outputs and of the shell's block-row select, but not their clock power. Loading only while a read is in
+progress would need a read strobe from the transform, which neither unit has at its ports.
+
+The changed units were synthesized by their own targets, and the processor was laid out by ``make
+pnr-cm_eigvec_proc`` and proved equivalent to its RTL by ``make equivalence-cm_eigvec_proc`` (about two minutes),
+all on commit fb21832. The worst paths of both processor netlists lie in the rotation multipliers, so the lower
+slack after the change is not on the row read. The transform did not change and was not laid out again.
+
+================================ ================================ ================================ ==================================================
+Item                             Before                           After (commit fb21832)           Make target
+================================ ================================ ================================ ==================================================
+``cm_eigvec_proc``, UL64         51,020 cells, +480.5 ps          51,387 cells, +413.2 ps          ``make build/synth/ul64/cm_eigvec_proc/sta.rpt``
+``cm_eigvec_array`` shell, UL64  62,036 cells, +1566.2 ps         62,041 cells, +1491.4 ps         ``make build/synth/ul64/cm_eigvec_array/sta.rpt``
+================================ ================================ ================================ ==================================================
+
+The processor's figure before the change is that of commit 6577d03 and the shell's that of commit d4b54be (Warm
+tracking units). The shell's worst path after the change runs from ``trk_eig_load_valid`` into the row load
+register, which the change does not touch.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_eigvec_proc``      179,476   0   0        +433.6   +43.3   +1731.5     +58.2      +1164.0  +30.0   +1708.3     +91.9
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
+The unit tests of the transform (``track_model``, ``track_ul64_*``, ``track_ul16*``) and of the Jacobi and
+eigenvector arrays (``jacobi_core_*``, ``jacobi_warm_*``, ``jacobi_array_*``), ``job_chain_track_ul16``,
+``track_chain_ul16``, ``sound_track_warm_ul16``, ``sound_track_restart_ul16`` and ``sound_track_reset_wback_ul16``
+passed on commit fb21832, and so did ``make lint`` and ``make elab``.
+
 Run times
 ~~~~~~~~~
 
