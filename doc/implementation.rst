@@ -297,28 +297,31 @@ build/synth/ul64/cm_eigvec_proc/fanout.rpt``). ``arr_proc_rd_block`` is the bloc
 enable below added. On the parent commit 6577d03 the same measurement gave ``arr_proc_rd_row`` a slack of +1335.9
 ps to the same 512 endpoints.
 
-======================= ==== ========================= ==========
-Processor input         Bits Endpoints in a processor  Slack (ps)
-======================= ==== ========================= ==========
-``arr_proc_rd_row``     3    512                       +1326.4
-``arr_proc_rd_block``   3    512                       +1107.2
-``arr_proc_rd_col``     3    512                       +1302.7
-``arr_proc_exchange``   1    4,096                     +1080.3
-``arr_proc_start``      1    4,096                     +1166.9
-``arr_proc_load_valid`` 1    4,096                     +1345.5
-``arr_proc_upd_valid``  1    223                       +1256.1
-``arr_proc_upd_slot``   5    222                       +1301.0
-======================= ==== ========================= ==========
+======================= ==== ======================== =============== ======================
+Processor input         Bits Endpoints in a processor UL64 slack (ps) Routed UL16 slack (ps)
+======================= ==== ======================== =============== ======================
+``arr_proc_rd_row``     3    512                      +1326.4         +789.6
+``arr_proc_rd_block``   3    512                      +1107.2         +763.6
+``arr_proc_rd_col``     3    512                      +1302.7         +812.6
+``arr_proc_exchange``   1    4,096                    +1080.3         +589.1
+``arr_proc_start``      1    4,096                    +1166.9         +559.1
+``arr_proc_load_valid`` 1    4,096                    +1345.5         +662.4
+``arr_proc_upd_valid``  1    223                      +1256.1         +607.1
+``arr_proc_upd_slot``   5    222                      +1301.0         +616.1
+======================= ==== ======================== =============== ======================
 
-The block row is the tighter of the two row-read inputs, so the net from ``inner`` to the farthest processor pin
-may take 1,921.1 ps (813.9 + 1,107.2) less the counter's clock-to-q. The UL64 array holds 64 processors of 7,410
-square microns and a shell of 9,124 square microns of cells (areas of the UL64 synthesis), about 1.04 mm square at
-the 45% utilization of our unit layouts. The farthest processor then lies about 1.6 mm from the middle of the side
-where the transform sits, and the net meets its budget while its buffered route takes less than about 1.1 ns a
-millimetre. The array's own sequencer drives ``arr_proc_exchange`` and ``arr_proc_start`` from the shell to 4,096
-registers in every processor, over the same distances and with less slack, so the row address is not the tightest
-broadcast into the processors. We have not measured a buffered route of that length, because no layout of ours
-spans more than the 317.6 um of the UL16 transform.
+The routed column comes from the UL16 processor of ``make pnr-cm_eigvec_proc`` on the same commit (``make
+fanout-pnr-cm_eigvec_proc``). It includes the wires, the hold buffers on the input paths and the clock latency that
+the router gave the port budgets, which is why every input loses 340 to 690 ps there. The block row is the tighter
+of the two row-read inputs, so the net from ``inner`` to the farthest processor pin may take 1,577.5 ps (813.9 +
+763.6) by the routed figure and 1,921.1 ps by the netlist, less the counter's clock-to-q. The UL64 array holds 64
+processors of 7,410 square microns and a shell of 9,124 square microns of cells (areas of the UL64 synthesis),
+about 1.04 mm square at the 45% utilization of our unit layouts. The farthest processor then lies about 1.6 mm from
+the middle of the side where the transform sits, and the net meets its budget while its buffered route takes less
+than about 0.95 ns a millimetre. The array's own sequencer drives ``arr_proc_exchange`` and ``arr_proc_start`` from
+the shell to 4,096 registers in every processor, over the same distances and with less slack, so the row address is
+not the tightest broadcast into the processors. We have not measured a buffered route of that length, because no
+layout of ours spans more than the 317.6 um of the UL16 transform.
 
 We left the row address as it is. A copy beside each processor would have to load the row one cycle before
 ``trk_eig_rd_row`` gives it, and no port of the transform or of the array carries the row that early, so the copies
