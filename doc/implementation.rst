@@ -320,8 +320,9 @@ about 1.04 mm square at the 45% utilization of our unit layouts. The farthest pr
 the middle of the side where the transform sits, and the net meets its budget while its buffered route takes less
 than about 0.95 ns a millimetre. The array's own sequencer drives ``arr_proc_exchange`` and ``arr_proc_start`` from
 the shell to 4,096 registers in every processor, over the same distances and with less slack, so the row address is
-not the tightest broadcast into the processors. We have not measured a buffered route of that length, because no
-layout of ours spans more than the 317.6 um of the UL16 transform.
+not the tightest broadcast into the processors. We have not measured a buffered route of that length. The broadcast
+trees of the UL16 transform (below) lost 0.5 to 1.1 ns in layout across 317.6 um, but each of them drives thousands
+of registers, where the row address drives 64 pins.
 
 We left the row address as it is. A copy beside each processor would have to load the row one cycle before
 ``trk_eig_rd_row`` gives it, and no port of the transform or of the array carries the row that early, so the copies
@@ -351,12 +352,40 @@ Accumulator input                                        Bits Endpoints in an ac
 ``saturate_phase2_s7``                                   1    70                           +1261.8
 ======================================================== ==== ============================ ===============
 
-Every enable and flag keeps at least 1,194.1 ps of slack, so a shell register has over 2.0 ns for its tree to the
-64 accumulators and the wires. At UL64 the transform holds about 173,000 square microns of cells (the 43,852 of the
-UL16 run, scaled by the cell count) and 88,262 square microns of RAM macros, about 0.76 mm square at 45%, so these
-nets are shorter than the row address. The A operand is the tightest input. It passes the shell's phase-2 select,
-and the whole UL64 transform, synthesized once with its accumulators (Warm tracking units), met the clock by 411.9
-ps with that select and its trees in place but without wires. We left the shell registers as they are.
+Every enable and flag keeps at least 1,194.1 ps of slack at the accumulator, so a shell register has over 2.0 ns
+for its tree to the 64 accumulators and its wires. The routed UL16 transform shows what layout takes from these
+trees. ``make build/synth/ul16/cm_track/fanout.rpt`` times the broadcast registers in the UL16 netlist of the whole
+transform, and ``make fanout-pnr-cm_track`` in its layout of ``make pnr-cm_track`` on commit 6577d03. The layout
+passed with the figures of the Tracking transform table.
+
+=================================== ================= ======================= ======================
+Shell register (accumulator input)  Endpoints at UL16 UL16 netlist slack (ps) Routed UL16 slack (ps)
+=================================== ================= ======================= ======================
+``valid_pipe[1]`` (operand enable)  3,247             +2174.4                 +1288.8
+``valid_pipe[2]`` (multiply enable) 8,847             +2254.9                 +1111.2
+``valid_pipe[3]`` (accumulate)      4,750             +2167.6                 +1593.5
+``valid_pipe[4]`` (resolve)         2,701             +2329.1                 +1442.2
+``first_pipe[4]`` (first term)      4,737             +1919.8                 +1130.6
+``end_pipe[1]`` (high half)         1,453             +2334.3                 +1671.7
+``tag_s2`` (operand selects)        3,258             +1000.9                 +512.3
+``v_row_s2`` (A operands)           4,128             +1244.4                 +674.1
+``rn_entry_s2`` (B operands)        1,120             +2467.0                 +1703.3
+=================================== ================= ======================= ======================
+
+Layout took 490 to 1,140 ps from each of these sources on a die of 317.6 um, with the wires, the rebuilt trees,
+the hold buffers and the clock tree together. At UL64 each source reaches four times the endpoints (about 35,000
+for ``valid_pipe[2]``) on a die about 2.4 times as wide, with about 173,000 square microns of cells (the 43,852 of
+the UL16 run, scaled by the cell count) and 88,262 square microns of RAM macros at 45%. If that loss grew only with
+the width, the multiply enable would lose about 2.7 ns, more than its slack in the UL16 netlist, so the shell
+registers remain a risk at UL64 that no figure of ours clears. The whole UL64 transform, synthesized once with its
+accumulators (Warm tracking units), met the clock by 411.9 ps, but without wires.
+
+We have not changed the shell. The fix we would make keeps the ports of the transform as they are: each
+accumulator, or each group of eight, gets its own copy of the valid, first, end and tag stages, loaded from the
+stage before in the shell, so that it holds the value of the shell register it replaces in the same cycle and
+drives only its own accumulators. Synthesis joins registers that are equal from reset, so the copies must be marked
+to be kept. The change needs the transform tests, the UL64 synthesis of the shell and the accumulator, and a new
+UL16 layout and proof of the transform.
 
 Row-read load enable
 ^^^^^^^^^^^^^^^^^^^^
@@ -374,7 +403,8 @@ progress would need a read strobe from the transform, which neither unit has at 
 The changed units were synthesized by their own targets, and the processor was laid out by ``make
 pnr-cm_eigvec_proc`` and proved equivalent to its RTL by ``make equivalence-cm_eigvec_proc`` (about two minutes),
 all on commit fb21832. The worst paths of both processor netlists lie in the rotation multipliers, so the lower
-slack after the change is not on the row read. The transform did not change and was not laid out again.
+slack after the change is not on the row read. The transform did not change. Its layout above repeated the figures
+of the Tracking transform table, and its proof was not run again.
 
 ================================ ================================ ================================ ==================================================
 Item                             Before                           After (commit fb21832)           Make target
