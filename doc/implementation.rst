@@ -394,7 +394,7 @@ Every processor loaded its 512 row-read register bits in every cycle. The transf
 phases as well as in the write-back, and V changes under a fixed address in every Jacobi step, so these 32,768 bits
 took new values in most cycles of a job, although V is read only in the write-back. The array takes a row only from
 the block row of its address (``rd_row_block_s1``), so since commit fb21832 a processor loads its row-read
-registers only in a cycle whose address names its block row. In every cycle 4,096 of the 32,768 bits load and the
+registers only in a cycle whose address names its block row. At UL64 4,096 of the 32,768 bits load in a cycle and the
 rest hold, and the array ports keep every cycle and bit. The synthesis script leaves out the clock-gate and scan
 cells, so the enable is a hold select in front of each flip-flop. It saves the toggling of the held registers, of
 their outputs and of the shell's block-row select, but not their clock power. Loading only while a read is in
