@@ -100,10 +100,12 @@ elab-%:
 # SIMULATION REGRESSION
 # make test runs the CI list and make regress the whole regression, each with its own build folder. The tests of
 # one testbench run in groups of about TEST_GROUP_SECONDS by their recorded durations. The simulator builds each
-# distinct build of a group once and runs its tests one after another.
+# distinct build of a group once and runs its tests one after another. A top-level test took more CPU time as a
+# later row of a batch than on its own, so a test of more than TEST_GROUP_SECONDS gets a group of its own and only
+# the short unit tests share their builds.
 TEST_SET ?= ci
 TEST_LIST := $(if $(filter regress,$(TEST_SET)),$(REGRESS_TESTS),$(CI_TESTS))
-TEST_GROUP_SECONDS ?= 240
+TEST_GROUP_SECONDS ?= 30
 TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .rc,$(TEST_LIST)))
 comma := ,
 

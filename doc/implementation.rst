@@ -536,18 +536,20 @@ Simulation
 ~~~~~~~~~~
 
 ``make test`` runs the tests of one testbench in groups of about ``TEST_GROUP_SECONDS`` of recorded duration, and
-each group compiles every distinct build of its tests once. The 191 tests of the CI list form 53 groups with 95
-builds, 71 of them distinct. A run stopped after its first time step took 0.1 to 0.7 CPU seconds on a unit
+each group compiles every distinct build of its tests once. With groups of 240 s the 191 tests of the CI list
+formed 53 groups with 95 builds, 71 of them distinct. A run stopped after its first time step took 0.1 to 0.7 CPU seconds on a unit
 testbench, 1.3 to 2.4 s on the top-level, sounding and TRX testbenches at 16 antennas and 7 to 12 s at 64 antennas.
 The compiles of ``make test`` therefore come to about 190 CPU seconds, of which about 110 s are the 24 builds that
 a later group of the same testbench compiles again. The simulator's cache keeps no image of those testbenches
 (``tools/README.rst``), so the groups cannot share one.
 
-We kept the groups as they are. On the loaded machine the group of ``sound_random_ul16_damson`` and
-``sound_random_ul16_fig`` took 177 CPU seconds as one batch and 164 s as two batches of one, with the same logs,
-and two runs of the UL16 24-PRB test took 82 s in one batch and 59 s in two. Larger groups would therefore not
-save CPU time. Single-test groups for the top-level testbenches may save more than their extra compiles cost,
-which we could not settle within the noise of the loaded machine.
+On the loaded machine the group of ``sound_random_ul16_damson`` and ``sound_random_ul16_fig`` took 177 CPU
+seconds as one batch and 164 s as two batches of one, with the same logs, and two runs of the UL16 24-PRB test
+took 82 s in one batch and 59 s in two. The CI group of ``sound_track_warm_ul16`` and four other UL16 sounding
+tests took 192.5 CPU seconds as one batch and 170.2 s as five batches of one, run side by side at a load of about
+18, with byte-identical logs. A top-level test therefore costs more as a later row of a batch than its extra
+compile saves, so ``TEST_GROUP_SECONDS`` is 30 (it was 240). Every test of more than 30 s of recorded duration,
+which takes in every top-level test, runs in a group of its own, and only the unit tests share their builds.
 
 A test on its own (``make test-NAME``, and so every mutant) runs as a batch of one row. On the loaded machine that
 took 1.3 CPU seconds for ``mac_ul16`` against 2.9 s for a plain simulator run, 35 and 40 s for the UL16 24-PRB
