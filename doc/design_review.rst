@@ -498,7 +498,9 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - The warm job's cycles in ``track_ul64_*`` and ``track_ul16*``, the same for every matrix.
        ``sound_track_cycles_ul64`` (a warm job at one and three sweeps and a cold job at 64 antennas) and
        ``sound_track_deadline_ul64`` (cold and warm occasions in turn at ``D`` = 2 and 10 sweeps, no deadline
-       alarm).
+       alarm). ``trx_track_deadline_advance7`` and ``trx_track_deadline_advance8`` put four warm jobs of three
+       sweeps after cold jobs of four at the limit of the DL table, which is met at ``DL_ADVANCE`` 7 and missed at
+       8 with one deadline alarm.
    * - W7
      - UL64 with 32 antennas and tracking on. The cold job leaves ``V`` exactly block diagonal, so ``A0`` of the
        next warm job is exactly zero outside the top-left 32 x 32 block, and every warm sweep meets pairs of two
