@@ -551,6 +551,15 @@ tests took 192.5 CPU seconds as one batch and 170.2 s as five batches of one, ru
 compile saves, so ``TEST_GROUP_SECONDS`` is 30 (it was 240). Every test of more than 30 s of recorded duration,
 which takes in every top-level test, runs in a group of its own, and only the unit tests share their builds.
 
+Most of the CPU time of a top-level test is the design itself. We measured parts of it on the loaded machine by
+taking one away at a time in scratch copies of the tree. With every assertion dropped, ``sound_track_no_bank_ul16``
+took 20% to 35% less CPU time and ``top_full_load`` (UL64) 24% less, and without the bound checkers of
+``rtl/cm_chk.f`` the UL16 test took about as little. No single checker stood out. The reference model's classes
+alone took 2.35 CPU seconds for four cold Jacobi jobs at 64 antennas, which is at most about 2% of the heaviest
+UL64 sounding test (``sound_sweeps10_ul64``, 194.8 s). A testbench that only clocks ``cm_top`` took about 1.8 us
+a cycle at UL16 while nothing read the design, and 11 to 14 us once its outputs or internal signals were read, so
+the checkers cost through the signals they read rather than through the number of assertions.
+
 A test on its own (``make test-NAME``, and so every mutant) runs as a batch of one row. On the loaded machine that
 took 1.3 CPU seconds for ``mac_ul16`` against 2.9 s for a plain simulator run, 35 and 40 s for the UL16 24-PRB
 test against 56 and 57 s, and about the same for ``timing_trx_hold_lead`` (15 to 17 s either way).
