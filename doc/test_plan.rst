@@ -1451,6 +1451,12 @@ Entry                                    Result  Wall s
 ``timing_trx_seed_seven``                pass     96
 ======================================== ======= ======
 
+After the TRX environment began to judge a set's deadline at the DL boundary, we ran the twelve TRX64 entries
+``trx_dl_errors``, ``trx_switch_hold``, ``trx_reset_hw``, ``trx_r3_d4_alternate``, ``trx_cal_commit``,
+``trx_dl_overflow``, ``trx_reset_soft``, ``trx_dl_port_stalls``, ``trx_r7_soft_reset_split``, ``trx_dl_drain_wait``,
+``trx_long_disable_soft_reset`` and ``trx_long_disable_no_soft_reset`` on commit 66c00fb, each by its
+``$(BUILD)/test/<name>.rc`` target with three jobs beside a ``make ci``. All twelve passed.
+
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
 regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
