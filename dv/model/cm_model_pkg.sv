@@ -167,9 +167,14 @@ package cm_model_pkg;
       return 1'b0;
     endfunction
 
-    function void select(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64]);
+    // The DL side takes a set that is late for DL only from its DL go-live slot
+    function void select(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64], input bit dl = 1'b0);
       int chosen = -1;
-      for (int i = 0; i < live_slot[subband].size(); i++) if (live_slot[subband][i] <= abs_slot) chosen = i;
+      for (int i = 0; i < live_slot[subband].size(); i++) begin
+        int from = live_slot[subband][i];
+        if (dl && dl_from[subband].exists(from)) from = dl_from[subband][from];
+        if (from <= abs_slot) chosen = i;
+      end
       foreach (weight[b, a]) weight[b][a] = (chosen < 0) ? '0 : bank[subband][live_bank[subband][chosen]][b][a];
     endfunction
 
@@ -179,15 +184,6 @@ package cm_model_pkg;
       for (int s = 0; s < SUBBAND_MAX; s++) if (mask[s]) dl_from[s][ul_slot] = dl_slot;
     endfunction
 
-    function void select_dl(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64]);
-      int chosen = -1;
-      for (int i = 0; i < live_slot[subband].size(); i++) begin
-        int from = live_slot[subband][i];
-        if (dl_from[subband].exists(from)) from = dl_from[subband][from];
-        if (from <= abs_slot) chosen = i;
-      end
-      foreach (weight[b, a]) weight[b][a] = (chosen < 0) ? '0 : bank[subband][live_bank[subband][chosen]][b][a];
-    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
