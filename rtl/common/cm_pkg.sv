@@ -31,6 +31,9 @@ package cm_pkg;
   localparam int unsigned TRK_ACC_FRAC = 64;
   localparam int unsigned TRK_THR_W = 12;  // angle threshold, units of 2^-12 rad
   localparam int unsigned TRK_REFRESH_W = 9;  // refresh period 1 to 256
+  localparam int unsigned TRK_CAPTURE_W = 8;  // capture threshold, fraction over 256
+  localparam int unsigned TRK_ENERGY_W = JAC_A_W + $clog2(BEAM_MAX);  // sum of up to 16 diagonals
+  localparam int unsigned TRK_COUNT_W = $clog2(BEAM_MAX) + 1;  // positions in a capture mask
 
   // ---------------------------------------------------------------------------
   // AIR-INTERFACE TIMING (clk cycles)
@@ -54,6 +57,17 @@ package cm_pkg;
   localparam int unsigned SLOT_W = 5;
   localparam int unsigned SYMBOL_W = 4;
   localparam int unsigned SUBCARRIER_W = 12;
+
+  // Absolute slot numbers wrap, so they are ordered by the sign of their difference
+  function automatic logic slot_before(input logic [ABS_SLOT_W-1:0] slot, input logic [ABS_SLOT_W-1:0] ref_slot);
+    logic [ABS_SLOT_W-1:0] distance;
+    distance = slot - ref_slot;
+    return distance[ABS_SLOT_W-1];
+  endfunction
+
+  function automatic logic slot_reached(input logic [ABS_SLOT_W-1:0] slot, input logic [ABS_SLOT_W-1:0] target);
+    return !slot_before(slot, target);
+  endfunction
 
   // Downlink latency and the array hold around UL sounding symbols
   localparam int unsigned L_DL = 128;  // DL beat taken to its antenna beats presented
