@@ -37,7 +37,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x434D_0101 (``CM``, version 1.1)
+     - 0x434D_0102 (``CM``, version 1.2)
    * - 0x004
      - ``BUILD``
      - RO
@@ -81,7 +81,7 @@ Register map
    * - 0x02C
      - ``SHADOW2``
      - RW, shadow
-     - tracking enable, restart request, warm sweeps, refresh period, angle threshold, reset 0x2CB1_0010
+     - tracking enable, restart request, warm sweeps, refresh period, capture threshold, reset 0xE001_0010
    * - 0x030
      - ``POSITION``
      - RO
@@ -200,7 +200,8 @@ build and used only by TRX64. ``ant64`` is ignored by UL16.
      - tolerance window in cycles
 
 ``SHADOW0``, ``SHADOW1`` and ``SHADOW2`` hold ``cm_epoch_cfg_t``. They are read back as written, not as
-committed. The ``SHADOW2`` fields control warm-started tracking and are used in every build.
+committed. The ``SHADOW2`` fields control warm-started tracking and are used in every build. ``SHADOW2`` bits
+[23:20], which held the low bits of the angle threshold of release 1.1, read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -268,10 +269,11 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
        write-back restarts the count, and a cold job with no energy or one abandoned by a soft reset leaves it
        (tracking section, Cold or warm)
    * - ``SHADOW2``
-     - [31:20]
-     - ``ANGLE_THR``
-     - 715
-     - tracking-loss threshold on the inner rotation angle in units of 2^-12 rad (715 is about 10 degrees)
+     - [31:24]
+     - ``CAPTURE_THR``
+     - 224
+     - 0 to 255, tracking-loss threshold on the captured energy in units of 1/256 (tracking section, Tracking
+       loss). The reset value is ``cm_pkg::TRK_CAPTURE_RESET``
 
 Alarms
 ~~~~~~
@@ -482,7 +484,8 @@ therefore delays the next job but never drops, overwrites or tears a report.
      - record taken in this cycle
    * - ``sel_ctl_rpt_header``
      - 64
-     - header beat in the layout above, bits [31:16] and [50] ignored, bits [52:51] from the job sequencer
+     - header beat in the layout above, bits [31:16] and [50] ignored, bit 51 from the job sequencer and bit 52
+       from the selector's capture test
    * - ``sel_ctl_rpt_eigen``
      - ``N_ANT`` x 32
      - sorted eigenvalues, element 0 the largest

@@ -240,7 +240,7 @@ seen:
      - ``tim_seq_restart``
      - all
    * - tracking loss of the job
-     - ``jac_seq_loss`` at the Jacobi done of a warm job
+     - ``sel_seq_loss`` with ``sel_seq_done`` of a warm job
      - the job's subband
 
 An occasion skipped for want of a bank clears no flag. The jobs of the occasions opened before the skip keep their
@@ -259,38 +259,91 @@ as it is.
 Tracking loss
 ~~~~~~~~~~~~~
 
-In every job each diagonal processor compares the inner angle of each pair with the 12-bit threshold
-``ANGLE_THR`` (``TRK_THR_W``, registers section, ``SHADOW2``). A pair trips when
+A warm job measures how much of the new dominant energy the previous dominant subspace still captures (design
+review, W13). ``E_prev`` is the energy of the new average in the subspace that the subband's last write-back
+chose, and ``E_best`` is the largest energy that a subspace of the same dimension can hold. A drift of a few
+degrees moves the ratio by well under 1%, while a replaced channel drops it towards the share of the trace that a
+random subspace captures. Noise positions, repeated eigenvalues and the zero positions of a 32-antenna run do not
+enter the test.
 
-``(b != 0) and (|a - d| >= min(a, d)) and (t > ANGLE_THR * 2^10)``
+**Capture mask.** The sequencer keeps, for every subband ``s``, a mask ``mask[s]`` of ``N`` bits and a count
+``m[s]`` of ``TRK_COUNT_W`` (5) bits. The end of the write-back of a job with energy (the cycle of
+``trk_seq_wb_done`` in ``SEQ_WBACK`` with no soft reset, as for ``vvalid``) stores the selector's ``sel_seq_mask``
+of the job in ``mask[s]`` and the job's beam count ``L`` (``N_BEAM`` of ``SHADOW0``, ``seq_sel_n_beam``) in
+``m[s]``, both visible from the next cycle. A no-energy job and a write-back abandoned by a soft reset store
+nothing. Mask and count are reset to 0 by a hardware reset and kept by a soft reset. They are read only by a warm
+job, which needs ``vvalid[s]`` and so a completed write-back since the last clear event.
 
-where ``a``, ``d`` and ``b`` are the entries of the pair as the processor holds them (``a`` and ``d`` signed 32-bit,
-the difference exact), and ``t = Z2 >> 1`` is the magnitude of the inner angle in units of 2^-22 rad (rotation
-section, step 6). The middle term, the gate, passes only pairs whose diagonals differ by at least 3 dB. Pairs of
-nearly equal diagonals (noise positions or a repeated eigenvalue) rotate by up to pi/4 in normal operation and
-would trip any threshold. With the gate a normal drift gives a degree or two and a sudden change of the channel
-tens of degrees.
+**E_prev.** In a warm job ``cm_track_energy``, inside the transform, watches the beats that the transform sends to
+the Jacobi array. A beat with ``trk_jac_load_valid`` and ``trk_jac_warm`` high whose column group is ``row / 8``
+carries the diagonal entry of its row in lane ``row % 8``. When ``seq_trk_mask[row]`` is set, the real part of that
+entry (signed Q1.31, exactly as loaded after the rounding and saturation of phase 2) is added to the sum
 
-A pair with ``b = 0`` gets the identity (rotation section, step 10), so its angle counts as zero. Its ``t`` is
-not, because the angle CORDIC started from (0, 0) adds every ``alpha_i`` and gives ``t = 3,655,921`` (about 49.9
-degrees), and an all-zero pair passes the gate because ``0 >= 0``. Without the first term every warm job of a
-no-energy subband and every warm job of a 32-antenna run on a 64-antenna build, whose zero positions form such
-pairs, would lose track (design review, W7). Note that a pair whose diagonals are both within a few LSBs of zero
-and whose ``b`` is not zero still passes the gate, with an angle set by rounding, so a matrix with no noise floor
-above a few LSBs can lose track.
+``E_prev = sum over p with mask[s][p] = 1 of A0[p][p]``
 
-The trip leaves the processor in the cycle of the pair's rotation (``diag_jac_trip`` with
-``diag_jac_rot_valid``). The Jacobi array ORs the trips of every pair rotation of every sweep of a warm job into
-its loss flag, which is cleared at the start, held from ``jac_sel_done`` until the next start on ``jac_seq_loss``,
-and always 0 in a cold job.
+which is signed and ``TRK_ENERGY_W`` (36) bits wide. The mask holds at most 16 positions, so the sum is exact.
 
-When a warm job ends its Jacobi run with the flag set, the sequencer:
+**E_best.** The selector sums the ``m`` largest values of the sorted diagonal of the job, that is eigenvalues 0
+to ``m - 1`` of the report, where ``m = seq_sel_count`` is the stored count of the previous write-back and not the
+beam count of the running job (design review, X4). The values are the signed Q1.31 entries of ``jac_sel_diag``
+that the selector sorts, and the sum is signed and 36 bits wide. ``m`` never exceeds ``N_BEAM`` of the build,
+because ``SHADOW0`` holds ``N_BEAM`` to that range.
 
-- clears ``vvalid[s]``, so the next job of ``s`` is cold,
-- pulses the ``track_loss`` alarm once (alarm 16, registers section),
-- sets the ``track_loss`` bit (header bit 52) of the job's report.
+**Test.** The job has lost track when
 
-The job keeps its sweep count and its cycles, and its weights go live as usual.
+``warm and (not no_energy) and (E_prev * 256 < E_best * CAPTURE_THR)``
+
+with ``CAPTURE_THR`` the unsigned 8-bit field of the occasion's epoch (registers section, ``SHADOW2``). Both
+products are exact signed integers of 44 bits. A cold job never flags. A warm no-energy job loads an all-zero
+``A0`` and has ``E_prev = E_best = 0``, so it would not flag either, and the selector also masks its test with the
+no-energy flag to keep that independent of the transform. Every Jacobi rotation leaves a diagonal that majorizes
+the one before it, so ``E_prev <= E_best`` up to rounding, and the positions that the exchange network moves do
+not matter.
+
+The reset value of ``CAPTURE_THR`` is 224 (0.875) for now. The threshold study derives the final default from
+the cases of the tracking-loss target (never flagged in the warm accuracy runs, on a sample-covariance floor of
+``2N`` snapshots, or on a resolvable stationary channel at ``k = 0``, and flagged on the first warm job after a
+replacement at ``k = 0`` and at ``k = 1`` with ``L <= N/4``) and gives the number of occasions the test takes at
+larger ``k``.
+
+**Cycles.** The test adds no cycle to any job. Its signals are timed as follows, with ``t`` the cycle of
+``sel_seq_done`` where it applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Cycle
+   * - ``seq_trk_mask``
+     - ``mask[s]`` of ``seq_trk_subband``, stable for the whole job. It changes only in the cycle after the end of
+       a write-back, when the next job has not started.
+   * - ``trk_sel_energy``
+     - a beat of cycle ``b`` enters the sum in cycle ``b + 2``. The first warm beat after a hardware reset, a soft
+       reset or a ``trk_jac_start`` starts a new sum. ``trk_jac_start`` follows the last beat by one cycle, so the
+       final ``E_prev`` of a warm job holds from the cycle after its ``trk_jac_start`` until the second cycle after
+       the first load beat of the next warm job. It reads 0 after a hardware reset.
+   * - ``seq_sel_count``, ``seq_sel_capture_thr``
+     - ``m[s]`` of the job's subband and ``CAPTURE_THR`` of the occasion's epoch, stable from ``seq_sel_start`` to
+       ``sel_seq_done``. The selector samples them and ``trk_sel_energy`` with ``seq_sel_start``.
+   * - ``sel_seq_loss``, ``sel_seq_mask``
+     - valid in cycle ``t``. ``sel_seq_mask`` has a bit set for exactly the positions whose V columns the selector
+       wrote as beams 0 to ``L - 1`` (``L = seq_sel_n_beam``). ``sel_seq_loss`` is the result of the test and is
+       0 in a cold or no-energy job.
+   * - report header bit 52
+     - ``sel_seq_loss`` of the job, in the record offered from cycle ``t``.
+   * - ``seq_ctl_track_loss``
+     - one pulse in cycle ``t + 1`` for a warm job with ``sel_seq_loss`` set in cycle ``t`` and no soft reset in
+       cycle ``t``. ``STATUS`` bit 16 and ``ALARM_COUNT[16]`` change in cycle ``t + 2``.
+   * - ``vvalid[s]``
+     - clear from cycle ``t + 1`` after a loss, and left clear by the end of the job's write-back.
+
+In release 1.1 the alarm followed ``jac_seq_done``. It now comes after the selector's last beam, because ``E_best``
+needs the sorted diagonal.
+
+When a warm job loses track, the sequencer clears ``vvalid[s]``, so the next job of ``s`` is cold, and pulses the
+``track_loss`` alarm once (alarm 16, registers section). The selector sets the ``track_loss`` bit (header bit 52)
+of the job's report from its own test. The job keeps its sweep count and its cycles, its weights go live as
+usual, and its write-back runs and stores its mask like that of any job with energy.
 
 32 antennas on the 64-antenna build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -312,7 +365,8 @@ flag that a finished write-back has set.
 Reset
 ~~~~~
 
-A hardware reset clears every ``vvalid``, every count and the clear-pending bit. The V store is not cleared. Its
+A hardware reset clears every ``vvalid``, every count, every capture mask with its count ``m`` and the
+clear-pending bit. The V store is not cleared. Its
 contents are never read before a cold job of the subband has written them, because every subband's first job
 after the reset is cold.
 
@@ -395,9 +449,9 @@ consecutive warm jobs (``REFRESH = 256``):
      - within 0.1 dB
 
 No tracking loss may be flagged in these runs. When the channel is replaced by an unrelated one, the first warm
-job must flag tracking loss and the next job of the subband must be cold. Note that a sample-covariance floor of
-only ``2N`` snapshots spreads the noise eigenvalues far enough for noise pairs to pass the gate, and three warm
-sweeps at 2 degrees a move then flag tracking loss at ``ANGLE_THR = 715`` (design review, W13).
+job must flag tracking loss and the next job of the subband must be cold. The capture test must also stay quiet
+on a sample-covariance floor of only ``2N`` snapshots, where the angle test of release 1.1 flagged noise pairs
+(design review, W13).
 
 The stored ``V`` is exactly the ``V`` the eigenvector array left, and the transform only reads it, so its loss of
 unitarity comes from the rotations alone and grows with every sweep since the last cold job loaded the identity.
@@ -446,6 +500,14 @@ Ports of the transform
      - out, in
      - 6, ``N_ANT`` x ``cm_jac_cpx_t``
      - row read of the eigenvector array, data two cycles later
+   * - ``seq_trk_mask``
+     - in
+     - ``N_ANT``
+     - capture mask of the job's subband (Tracking loss)
+   * - ``trk_sel_energy``
+     - out
+     - 36, signed
+     - ``E_prev`` of the last warm job (Tracking loss)
 
 The sequencer gains these ports:
 
@@ -468,22 +530,26 @@ The sequencer gains these ports:
      - in
      - 1
      - a commit with ``RESTART`` set was taken or completed
-   * - ``jac_seq_loss``
-     - in
-     - 1
-     - the Jacobi array's loss flag
    * - ``seq_trk_warm``, ``seq_trk_subband``, ``seq_trk_sweeps``, ``seq_trk_wb_start``, ``trk_seq_wb_done``
      - out, out, out, out, in
      - 1, 2, 2, 1, 1
      - job and write-back handshake with the transform
-   * - ``seq_jac_threshold``
+   * - ``seq_trk_mask``
      - out
-     - 12
-     - ``ANGLE_THR`` of the occasion's epoch, held for the job
-   * - ``seq_sel_warm``, ``seq_sel_loss``
+     - ``N_ANT``
+     - capture mask of the job's subband
+   * - ``seq_sel_warm``
      - out
-     - 1, 1
-     - report header bits 51 and 52, taken by the selector with its start
+     - 1
+     - report header bit 51, taken by the selector with its start
+   * - ``seq_sel_count``, ``seq_sel_capture_thr``
+     - out
+     - 5, 8
+     - stored count ``m`` of the job's subband and ``CAPTURE_THR`` of the occasion's epoch
+   * - ``sel_seq_loss``, ``sel_seq_mask``
+     - in
+     - 1, ``N_ANT``
+     - result of the capture test and the positions of beams 0 to ``L - 1``, with ``sel_seq_done``
    * - ``seq_ctl_track_loss``
      - out
      - 1
