@@ -29,7 +29,7 @@
 #define CM_RING_RD_PTR      0x09Cu
 #define CM_SYMTAB(slot)     (0x100u + 4u * (uint32_t)(slot))
 
-#define CM_ID_VALUE         0x434D0101u
+#define CM_ID_VALUE         0x434D0102u
 
 /* BUILD */
 #define CM_BUILD_N_ANT_MASK     0x000000FFu
@@ -81,9 +81,9 @@
 #define CM_SHADOW2_WARM_SWEEPS_SHIFT  4
 #define CM_SHADOW2_REFRESH_MASK       0x0001FF00u
 #define CM_SHADOW2_REFRESH_SHIFT      8
-#define CM_SHADOW2_ANGLE_THR_MASK     0xFFF00000u
-#define CM_SHADOW2_ANGLE_THR_SHIFT    20
-#define CM_SHADOW2_RESET              0x2CB10010u
+#define CM_SHADOW2_CAPTURE_THR_MASK   0xFF000000u  /* loss below CAPTURE_THR / 256 of the best energy */
+#define CM_SHADOW2_CAPTURE_THR_SHIFT  24
+#define CM_SHADOW2_RESET              0xE0010010u
 
 /* COMMIT */
 #define CM_COMMIT_REQUEST           0x00000001u

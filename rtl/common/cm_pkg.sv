@@ -29,9 +29,9 @@ package cm_pkg;
   localparam int unsigned TRK_T_FRAC = 34;
   localparam int unsigned TRK_ACC_W = 75;
   localparam int unsigned TRK_ACC_FRAC = 64;
-  localparam int unsigned TRK_THR_W = 12;  // angle threshold, units of 2^-12 rad
   localparam int unsigned TRK_REFRESH_W = 9;  // refresh period 1 to 256
   localparam int unsigned TRK_CAPTURE_W = 8;  // capture threshold, fraction over 256
+  localparam logic [TRK_CAPTURE_W-1:0] TRK_CAPTURE_RESET = TRK_CAPTURE_W'(224);  // 0.875, provisional
   localparam int unsigned TRK_ENERGY_W = JAC_A_W + $clog2(BEAM_MAX);  // sum of up to 16 diagonals
   localparam int unsigned TRK_COUNT_W = $clog2(BEAM_MAX) + 1;  // positions in a capture mask
 
@@ -127,7 +127,7 @@ package cm_pkg;
     logic       track_en;   // warm jobs allowed
     logic [1:0] warm_sweeps;  // 1 to 3
     logic [TRK_REFRESH_W-1:0] refresh;  // jobs after a cold one, 1 to 256
-    logic [TRK_THR_W-1:0] angle_thr;  // tracking-loss threshold on |theta|
+    logic [TRK_CAPTURE_W-1:0] capture_thr;  // tracking loss below capture_thr / 256
     logic       restart;    // clears every V valid flag when committed
   } cm_epoch_cfg_t;
 

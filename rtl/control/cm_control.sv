@@ -82,11 +82,10 @@ module cm_control
   localparam logic [9:0] ADDR_COUNT_HIGH = 10'h028;  // counters of alarms 16 and up
   localparam logic [9:0] ADDR_SYMTAB_BASE = 10'h040;
 
-  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0102;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned COUNT_LOW_N = 16;
   localparam int unsigned REFRESH_MAX = 256;
-  localparam logic [TRK_THR_W-1:0] ANGLE_THR_RESET = TRK_THR_W'(715);  // about 10 degrees
   localparam int unsigned SYMTAB_W = 2 * SYMBOLS_PER_SLOT;
   localparam int unsigned SOFT_HOLD_W = 2;
 
@@ -189,8 +188,8 @@ module cm_control
   };
   assign shadow1_value = {13'd0, shadow_q.dl_shift, 5'd0, shadow_q.out_shift, 5'd0, shadow_q.d_delay};
   assign shadow2_value = {
-    shadow_q.angle_thr,
-    3'd0,
+    shadow_q.capture_thr,
+    7'd0,
     shadow_q.refresh,
     2'd0,
     shadow_q.warm_sweeps,
@@ -453,7 +452,7 @@ module cm_control
       shadow_q.track_en    <= 1'b0;
       shadow_q.warm_sweeps <= 2'd1;
       shadow_q.refresh     <= TRK_REFRESH_W'(REFRESH_MAX);
-      shadow_q.angle_thr   <= ANGLE_THR_RESET;
+      shadow_q.capture_thr <= TRK_CAPTURE_RESET;
       shadow_q.restart     <= 1'b0;
     end else begin
       if (wr_shadow0) begin
@@ -473,7 +472,7 @@ module cm_control
         shadow_q.track_en    <= merged[0];
         shadow_q.warm_sweeps <= merged[5:4];
         shadow_q.refresh     <= merged[16:8];
-        shadow_q.angle_thr   <= merged[31:20];
+        shadow_q.capture_thr <= merged[31:24];
       end
 
       if (restart_write) begin

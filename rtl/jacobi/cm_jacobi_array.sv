@@ -15,12 +15,10 @@ module cm_jacobi_array
     input  logic                                      nrm_jac_start,
     input  logic         [          3:0]              nrm_jac_sweeps,
     input  logic                                      trk_jac_warm,
-    input  logic         [TRK_THR_W-1:0]              seq_jac_threshold,
     output logic                                      jac_busy,
     // results
     output logic                                      jac_sel_done,
     output logic         [    N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag,
-    output logic                                      jac_seq_loss,
     // eigenvector array
     output logic                                      jac_eig_start,
     output logic                                      jac_eig_warm,
@@ -139,17 +137,11 @@ module cm_jacobi_array
   assign jac_ctl_quiet = quiet_q;
 
   // JOB MODE
-  logic                 warm_q;
-  logic [TRK_THR_W-1:0] threshold_q;
+  logic warm_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      warm_q      <= 1'b0;
-      threshold_q <= '0;
-    end else if (start_accept) begin
-      warm_q      <= trk_jac_warm;
-      threshold_q <= seq_jac_threshold;
-    end
+    if (!rst_n) warm_q <= 1'b0;
+    else if (start_accept) warm_q <= trk_jac_warm;
   end
 
   assign jac_eig_warm = warm_q;
@@ -195,7 +187,6 @@ module cm_jacobi_array
   cm_jac_cpx_t [N_PROC-1:0][B*B-1:0] proc_xchg;
   cm_jac_rot_t [     P-1:0][    3:0] diag_rot;
   logic        [     P-1:0]          diag_rot_valid;
-  logic        [     P-1:0]          diag_trip;
 
   for (genvar i = 0; i < P; i++) begin : g_prow
     for (genvar j = i; j < P; j++) begin : g_pcol
@@ -263,10 +254,8 @@ module cm_jacobi_array
         .arr_proc_pair       (pair),
         .arr_proc_rot_capture(rot_capture),
         .arr_proc_rot_index  (rot_index),
-        .arr_proc_threshold  (threshold_q),
         .proc_arr_rot        (diag_rot[i]),
-        .proc_arr_rot_valid  (diag_rot_valid[i]),
-        .proc_arr_trip       (diag_trip[i])
+        .proc_arr_rot_valid  (diag_rot_valid[i])
     );
 
     // RESULTS
@@ -289,19 +278,6 @@ module cm_jacobi_array
   end
 
   assign jac_eig_rot_valid = rot_bcast;
-
-  // TRACKING LOSS
-  // A soft reset leaves the flag as it is. It is read only at done, and no done
-  // comes without a new start, which clears it.
-  logic loss_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) loss_q <= 1'b0;
-    else if (start_accept) loss_q <= 1'b0;
-    else if (running && warm_q && |diag_trip) loss_q <= 1'b1;
-  end
-
-  assign jac_seq_loss = loss_q;
 
   logic unused_diag_valid;
   assign unused_diag_valid = ^diag_rot_valid;

@@ -15,8 +15,6 @@ module cm_jacobi_array_chk #(
     input logic               start_accept,
     input logic               jac_busy,
     input logic               jac_sel_done,
-    input logic               jac_seq_loss,
-    input logic [N_ANT/8-1:0] diag_trip,
     input logic               busy_q,
     input logic               tail_q,
     input logic               done_q,
@@ -74,60 +72,6 @@ module cm_jacobi_array_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rot_capture |-> &diag_rot_valid)
   else $error("rotation capture without a diagonal processor result");
 
-  // TRACKING LOSS
-  // Own copy of the loss flag, kept from the ports and the trip outputs of the diagonal processors
-  logic job_start;
-  logic job_open;
-  logic job_warm;
-  logic trip_seen;
-  logic loss_shown;
-  logic loss_at_done;
-
-  assign job_start = nrm_jac_start && ctl_all_enable && !ctl_all_soft_reset && !jac_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_open     <= 1'b0;
-      job_warm     <= 1'b0;
-      trip_seen    <= 1'b0;
-      loss_shown   <= 1'b0;
-      loss_at_done <= 1'b0;
-    end else if (job_start) begin
-      job_open   <= 1'b1;
-      job_warm   <= trk_jac_warm;
-      trip_seen  <= 1'b0;
-      loss_shown <= 1'b0;
-    end else begin
-      if (job_open && job_warm && |diag_trip) trip_seen <= 1'b1;
-      if (jac_sel_done || ctl_all_soft_reset) job_open <= 1'b0;
-      if (jac_sel_done) begin
-        loss_shown   <= 1'b1;
-        loss_at_done <= jac_seq_loss;
-      end
-    end
-  end
-
-  loss_at_job_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jac_sel_done |-> jac_seq_loss == (job_warm && trip_seen))
-  else $error("loss flag %0b at done, expected %0b", $sampled(jac_seq_loss), $sampled(job_warm && trip_seen));
-
-  loss_cleared_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !jac_seq_loss)
-  else $error("loss flag not cleared by the start");
-
-  loss_cold :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open && !job_warm |-> !jac_seq_loss)
-  else $error("loss flag set in a cold job");
-
-  loss_held :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_shown |-> jac_seq_loss == loss_at_done)
-  else $error("loss flag changed between done and the next start");
-
-  trip_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) |diag_trip |-> job_open && !jac_sel_done)
-  else $error("trip outside the rotations of a job");
-
   eig_step_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) eig_jac_step_done |-> busy_q)
   else $error("eigenvector step finished outside a job");
@@ -150,8 +94,6 @@ bind cm_jacobi_array cm_jacobi_array_chk #(
     .start_accept      (start_accept),
     .jac_busy          (jac_busy),
     .jac_sel_done      (jac_sel_done),
-    .jac_seq_loss      (jac_seq_loss),
-    .diag_trip         (diag_trip),
     .busy_q            (busy_q),
     .tail_q            (tail_q),
     .done_q            (done_q),

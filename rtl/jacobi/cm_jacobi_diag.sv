@@ -6,10 +6,8 @@ module cm_jacobi_diag #(
     input  logic                                         rst_n,
     input  logic                                         jac_diag_pair_valid_s0,
     input  cm_pkg::cm_jac_pair_t                         jac_diag_pair_s0,
-    input  logic                 [cm_pkg::TRK_THR_W-1:0] jac_diag_threshold,
     output logic                                         diag_jac_rot_valid,
-    output cm_pkg::cm_jac_rot_t                          diag_jac_rot,
-    output logic                                         diag_jac_trip
+    output cm_pkg::cm_jac_rot_t                          diag_jac_rot
 );
 
   import cm_pkg::*;
@@ -49,7 +47,6 @@ module cm_jacobi_diag #(
     logic e_neg;   // a < d
     logic fold;    // b rotated by pi into the right half-plane
     logic b_zero;
-    logic gate;    // |a - d| >= min(a, d)
   } side_flags_t;
 
   // ---------------------------------------------------------------------------
@@ -65,9 +62,6 @@ module cm_jacobi_diag #(
   logic signed [  JAC_A_W:0] by_next;
   logic        [JAC_A_W-1:0] im_abs;
   logic        [JAC_A_W-1:0] e_mag_next;
-  logic signed [JAC_A_W+1:0] a_over_double_d;
-  logic signed [JAC_A_W+1:0] d_over_double_a;
-  logic                      gate_next;
 
   assign a_wide = $signed({jac_diag_pair_s0.a[JAC_A_W-1], jac_diag_pair_s0.a});
   assign d_wide = $signed({jac_diag_pair_s0.d[JAC_A_W-1], jac_diag_pair_s0.d});
@@ -79,14 +73,6 @@ module cm_jacobi_diag #(
   assign by_next = re_wide[JAC_A_W] ? -im_wide : im_wide;
   assign im_abs = jac_diag_pair_s0.b.im[JAC_A_W-1] ? -jac_diag_pair_s0.b.im : jac_diag_pair_s0.b.im;
   assign e_mag_next = diff_forward[JAC_A_W] ? diff_reverse : diff_forward[JAC_A_W-1:0];
-
-  // 3 dB gate
-  // With a >= d the gate a - d >= d is a >= 2d, and with a < d it is d >= 2a. Both
-  // differences run beside a - d, so the gate costs one adder delay and a mux.
-  assign a_over_double_d = (JAC_A_W + 2)'(a_wide) - ((JAC_A_W + 2)'(d_wide) <<< 1);
-  assign d_over_double_a = (JAC_A_W + 2)'(d_wide) - ((JAC_A_W + 2)'(a_wide) <<< 1);
-  assign gate_next = diff_forward[JAC_A_W] ? !d_over_double_a[JAC_A_W+1]
-                                           : !a_over_double_d[JAC_A_W+1];
 
   logic                      valid_s1;
   side_flags_t               flags_s1;
@@ -105,7 +91,6 @@ module cm_jacobi_diag #(
       flags_s1.e_neg <= diff_forward[JAC_A_W];
       flags_s1.fold <= re_wide[JAC_A_W];
       flags_s1.b_zero <= (jac_diag_pair_s0.b.re == '0) && (jac_diag_pair_s0.b.im == '0);
-      flags_s1.gate <= gate_next;
       e_mag_s1 <= e_mag_next;
       bx_s1 <= bx_next;
       by_s1 <= by_next;
@@ -261,7 +246,6 @@ module cm_jacobi_diag #(
     logic e_neg;
     logic fold;
     logic b_zero;
-    logic trip;    // gate and |theta| over the threshold
   } trig_flags_t;
 
   logic                     trig_valid[TRIG_STAGES+1];
@@ -281,30 +265,9 @@ module cm_jacobi_diag #(
   assign phi_y[0] = '0;
   assign phi_z[0] = angle_side[CORDIC_STAGES].phase;
 
-  // TRACKING TRIP
-  // |theta| > threshold is taken as theta > threshold or theta < -threshold, two
-  // adders side by side instead of a negate followed by a compare. A pair with b
-  // zero gets the identity, so its angle counts as zero whatever z holds.
-  localparam int unsigned THR_SHIFT = Z_FRAC - TRK_THR_W;
-  localparam int unsigned TRIP_W = Z_W + 1;
-
-  logic signed [TRIP_W-1:0] threshold_wide;
-  logic signed [TRIP_W-1:0] theta_wide;
-  logic signed [TRIP_W-1:0] threshold_less_theta;
-  logic signed [TRIP_W-1:0] theta_plus_threshold;
-
-  assign threshold_wide = $signed(
-      {{(TRIP_W - TRK_THR_W - THR_SHIFT) {1'b0}}, jac_diag_threshold, THR_SHIFT'(0)}
-  );
-  assign theta_wide = TRIP_W'(theta_z[0]);
-  assign threshold_less_theta = threshold_wide - theta_wide;
-  assign theta_plus_threshold = theta_wide + threshold_wide;
   assign trig_flags[0].e_neg = angle_side[CORDIC_STAGES].flags.e_neg;
   assign trig_flags[0].fold = angle_side[CORDIC_STAGES].flags.fold;
   assign trig_flags[0].b_zero = angle_side[CORDIC_STAGES].flags.b_zero;
-  assign trig_flags[0].trip = angle_side[CORDIC_STAGES].flags.gate
-      && !angle_side[CORDIC_STAGES].flags.b_zero
-      && (threshold_less_theta[TRIP_W-1] || theta_plus_threshold[TRIP_W-1]);
 
   for (genvar stage = 0; stage < TRIG_STAGES; stage++) begin : g_trig
     logic phi_valid_unused;
@@ -406,7 +369,6 @@ module cm_jacobi_diag #(
 
   logic                      valid_s31;
   logic                      b_zero_s31;
-  logic                      trip_s31;
   logic                      negate_s31;  // a < d or b folded, not both
   logic signed [JAC_C_W-1:0] cos_theta_s31;
   quarters_t                 re_s31;
@@ -420,7 +382,6 @@ module cm_jacobi_diag #(
   always_ff @(posedge clk) begin
     if (trig_done_valid) begin
       b_zero_s31 <= trig_done_flags.b_zero;
-      trip_s31 <= trig_done_flags.trip;
       negate_s31 <= trig_done_flags.e_neg ^ trig_done_flags.fold;
       cos_theta_s31 <= cos_theta_round;
       re_s31 <= quarter_products(sin_theta_trunc, cos_phi_trunc);
@@ -491,7 +452,6 @@ module cm_jacobi_diag #(
 
   always_ff @(posedge clk) begin
     if (valid_s31) begin
-      diag_jac_trip <= trip_s31;
       if (b_zero_s31) begin
         diag_jac_rot.c <= ONE_C;
         diag_jac_rot.g_re <= '0;

@@ -4,24 +4,21 @@ module cm_jacobi_proc_pair
 #(
     parameter int unsigned DIAG_LATENCY = 32
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         arr_proc_pair_valid,
-    input  logic         [          1:0] arr_proc_pair_index,
-    input  cm_jac_pair_t [          3:0] arr_proc_pair,         // current a, b, d of the pairs
-    input  logic                         arr_proc_rot_capture,
-    input  logic         [          1:0] arr_proc_rot_index,
-    input  logic         [TRK_THR_W-1:0] arr_proc_threshold,
-    output cm_jac_rot_t  [          3:0] proc_arr_rot,
-    output logic                         proc_arr_rot_valid,    // for the checker
-    output logic                         proc_arr_trip          // a captured rotation tripped
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               arr_proc_pair_valid,
+    input  logic         [1:0] arr_proc_pair_index,
+    input  cm_jac_pair_t [3:0] arr_proc_pair,         // current a, b, d of the pairs
+    input  logic               arr_proc_rot_capture,
+    input  logic         [1:0] arr_proc_rot_index,
+    output cm_jac_rot_t  [3:0] proc_arr_rot,
+    output logic               proc_arr_rot_valid     // for the checker
 );
 
   logic         pair_valid_s0;
   cm_jac_pair_t pair_s0;
   logic         rot_valid;
   cm_jac_rot_t  rot;
-  logic         trip;
 
   // PAIR REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,10 +38,8 @@ module cm_jacobi_proc_pair
       .rst_n                 (rst_n),
       .jac_diag_pair_valid_s0(pair_valid_s0),
       .jac_diag_pair_s0      (pair_s0),
-      .jac_diag_threshold    (arr_proc_threshold),
       .diag_jac_rot_valid    (rot_valid),
-      .diag_jac_rot          (rot),
-      .diag_jac_trip         (trip)
+      .diag_jac_rot          (rot)
   );
 
   // ROTATION CAPTURE
@@ -54,11 +49,6 @@ module cm_jacobi_proc_pair
         proc_arr_rot[m] <= rot;
       end
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) proc_arr_trip <= 1'b0;
-    else proc_arr_trip <= arr_proc_rot_capture && rot_valid && trip;
   end
 
   assign proc_arr_rot_valid = rot_valid;

@@ -23,8 +23,14 @@ module cm_subspace_sel
     input  logic                         seq_sel_no_energy,
     input  logic                         seq_sel_restart,
     input  logic                         seq_sel_warm,
-    input  logic                         seq_sel_loss,
     output logic                         sel_seq_done,
+
+    // capture test
+    input  logic        [  TRK_COUNT_W-1:0] seq_sel_count,
+    input  logic        [TRK_CAPTURE_W-1:0] seq_sel_capture_thr,
+    input  logic signed [ TRK_ENERGY_W-1:0] trk_sel_energy,
+    output logic                            sel_seq_loss,
+    output logic        [        N_ANT-1:0] sel_seq_mask,
 
     // Jacobi and eigenvector arrays
     input  logic                                 jac_sel_done,
@@ -126,22 +132,24 @@ module cm_subspace_sel
   // ---------------------------------------------------------------------------
   // BEAM LOOP
   // ---------------------------------------------------------------------------
-  logic                         start_pending;
-  logic                         run_start;
-  logic                         running;
-  logic                         job_end;
-  logic        [    BEAM_W-1:0] beam;
-  logic        [   COUNT_W-1:0] count;
-  logic                         last_beam;
-  logic        [           4:0] job_n_beam;
-  logic                         job_write;
-  logic        [ABS_SLOT_W-1:0] job_abs_slot;
-  logic signed [           6:0] job_shift;
-  logic        [           3:0] job_sweeps;
-  logic                         job_no_energy;
-  logic                         job_restart;
-  logic                         job_warm;
-  logic                         job_loss;
+  logic                            start_pending;
+  logic                            run_start;
+  logic                            running;
+  logic                            job_end;
+  logic        [       BEAM_W-1:0] beam;
+  logic        [      COUNT_W-1:0] count;
+  logic                            last_beam;
+  logic        [              4:0] job_n_beam;
+  logic                            job_write;
+  logic        [   ABS_SLOT_W-1:0] job_abs_slot;
+  logic signed [              6:0] job_shift;
+  logic        [              3:0] job_sweeps;
+  logic                            job_no_energy;
+  logic                            job_restart;
+  logic                            job_warm;
+  logic        [  TRK_COUNT_W-1:0] job_count;
+  logic        [TRK_CAPTURE_W-1:0] job_capture_thr;
+  logic signed [ TRK_ENERGY_W-1:0] job_energy_prev;
 
   assign last_beam = (32'(beam) == N_BEAM - 1);
   assign job_end   = running && last_beam && 32'(count) == PERIOD - 1;
@@ -203,7 +211,9 @@ module cm_subspace_sel
       job_no_energy     <= 1'b0;
       job_restart       <= 1'b0;
       job_warm          <= 1'b0;
-      job_loss          <= 1'b0;
+      job_count         <= '0;
+      job_capture_thr   <= '0;
+      job_energy_prev   <= '0;
     end else if (seq_sel_start) begin
       job_n_beam        <= seq_sel_n_beam;
       job_write         <= seq_sel_write;
@@ -215,7 +225,101 @@ module cm_subspace_sel
       job_no_energy     <= seq_sel_no_energy;
       job_restart       <= seq_sel_restart;
       job_warm          <= seq_sel_warm;
-      job_loss          <= seq_sel_loss;
+      job_count         <= seq_sel_count;
+      job_capture_thr   <= seq_sel_capture_thr;
+      job_energy_prev   <= trk_sel_energy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CAPTURE TEST
+  // ---------------------------------------------------------------------------
+  // One sorted value a cycle from the beam start. E_best sums the m largest, the mask takes the positions of
+  // beams 0 to L - 1, and the scaled compare follows in two more stages, long before the last beam ends.
+  localparam int unsigned TERMS = (N_ANT < BEAM_MAX) ? N_ANT : BEAM_MAX;
+  localparam int unsigned TERM_W = $clog2(TERMS);
+  localparam int unsigned SCALED_W = TRK_ENERGY_W + TRK_CAPTURE_W;
+  localparam int unsigned CAPTURE_CYCLES = TERMS + 4;
+
+  if (CAPTURE_CYCLES >= N_BEAM * PERIOD) begin : g_bad_capture
+    $error("cm_subspace_sel: the capture test needs %0d cycles of the beam schedule", CAPTURE_CYCLES);
+  end
+
+  logic                           term_run;
+  logic        [      TERM_W-1:0] term_index;
+  logic                           term_valid_s1;
+  logic                           term_last_s1;
+  logic                           term_counted_s1;  // among the m largest
+  logic                           term_beam_s1;  // written as a beam
+  logic signed [     JAC_A_W-1:0] term_value_s1;
+  logic        [       LOG_N-1:0] term_position_s1;
+  logic                           best_done_s2;
+  logic signed [TRK_ENERGY_W-1:0] energy_best_s2;
+  logic                           scaled_valid_s3;
+  logic signed [    SCALED_W-1:0] best_scaled_s3;
+  logic signed [    SCALED_W-1:0] prev_scaled_s3;
+  logic        [       KEY_W-1:0] term_key;
+
+  assign term_key = sorted_key[term_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_run        <= 1'b0;
+      term_index      <= '0;
+      term_valid_s1   <= 1'b0;
+      best_done_s2    <= 1'b0;
+      scaled_valid_s3 <= 1'b0;
+      sel_seq_loss    <= 1'b0;
+    end else if (ctl_all_soft_reset) begin
+      term_run        <= 1'b0;
+      term_valid_s1   <= 1'b0;
+      best_done_s2    <= 1'b0;
+      scaled_valid_s3 <= 1'b0;
+    end else begin
+      term_valid_s1   <= term_run;
+      best_done_s2    <= term_valid_s1 && term_last_s1;
+      scaled_valid_s3 <= best_done_s2;
+
+      if (run_start) begin
+        term_run     <= 1'b1;
+        term_index   <= '0;
+        sel_seq_loss <= 1'b0;
+      end else if (term_run) begin
+        term_index <= term_index + 1'b1;
+        if (32'(term_index) == TERMS - 1) term_run <= 1'b0;
+      end
+
+      if (scaled_valid_s3) begin
+        sel_seq_loss <= job_warm && !job_no_energy && (prev_scaled_s3 < best_scaled_s3);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_run) begin
+      term_last_s1     <= 32'(term_index) == TERMS - 1;
+      term_counted_s1  <= 32'(term_index) < 32'(job_count);
+      term_beam_s1     <= (32'(term_index) < 32'(job_n_beam)) && (32'(term_index) < N_BEAM);
+      term_value_s1    <= $signed({~term_key[KEY_W-1], term_key[KEY_W-2:LOG_N]});
+      term_position_s1 <= ~term_key[LOG_N-1:0];
+    end
+
+    if (best_done_s2) begin
+      best_scaled_s3 <= SCALED_W'(energy_best_s2) * SCALED_W'($signed({1'b0, job_capture_thr}));
+      prev_scaled_s3 <= SCALED_W'(job_energy_prev) <<< TRK_CAPTURE_W;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_best_s2 <= '0;
+      sel_seq_mask   <= '0;
+    end else if (run_start) begin
+      energy_best_s2 <= '0;
+      sel_seq_mask   <= '0;
+    end else if (term_valid_s1) begin
+      if (term_counted_s1) energy_best_s2 <= energy_best_s2 + TRK_ENERGY_W'(term_value_s1);
+      if (term_beam_s1) sel_seq_mask[term_position_s1] <= 1'b1;
     end
   end
 
@@ -233,7 +337,7 @@ module cm_subspace_sel
     header_next.no_energy    = job_no_energy;
     header_next.avg_replaced = job_restart;
     header_next.warm         = job_warm;
-    header_next.track_loss   = job_loss;
+    header_next.track_loss   = sel_seq_loss;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

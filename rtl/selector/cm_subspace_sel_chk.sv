@@ -21,7 +21,19 @@ module cm_subspace_sel_chk
     input logic                                       sorted_ready,
     input logic              [N_ANT-1:0][  KEY_W-1:0] sorted_key,
     input logic                                       running,
-    input logic                                       seq_sel_start
+    input logic                                       seq_sel_start,
+
+    // capture test
+    input logic                                         seq_sel_warm,
+    input logic                                         seq_sel_no_energy,
+    input logic        [              4:0]              seq_sel_n_beam,
+    input logic        [  TRK_COUNT_W-1:0]              seq_sel_count,
+    input logic        [TRK_CAPTURE_W-1:0]              seq_sel_capture_thr,
+    input logic signed [ TRK_ENERGY_W-1:0]              trk_sel_energy,
+    input logic                                         jac_sel_done,
+    input logic        [        N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag,
+    input logic                                         sel_seq_loss,
+    input logic        [        N_ANT-1:0]              sel_seq_mask
 );
 
   // WRITES AND REPORT
@@ -63,6 +75,92 @@ module cm_subspace_sel_chk
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seq_sel_start |-> !running);
+
+  // CAPTURE TEST
+  // The job's diagonal is ranked by repeated selection of the largest value, the lower position first among
+  // equal ones. E_best, the mask and the compare are formed again in 64-bit integers.
+  longint                  diag_value      [N_ANT];
+  logic                    job_warm;
+  logic                    job_no_energy;
+  int unsigned             job_beams;
+  int unsigned             job_count;
+  longint                  job_threshold;
+  longint                  job_energy_prev;
+  longint                  expect_best;
+  logic                    expect_loss;
+  logic        [N_ANT-1:0] expect_mask;
+
+  always_ff @(posedge clk) begin
+    if (jac_sel_done) begin
+      for (int unsigned p = 0; p < N_ANT; p++) diag_value[p] <= longint'($signed(jac_sel_diag[p]));
+    end
+    if (seq_sel_start) begin
+      job_warm        <= seq_sel_warm;
+      job_no_energy   <= seq_sel_no_energy;
+      job_beams       <= (32'(seq_sel_n_beam) < N_BEAM) ? 32'(seq_sel_n_beam) : N_BEAM;
+      job_count       <= 32'(seq_sel_count);
+      job_threshold   <= longint'(seq_sel_capture_thr);
+      job_energy_prev <= longint'(trk_sel_energy);
+    end
+  end
+
+  always_comb begin
+    logic   [N_ANT-1:0] taken;
+    longint             best_value;
+    int                 best_position;
+    taken       = '0;
+    expect_best = 0;
+    expect_mask = '0;
+    for (int unsigned rank = 0; rank < N_ANT; rank++) begin
+      if (rank < job_count || rank < job_beams) begin
+        best_position = -1;
+        best_value    = 0;
+        for (int unsigned p = 0; p < N_ANT; p++) begin
+          if (!taken[p] && (best_position < 0 || diag_value[p] > best_value)) begin
+            best_position = int'(p);
+            best_value    = diag_value[p];
+          end
+        end
+        taken[best_position] = 1'b1;
+        if (rank < job_count) expect_best += best_value;
+        if (rank < job_beams) expect_mask[best_position] = 1'b1;
+      end
+    end
+    expect_loss = job_warm && !job_no_energy && (job_energy_prev * 256 < expect_best * job_threshold);
+  end
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sel_start |-> 32'(seq_sel_count) <= N_BEAM)
+  else $error("stored beam count %0d above the build's %0d beams", seq_sel_count, N_BEAM);
+
+  a_capture_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_seq_done |-> sel_seq_loss == expect_loss)
+  else
+    $error(
+        "capture test %0b, expected %0b (E_prev %0d, E_best %0d, threshold %0d)",
+        $sampled(
+            sel_seq_loss
+        ),
+        $sampled(
+            expect_loss
+        ),
+        $sampled(
+            job_energy_prev
+        ),
+        $sampled(
+            expect_best
+        ),
+        $sampled(
+            job_threshold
+        )
+    );
+
+  a_capture_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_seq_done |-> sel_seq_mask == expect_mask)
+  else $error("capture mask %h, expected %h", $sampled(sel_seq_mask), $sampled(expect_mask));
+
+  a_report_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_seq_done |-> sel_ctl_rpt_header.track_loss == sel_seq_loss);
 
   // SORTED ORDER
   for (genvar k = 0; k + 1 < N_ANT; k++) begin : g_order

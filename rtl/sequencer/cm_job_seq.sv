@@ -3,6 +3,7 @@ module cm_job_seq
   import cm_pkg::*;
 #(
     parameter  int unsigned N_SUB   = SUBBAND_MAX,
+    parameter  int unsigned N_ANT   = 64,
     localparam int unsigned TRACE_W = 55
 ) (
     input logic clk,
@@ -40,9 +41,7 @@ module cm_job_seq
     input  logic                        nrm_seq_no_energy,
 
     // Jacobi array
-    input  logic                 jac_seq_done,
-    input  logic                 jac_seq_loss,
-    output logic [TRK_THR_W-1:0] seq_jac_threshold,
+    input logic jac_seq_done,
 
     // tracking transform
     output logic                 seq_trk_warm,
@@ -50,6 +49,7 @@ module cm_job_seq
     output logic [          1:0] seq_trk_sweeps,
     output logic                 seq_trk_wb_start,
     input  logic                 trk_seq_wb_done,
+    output logic [    N_ANT-1:0] seq_trk_mask,
 
     // weight store
     output logic                   seq_ws_job_valid,
@@ -64,19 +64,22 @@ module cm_job_seq
     output logic [SUBBAND_MAX-1:0] seq_ws_set_keep,
 
     // selector
-    output logic                         seq_sel_start,
-    output logic        [ SUBBAND_W-1:0] seq_sel_subband,
-    output logic                         seq_sel_bank,
-    output logic        [           4:0] seq_sel_n_beam,
-    output logic                         seq_sel_write,
-    output logic        [ABS_SLOT_W-1:0] seq_sel_abs_slot,
-    output logic signed [           6:0] seq_sel_shift,
-    output logic        [           3:0] seq_sel_sweeps,
-    output logic                         seq_sel_no_energy,
-    output logic                         seq_sel_restart,
-    output logic                         seq_sel_warm,
-    output logic                         seq_sel_loss,
-    input  logic                         sel_seq_done,
+    output logic                            seq_sel_start,
+    output logic        [    SUBBAND_W-1:0] seq_sel_subband,
+    output logic                            seq_sel_bank,
+    output logic        [              4:0] seq_sel_n_beam,
+    output logic                            seq_sel_write,
+    output logic        [   ABS_SLOT_W-1:0] seq_sel_abs_slot,
+    output logic signed [              6:0] seq_sel_shift,
+    output logic        [              3:0] seq_sel_sweeps,
+    output logic                            seq_sel_no_energy,
+    output logic                            seq_sel_restart,
+    output logic                            seq_sel_warm,
+    output logic        [  TRK_COUNT_W-1:0] seq_sel_count,
+    output logic        [TRK_CAPTURE_W-1:0] seq_sel_capture_thr,
+    input  logic                            sel_seq_done,
+    input  logic                            sel_seq_loss,
+    input  logic        [        N_ANT-1:0] sel_seq_mask,
 
     // control
     output logic seq_ctl_track_loss,
@@ -265,8 +268,8 @@ module cm_job_seq
 
   // The decision is taken as the averaging pass ends, so every clear event of the pass gives a cold job
   assign decision = (state == SEQ_AVG) && cov_seq_avg_done && !ctl_all_soft_reset;
-  assign loss_now = (state == SEQ_DECOMP) && jac_seq_done && job_warm && jac_seq_loss && !ctl_all_soft_reset;
-  assign wb_end = (state == SEQ_WBACK) && trk_seq_wb_done && !ctl_all_soft_reset;
+  assign loss_now = (state == SEQ_SELECT) && sel_seq_done && job_warm && sel_seq_loss && !ctl_all_soft_reset;
+  assign wb_end   = (state == SEQ_WBACK) && trk_seq_wb_done && !ctl_all_soft_reset;
 
   always_comb begin
     for (int s = 0; s < SUBBAND_MAX; s++) begin
@@ -314,6 +317,29 @@ module cm_job_seq
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // CAPTURE MASK
+  // ---------------------------------------------------------------------------
+  // The selector's mask is kept from its done and stored with the count by the end of the write-back, so the
+  // stored pair changes only between jobs
+  logic [      N_ANT-1:0]                  job_mask;
+  logic [SUBBAND_MAX-1:0][      N_ANT-1:0] capture_mask;
+  logic [SUBBAND_MAX-1:0][TRK_COUNT_W-1:0] capture_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_mask      <= '0;
+      capture_mask  <= '0;
+      capture_count <= '0;
+    end else begin
+      if ((state == SEQ_SELECT) && sel_seq_done && !ctl_all_soft_reset) job_mask <= sel_seq_mask;
+      if (wb_end) begin
+        capture_mask[subband]  <= job_mask;
+        capture_count[subband] <= TRK_COUNT_W'(occ_cfg.n_beam);
+      end
+    end
+  end
+
   // The set outputs are read in the cycle of the valid pulse, after the last mask update
   assign seq_cov_avg_bank    = occ_bank;
   assign seq_cov_avg_subband = subband;
@@ -333,8 +359,9 @@ module cm_job_seq
   assign seq_sel_no_energy   = job_no_energy;
   assign seq_sel_restart     = job_restart;
   assign seq_sel_warm        = job_warm;
-  assign seq_sel_loss        = job_loss;
-  assign seq_jac_threshold   = occ_cfg.angle_thr;
+  assign seq_sel_count       = capture_count[subband];
+  assign seq_sel_capture_thr = occ_cfg.capture_thr;
+  assign seq_trk_mask        = capture_mask[subband];
   assign seq_trk_warm        = job_warm && ((state == SEQ_LOAD) || (state == SEQ_DECOMP));
   assign seq_trk_subband     = subband;
   assign seq_trk_sweeps      = occ_cfg.warm_sweeps;

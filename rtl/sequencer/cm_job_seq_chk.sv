@@ -1,7 +1,9 @@
 // Assertions for cm_job_seq, bound into every instance.
 module cm_job_seq_chk
   import cm_pkg::*;
-(
+#(
+    parameter int unsigned N_ANT = 64
+) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   seq_sel_start,
@@ -29,14 +31,19 @@ module cm_job_seq_chk
     input logic                   nrm_seq_done,
     input logic                   nrm_seq_no_energy,
     input logic                   jac_seq_done,
-    input logic                   jac_seq_loss,
     input logic                   seq_trk_warm,
     input logic [  SUBBAND_W-1:0] seq_trk_subband,
     input logic                   seq_trk_wb_start,
     input logic                   trk_seq_wb_done,
     input logic                   seq_sel_warm,
-    input logic                   seq_sel_loss,
     input logic                   seq_ctl_track_loss,
+
+    // capture test
+    input logic [        N_ANT-1:0] seq_trk_mask,
+    input logic [  TRK_COUNT_W-1:0] seq_sel_count,
+    input logic [TRK_CAPTURE_W-1:0] seq_sel_capture_thr,
+    input logic                     sel_seq_loss,
+    input logic [        N_ANT-1:0] sel_seq_mask,
 
     // flags and counts inside the sequencer
     input logic [SUBBAND_MAX-1:0]                    vvalid,
@@ -83,8 +90,15 @@ module cm_job_seq_chk
   logic                                      clear_pending;
   logic [SUBBAND_MAX-1:0]                    model_vvalid;
   logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count;
+  logic [SUBBAND_MAX-1:0][        N_ANT-1:0] model_mask;
+  logic [SUBBAND_MAX-1:0][  TRK_COUNT_W-1:0] model_mask_count;
+  logic [  TRK_CAPTURE_W-1:0]                occ_capture_thr;
 
-  cm_job_seq_model u_model (.*);
+  cm_job_seq_model #(
+      .N_ANT(N_ANT)
+  ) u_model (
+      .*
+  );
 
   // JOB ORDER
   a_nrm_start_at_decision :
@@ -133,15 +147,36 @@ module cm_job_seq_chk
   end
 
   // LOSS REPORT
+  // One alarm pulse in the cycle after the selector's done of a warm job that failed the capture test
   a_loss_alarm :
   assert property (seq_ctl_track_loss == $past(loss_event));
 
-  a_loss_flag :
-  assert property (seq_sel_start |-> seq_sel_loss == job_loss);
+  a_loss_clears :
+  assert property (loss_event |=> !vvalid[$past(job_subband)]);
 
-  a_loss_only_warm :
-  assert property (seq_sel_loss |-> seq_sel_warm);
+  // CAPTURE MASK
+  logic select_hold;  // from the selector's start to its done
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) select_hold <= 1'b0;
+    else if (ctl_all_soft_reset || sel_seq_done) select_hold <= 1'b0;
+    else if (seq_sel_start) select_hold <= 1'b1;
+  end
+
+  a_trk_mask :
+  assert property (job_running |-> seq_trk_mask == model_mask[job_subband]);
+
+  a_sel_count :
+  assert property (seq_sel_start |-> seq_sel_count == model_mask_count[job_subband] &&
+      seq_sel_capture_thr == occ_capture_thr);
+
+  a_sel_capture_held :
+  assert property (select_hold |-> $stable(seq_sel_count) && $stable(seq_sel_capture_thr));
 
 endmodule
 
-bind cm_job_seq cm_job_seq_chk u_cm_job_seq_chk (.*);
+bind cm_job_seq cm_job_seq_chk #(
+    .N_ANT(N_ANT)
+) u_cm_job_seq_chk (
+    .*
+);

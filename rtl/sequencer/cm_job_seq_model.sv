@@ -1,7 +1,9 @@
 // Reference model of the job sequencer's tracking rules, built from its ports for the checker and the proof.
 module cm_job_seq_model
   import cm_pkg::*;
-(
+#(
+    parameter int unsigned N_ANT = 64
+) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               ctl_all_soft_reset,
@@ -17,9 +19,10 @@ module cm_job_seq_model
     input  logic                                               nrm_seq_done,
     input  logic                                               nrm_seq_no_energy,
     input  logic                                               jac_seq_done,
-    input  logic                                               jac_seq_loss,
     input  logic                                               seq_sel_start,
     input  logic                                               sel_seq_done,
+    input  logic                                               sel_seq_loss,
+    input  logic                                   [N_ANT-1:0] sel_seq_mask,
     input  logic                                               trk_seq_wb_done,
     output logic                                               occ_cold,
     output logic                               [SUBBAND_W-1:0] job_subband,
@@ -36,7 +39,10 @@ module cm_job_seq_model
     output logic                                               job_loss,
     output logic                                               clear_pending,
     output logic                             [SUBBAND_MAX-1:0] model_vvalid,
-    output logic          [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count
+    output logic          [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count,
+    output logic          [SUBBAND_MAX-1:0][        N_ANT-1:0] model_mask,
+    output logic          [SUBBAND_MAX-1:0][  TRK_COUNT_W-1:0] model_mask_count,
+    output logic          [  TRK_CAPTURE_W-1:0]                occ_capture_thr
 );
 
   // JOB PHASES AT THE PORTS
@@ -44,6 +50,7 @@ module cm_job_seq_model
   // it. A pulse in the first cycle of a phase still ends it, and a soft reset ends every phase.
   logic                     occ_track_en;
   logic [TRK_REFRESH_W-1:0] occ_refresh;
+  logic [              4:0] occ_n_beam;
   logic [    SUBBAND_W-1:0] subband_now;
   logic                     job_energy;
   logic                     avg_open;
@@ -66,6 +73,8 @@ module cm_job_seq_model
     if (!rst_n) begin
       occ_track_en <= 1'b0;
       occ_refresh  <= '0;
+      occ_n_beam   <= '0;
+      occ_capture_thr <= '0;
       occ_cold     <= 1'b0;
       job_subband  <= '0;
       job_energy   <= 1'b0;
@@ -79,6 +88,8 @@ module cm_job_seq_model
       if (seq_cov_occ_take) begin
         occ_track_en <= cov_seq_occ_cfg.track_en;
         occ_refresh  <= cov_seq_occ_cfg.refresh;
+        occ_n_beam   <= cov_seq_occ_cfg.n_beam;
+        occ_capture_thr <= cov_seq_occ_cfg.capture_thr;
         occ_cold     <= cov_seq_occ_cold;
       end
       if (seq_cov_avg_start) job_subband <= seq_cov_avg_subband;
@@ -106,7 +117,8 @@ module cm_job_seq_model
   logic                                      stale_now;
   logic                                      warm_now;
 
-  assign loss_event = jacobi_end && job_warm && jac_seq_loss;
+  // The capture test is the selector's, and only a warm job acts on it
+  assign loss_event = select_running && sel_seq_done && job_warm && sel_seq_loss && !ctl_all_soft_reset;
 
   // Clear events as the V valid table lists them. A skipped occasion is not one of them.
   for (genvar s = 0; s < SUBBAND_MAX; s++) begin : g_clear
@@ -146,6 +158,24 @@ module cm_job_seq_model
 
         if (clear_event[s]) model_vvalid[s] <= 1'b0;
         else if (wb_end && (subband_now == SUBBAND_W'(s))) model_vvalid[s] <= !job_loss && !clear_pending;
+      end
+    end
+  end
+
+  // CAPTURE MASK MODEL
+  // The mask shown at the selector's done and the occasion's beam count are stored by the write-back's end
+  logic [N_ANT-1:0] done_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_mask        <= '0;
+      model_mask       <= '0;
+      model_mask_count <= '0;
+    end else begin
+      if (select_running && sel_seq_done && !ctl_all_soft_reset) done_mask <= sel_seq_mask;
+      if (wb_end) begin
+        model_mask[job_subband]       <= done_mask;
+        model_mask_count[job_subband] <= TRK_COUNT_W'(occ_n_beam);
       end
     end
   end

@@ -255,13 +255,13 @@ module cm_top
   cm_jac_cpx_t [N_ANT-1:0] eig_trk_row;
 
   logic jac_busy;
-  logic jac_seq_loss;
-  logic [TRK_THR_W-1:0] seq_jac_threshold;
   logic seq_trk_warm;
   logic [SUBBAND_W-1:0] seq_trk_subband;
   logic [1:0] seq_trk_sweeps;
   logic seq_trk_wb_start;
   logic trk_seq_wb_done;
+  logic [N_ANT-1:0] seq_trk_mask;
+  logic signed [TRK_ENERGY_W-1:0] trk_sel_energy;
   logic jac_sel_done;
   logic [N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
   logic jac_eig_start;
@@ -294,8 +294,11 @@ module cm_top
   logic seq_sel_no_energy;
   logic seq_sel_restart;
   logic seq_sel_warm;
-  logic seq_sel_loss;
+  logic [TRK_COUNT_W-1:0] seq_sel_count;
+  logic [TRK_CAPTURE_W-1:0] seq_sel_capture_thr;
   logic sel_seq_done;
+  logic sel_seq_loss;
+  logic [N_ANT-1:0] sel_seq_mask;
   logic seq_ctl_track_loss;
 
   logic sel_ws_wr_valid;
@@ -614,7 +617,9 @@ module cm_top
   // ---------------------------------------------------------------------------
   // JOB SEQUENCER
   // ---------------------------------------------------------------------------
-  cm_job_seq u_job_seq (
+  cm_job_seq #(
+      .N_ANT(N_ANT)
+  ) u_job_seq (
       .clk                 (clk),
       .rst_n               (core_rst_n),
       .ctl_all_enable      (ctl_all_enable),
@@ -643,13 +648,12 @@ module cm_top
       .nrm_seq_shift       (nrm_seq_shift),
       .nrm_seq_no_energy   (nrm_seq_no_energy),
       .jac_seq_done        (jac_sel_done),
-      .jac_seq_loss        (jac_seq_loss),
-      .seq_jac_threshold   (seq_jac_threshold),
       .seq_trk_warm        (seq_trk_warm),
       .seq_trk_subband     (seq_trk_subband),
       .seq_trk_sweeps      (seq_trk_sweeps),
       .seq_trk_wb_start    (seq_trk_wb_start),
       .trk_seq_wb_done     (trk_seq_wb_done),
+      .seq_trk_mask        (seq_trk_mask),
       .seq_ws_job_valid    (seq_ws_job_valid),
       .seq_ws_job_abs_slot (seq_ws_job_abs_slot),
       .seq_ws_job_d_delay  (seq_ws_job_d_delay),
@@ -671,8 +675,11 @@ module cm_top
       .seq_sel_no_energy   (seq_sel_no_energy),
       .seq_sel_restart     (seq_sel_restart),
       .seq_sel_warm        (seq_sel_warm),
-      .seq_sel_loss        (seq_sel_loss),
+      .seq_sel_count       (seq_sel_count),
+      .seq_sel_capture_thr (seq_sel_capture_thr),
       .sel_seq_done        (sel_seq_done),
+      .sel_seq_loss        (sel_seq_loss),
+      .sel_seq_mask        (sel_seq_mask),
       .seq_ctl_track_loss  (seq_ctl_track_loss),
       .seq_ctl_quiet       (all_ctl_quiet[QUIET_SEQUENCER])
   );
@@ -737,7 +744,9 @@ module cm_top
       .seq_trk_wb_start  (seq_trk_wb_start),
       .trk_eig_rd_row    (trk_eig_rd_row),
       .eig_trk_row       (eig_trk_row),
-      .trk_seq_wb_done   (trk_seq_wb_done)
+      .trk_seq_wb_done   (trk_seq_wb_done),
+      .seq_trk_mask      (seq_trk_mask),
+      .trk_sel_energy    (trk_sel_energy)
   );
 
   // ---------------------------------------------------------------------------
@@ -756,11 +765,9 @@ module cm_top
       .nrm_jac_start     (trk_jac_start),
       .nrm_jac_sweeps    (trk_jac_sweeps),
       .trk_jac_warm      (trk_jac_warm),
-      .seq_jac_threshold (seq_jac_threshold),
       .jac_busy          (jac_busy),
       .jac_sel_done      (jac_sel_done),
       .jac_sel_diag      (jac_sel_diag),
-      .jac_seq_loss      (jac_seq_loss),
       .jac_eig_start     (jac_eig_start),
       .jac_eig_warm      (jac_eig_warm),
       .jac_eig_rot_valid (jac_eig_rot_valid),
@@ -796,36 +803,40 @@ module cm_top
       .N_ANT (N_ANT),
       .N_BEAM(N_BEAM)
   ) u_subspace_sel (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .ctl_all_soft_reset(ctl_all_soft_reset),
-      .seq_sel_start     (seq_sel_start),
-      .seq_sel_subband   (seq_sel_subband),
-      .seq_sel_bank      (seq_sel_bank),
-      .seq_sel_n_beam    (seq_sel_n_beam),
-      .seq_sel_write     (seq_sel_write),
-      .seq_sel_abs_slot  (seq_sel_abs_slot),
-      .seq_sel_shift     (seq_sel_shift),
-      .seq_sel_sweeps    (seq_sel_sweeps),
-      .seq_sel_no_energy (seq_sel_no_energy),
-      .seq_sel_restart   (seq_sel_restart),
-      .seq_sel_warm      (seq_sel_warm),
-      .seq_sel_loss      (seq_sel_loss),
-      .sel_seq_done      (sel_seq_done),
-      .jac_sel_done      (jac_sel_done),
-      .jac_sel_diag      (jac_sel_diag),
-      .sel_eig_rd_col    (sel_eig_rd_col),
-      .eig_sel_col       (eig_sel_col),
-      .sel_ws_wr_valid   (sel_ws_wr_valid),
-      .sel_ws_wr_subband (sel_ws_wr_subband),
-      .sel_ws_wr_bank    (sel_ws_wr_bank),
-      .sel_ws_wr_beam    (sel_ws_wr_beam),
-      .sel_ws_wr_weights (sel_ws_wr_weights),
-      .sel_ctl_rpt_valid (sel_rpt_valid),
-      .ctl_sel_rpt_ready (rpt_sel_ready),
-      .sel_ctl_rpt_header(sel_rpt_header),
-      .sel_ctl_rpt_eigen (sel_rpt_eigenvalues),
-      .sel_ctl_quiet     (all_ctl_quiet[QUIET_SELECTOR])
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .ctl_all_soft_reset (ctl_all_soft_reset),
+      .seq_sel_start      (seq_sel_start),
+      .seq_sel_subband    (seq_sel_subband),
+      .seq_sel_bank       (seq_sel_bank),
+      .seq_sel_n_beam     (seq_sel_n_beam),
+      .seq_sel_write      (seq_sel_write),
+      .seq_sel_abs_slot   (seq_sel_abs_slot),
+      .seq_sel_shift      (seq_sel_shift),
+      .seq_sel_sweeps     (seq_sel_sweeps),
+      .seq_sel_no_energy  (seq_sel_no_energy),
+      .seq_sel_restart    (seq_sel_restart),
+      .seq_sel_warm       (seq_sel_warm),
+      .seq_sel_count      (seq_sel_count),
+      .seq_sel_capture_thr(seq_sel_capture_thr),
+      .trk_sel_energy     (trk_sel_energy),
+      .sel_seq_done       (sel_seq_done),
+      .sel_seq_loss       (sel_seq_loss),
+      .sel_seq_mask       (sel_seq_mask),
+      .jac_sel_done       (jac_sel_done),
+      .jac_sel_diag       (jac_sel_diag),
+      .sel_eig_rd_col     (sel_eig_rd_col),
+      .eig_sel_col        (eig_sel_col),
+      .sel_ws_wr_valid    (sel_ws_wr_valid),
+      .sel_ws_wr_subband  (sel_ws_wr_subband),
+      .sel_ws_wr_bank     (sel_ws_wr_bank),
+      .sel_ws_wr_beam     (sel_ws_wr_beam),
+      .sel_ws_wr_weights  (sel_ws_wr_weights),
+      .sel_ctl_rpt_valid  (sel_rpt_valid),
+      .ctl_sel_rpt_ready  (rpt_sel_ready),
+      .sel_ctl_rpt_header (sel_rpt_header),
+      .sel_ctl_rpt_eigen  (sel_rpt_eigenvalues),
+      .sel_ctl_quiet      (all_ctl_quiet[QUIET_SELECTOR])
   );
 
   // ---------------------------------------------------------------------------

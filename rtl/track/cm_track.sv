@@ -30,7 +30,10 @@ module cm_track
     input  logic                         seq_trk_wb_start,
     output logic         [          5:0] trk_eig_rd_row,
     input  cm_jac_cpx_t  [    N_ANT-1:0] eig_trk_row,
-    output logic                         trk_seq_wb_done
+    output logic                         trk_seq_wb_done,
+    // tracking loss
+    input  logic         [    N_ANT-1:0] seq_trk_mask,
+    output logic signed  [TRK_ENERGY_W-1:0] trk_sel_energy
 );
 
   localparam int unsigned LANES = JAC_LOAD_LANES;
@@ -536,6 +539,20 @@ module cm_track
   assign trk_jac_start      = seq_trk_warm ? own_start : nrm_trk_start;
   assign trk_jac_sweeps     = seq_trk_warm ? {2'b00, seq_trk_sweeps} : nrm_trk_sweeps;
   assign trk_jac_warm       = seq_trk_warm;
+
+  cm_track_energy #(
+      .N_ANT(N_ANT)
+  ) u_energy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_all_soft_reset(ctl_all_soft_reset),
+      .trk_jac_load_valid(trk_jac_load_valid),
+      .trk_jac_load      (trk_jac_load),
+      .trk_jac_start     (trk_jac_start),
+      .trk_jac_warm      (trk_jac_warm),
+      .seq_trk_mask      (seq_trk_mask),
+      .trk_sel_energy    (trk_sel_energy)
+  );
 
   // ---------------------------------------------------------------------------
   // WRITE-BACK

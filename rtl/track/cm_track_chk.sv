@@ -30,7 +30,9 @@ module cm_track_chk
     input logic                            store_we,
     input logic         [STORE_ADDR_W-1:0] store_addr,
     input logic                            capture_beat,
-    input logic         [BEAT_INDEX_W-1:0] capture_count
+    input logic         [BEAT_INDEX_W-1:0] capture_count,
+    input logic         [       N_ANT-1:0] seq_trk_mask,
+    input logic signed  [TRK_ENERGY_W-1:0] trk_sel_energy
 );
 
   localparam int unsigned P = N_ANT / JAC_BLOCK;
@@ -267,6 +269,58 @@ module cm_track_chk
       (!nrm_trk_load_valid || trk_jac_load == nrm_trk_load))
   else $error("cold job's Jacobi load differs from the normalizer's");
 
+  // ---------------------------------------------------------------------------
+  // CAPTURED ENERGY
+  // ---------------------------------------------------------------------------
+  // Own sum of the masked diagonal lanes of the warm beats. It must be shown from the cycle after the Jacobi
+  // start and held until the next warm beat.
+  function automatic longint masked_diagonal(input cm_jac_load_t beat, input logic [N_ANT-1:0] mask);
+    longint sum;
+    sum = 0;
+    for (int unsigned lane = 0; lane < JAC_LOAD_LANES; lane++) begin
+      int unsigned column;
+      column = JAC_LOAD_LANES * int'(beat.col_group) + lane;
+      if (column == int'(beat.row) && column < N_ANT && mask[column]) sum += longint'(beat.entry[lane].re);
+    end
+    return sum;
+  endfunction
+
+  logic   energy_open;
+  logic   energy_shown;
+  longint energy_sum;
+  longint energy_final;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_open  <= 1'b0;
+      energy_shown <= 1'b0;
+      energy_sum   <= 0;
+      energy_final <= 0;
+    end else begin
+      if (ctl_all_soft_reset) begin
+        energy_open <= 1'b0;
+      end else if (trk_jac_load_valid && trk_jac_warm) begin
+        energy_open  <= 1'b1;
+        energy_shown <= 1'b0;
+        energy_sum   <= (energy_open ? energy_sum : 0) + masked_diagonal(trk_jac_load, seq_trk_mask);
+      end else if (trk_jac_start) begin
+        energy_open <= 1'b0;
+        if (trk_jac_warm && energy_open) begin
+          energy_shown <= 1'b1;
+          energy_final <= energy_sum;
+        end
+      end
+    end
+  end
+
+  a_energy_shown :
+  assert property (energy_shown |-> longint'(trk_sel_energy) == energy_final)
+  else $error("captured energy %0d, expected %0d", $sampled(trk_sel_energy), $sampled(energy_final));
+
+  a_mask_held :
+  assert property (seq_trk_warm && $past(seq_trk_warm) |-> $stable(seq_trk_mask))
+  else $error("capture mask changed in a warm job");
+
 endmodule
 
 bind cm_track cm_track_chk #(
@@ -296,5 +350,7 @@ bind cm_track cm_track_chk #(
     .store_we          (store_we),
     .store_addr        (store_addr),
     .capture_beat      (capture_beat),
-    .capture_count     (capture_count)
+    .capture_count     (capture_count),
+    .seq_trk_mask      (seq_trk_mask),
+    .trk_sel_energy    (trk_sel_energy)
 );
