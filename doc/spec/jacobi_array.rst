@@ -144,7 +144,8 @@ Both arrays run on ``clk`` with the synchronized ``rst_n``. A job is loaded,
 started, and read out after ``jac_sel_done``. The load and start inputs of
 the Jacobi array (``nrm_jac_*``) are driven by the tracking transform's
 ``trk_jac_*`` outputs, which pass the normalizer through in a cold job
-(tracking section).
+(tracking section). The arrays make no tracking-loss test. The selector makes
+it from the final diagonal (tracking section, Tracking loss).
 
 ``cm_jacobi_array`` ports (parameter ``N_ANT``, 16 or 64):
 
@@ -159,8 +160,6 @@ port                       dir    type                                    meanin
 ``nrm_jac_start``          in     logic                                   start pulse
 ``nrm_jac_sweeps``         in     logic [3:0]                             sweep count, sampled with the start
 ``trk_jac_warm``           in     logic                                   warm start, sampled with the start
-``seq_jac_threshold``      in     logic [11:0]                            ``ANGLE_THR``, sampled with the start
-``jac_seq_loss``           out    logic                                   tracking loss of the job
 ``jac_busy``               out    logic                                   job running
 ``jac_sel_done``           out    logic                                   one-cycle pulse, A and V final
 ``jac_sel_diag``           out    logic [N_ANT-1:0][31:0]                 real diagonal A[p][p].re
@@ -240,18 +239,6 @@ high in every cycle that follows a cycle in which soft reset was asserted and
 its array was idle (from the third cycle of soft reset at the latest). A new job may be loaded and started in the cycle after
 soft reset is released, and it gives exactly the result it would give after a
 hardware reset.
-
-Tracking loss
-~~~~~~~~~~~~~
-
-Each diagonal processor gets ``jac_diag_threshold`` (the array's
-``seq_jac_threshold``) and returns ``diag_jac_trip`` in the cycle of
-``diag_jac_rot_valid`` for the same pair, so ``DIAG_LATENCY`` does not change.
-The trip rule is given in the tracking section. The array ORs the trips of
-every pair rotation of the job into its loss flag, which the start clears.
-``jac_seq_loss`` shows the flag from ``jac_sel_done`` until the next start,
-and is 0 after a cold job. The comparison is made in every job, and the
-rotations, the diagonal and V of a cold job are unchanged by it.
 
 Row load
 ~~~~~~~~

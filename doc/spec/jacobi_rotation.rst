@@ -81,14 +81,6 @@ Ports and timing
      - out
      - ``cm_jac_rot_t``
      - the rotation, registered
-   * - ``jac_diag_threshold``
-     - in
-     - 12 (``TRK_THR_W``)
-     - ``ANGLE_THR`` of the job, which the array holds constant while the job runs
-   * - ``diag_jac_trip``
-     - out
-     - 1
-     - the pair trips the tracking-loss test (tracking section, Tracking loss), with ``diag_jac_rot_valid``
 
 The processor is fully pipelined and has no back-pressure. It accepts one pair
 in every cycle, and a pair presented in cycle ``n`` gives its rotation in cycle

@@ -92,10 +92,21 @@ the record carries:
      - the job was warm (tracking section)
    * - ``track_loss``
      - 1
-     - the warm job lost track
+     - the warm job lost track, from the selector's own capture test
    * - ``eigenvalues``
      - ``N_ANT`` x 32
      - sorted diagonal, largest first, Q1.31
+
+Capture test
+~~~~~~~~~~~~
+
+The selector makes the tracking-loss test of a warm job (tracking section, Tracking loss). From the cycle after
+the beam schedule starts it reads one sorted value a cycle, for ranks 0 to 15 (0 to ``N_ANT - 1`` when
+``N_ANT`` is below 16). A value of rank below ``m`` is added to ``E_best``, and the position of a rank below
+``L`` (at most ``N_BEAM``) is set in the mask. The product ``E_best * CAPTURE_THR`` and the compare take one
+register stage each, so the result is ready 20 cycles after the start of the schedule, long before the last beam.
+``sel_seq_loss`` and ``sel_seq_mask`` hold from then until the next beam schedule starts, and the report's
+``track_loss`` bit is ``sel_seq_loss``. The test adds no cycle to the job.
 
 Selector ports
 ~~~~~~~~~~~~~~
@@ -124,10 +135,18 @@ Selector ports
      - 2, 1, 5, 1
      - target of the writes, ``L`` and the write enable, sampled with the start
    * - ``seq_sel_abs_slot``, ``seq_sel_shift``, ``seq_sel_sweeps``, ``seq_sel_no_energy``, ``seq_sel_restart``,
-       ``seq_sel_warm``, ``seq_sel_loss``
+       ``seq_sel_warm``
      - in
-     - 16, 7, 4, 1, 1, 1, 1
+     - 16, 7, 4, 1, 1, 1
      - report header fields, sampled with the start
+   * - ``seq_sel_count``, ``seq_sel_capture_thr``, ``trk_sel_energy``
+     - in
+     - 5, 8, 36 signed
+     - stored count ``m``, ``CAPTURE_THR`` and ``E_prev`` of the capture test, sampled with the start
+   * - ``sel_seq_loss``, ``sel_seq_mask``
+     - out
+     - 1, ``N_ANT``
+     - result of the capture test and the positions of beams 0 to ``L - 1``, valid with ``sel_seq_done``
    * - ``sel_seq_done``
      - out
      - 1
