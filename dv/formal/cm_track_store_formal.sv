@@ -59,7 +59,9 @@ module cm_track_store_formal
       .seq_trk_wb_start  (seq_trk_wb_start),
       .trk_eig_rd_row    (),
       .eig_trk_row       (eig_trk_row),
-      .trk_seq_wb_done   (trk_seq_wb_done)
+      .trk_seq_wb_done   (trk_seq_wb_done),
+      .seq_trk_mask      ('0),
+      .trk_sel_energy    ()
   );
 
   logic                  store_read;

@@ -2,7 +2,8 @@
 module cm_vvalid_formal
   import cm_pkg::*;
 #(
-    localparam int unsigned TRACE_W = 55
+    localparam int unsigned TRACE_W = 55,
+    localparam int unsigned N_ANT   = 16
 ) (
     input logic                            clk,
     input logic                            ctl_all_enable,
@@ -21,11 +22,12 @@ module cm_vvalid_formal
     input logic signed   [            6:0] nrm_seq_shift,
     input logic                            nrm_seq_no_energy,
     input logic                            jac_seq_done,
-    input logic                            jac_seq_loss,
     input logic                            trk_seq_wb_done,
     input logic          [SUBBAND_MAX-1:0] ws_seq_bank_free,
     input logic          [SUBBAND_MAX-1:0] ws_seq_bank,
-    input logic                            sel_seq_done
+    input logic                            sel_seq_done,
+    input logic                            sel_seq_loss,
+    input logic          [      N_ANT-1:0] sel_seq_mask
 );
 
   // RESET IN THE FIRST CYCLE
@@ -43,13 +45,17 @@ module cm_vvalid_formal
   logic                 seq_nrm_start;
   logic                 seq_sel_start;
   logic                 seq_sel_warm;
-  logic                 seq_sel_loss;
+  logic [  N_ANT-1:0]   seq_trk_mask;
+  logic [TRK_COUNT_W-1:0] seq_sel_count;
+  logic [TRK_CAPTURE_W-1:0] seq_sel_capture_thr;
   logic                 seq_trk_warm;
   logic [SUBBAND_W-1:0] seq_trk_subband;
   logic                 seq_trk_wb_start;
   logic                 seq_ctl_track_loss;
 
-  cm_job_seq u_seq (
+  cm_job_seq #(
+      .N_ANT(N_ANT)
+  ) u_seq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_all_enable      (ctl_all_enable),
@@ -78,13 +84,12 @@ module cm_vvalid_formal
       .nrm_seq_shift       (nrm_seq_shift),
       .nrm_seq_no_energy   (nrm_seq_no_energy),
       .jac_seq_done        (jac_seq_done),
-      .jac_seq_loss        (jac_seq_loss),
-      .seq_jac_threshold   (),
       .seq_trk_warm        (seq_trk_warm),
       .seq_trk_subband     (seq_trk_subband),
       .seq_trk_sweeps      (),
       .seq_trk_wb_start    (seq_trk_wb_start),
       .trk_seq_wb_done     (trk_seq_wb_done),
+      .seq_trk_mask        (seq_trk_mask),
       .seq_ws_job_valid    (),
       .seq_ws_job_abs_slot (),
       .seq_ws_job_d_delay  (),
@@ -106,8 +111,11 @@ module cm_vvalid_formal
       .seq_sel_no_energy   (),
       .seq_sel_restart     (),
       .seq_sel_warm        (seq_sel_warm),
-      .seq_sel_loss        (seq_sel_loss),
+      .seq_sel_count       (seq_sel_count),
+      .seq_sel_capture_thr (seq_sel_capture_thr),
       .sel_seq_done        (sel_seq_done),
+      .sel_seq_loss        (sel_seq_loss),
+      .sel_seq_mask        (sel_seq_mask),
       .seq_ctl_track_loss  (seq_ctl_track_loss),
       .seq_ctl_quiet       ()
   );
@@ -118,11 +126,15 @@ module cm_vvalid_formal
   logic                     track_en_offered;
   logic [TRK_REFRESH_W-1:0] refresh_offered;
   logic                     cold_offered;
+  logic [              4:0] n_beam_offered;
+  logic [TRK_CAPTURE_W-1:0] capture_thr_offered;
 
   always_ff @(posedge clk) begin
-    track_en_offered <= cov_seq_occ_cfg.track_en;
-    refresh_offered  <= cov_seq_occ_cfg.refresh;
-    cold_offered     <= cov_seq_occ_cold;
+    track_en_offered    <= cov_seq_occ_cfg.track_en;
+    refresh_offered     <= cov_seq_occ_cfg.refresh;
+    cold_offered        <= cov_seq_occ_cold;
+    n_beam_offered      <= cov_seq_occ_cfg.n_beam;
+    capture_thr_offered <= cov_seq_occ_cfg.capture_thr;
   end
 
   always_comb begin
@@ -130,7 +142,8 @@ module cm_vvalid_formal
       assume (cov_seq_occ_cfg.refresh >= TRK_REFRESH_W'(1) && cov_seq_occ_cfg.refresh <= TRK_REFRESH_W'(256));
       if (seq_cov_occ_take) begin
         assume (cov_seq_occ_cfg.track_en == track_en_offered && cov_seq_occ_cfg.refresh == refresh_offered &&
-                cov_seq_occ_cold == cold_offered);
+                cov_seq_occ_cold == cold_offered && cov_seq_occ_cfg.n_beam == n_beam_offered &&
+                cov_seq_occ_cfg.capture_thr == capture_thr_offered);
       end
     end
   end
@@ -152,8 +165,15 @@ module cm_vvalid_formal
   logic                                      clear_pending;
   logic [SUBBAND_MAX-1:0]                    model_vvalid;
   logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count;
+  logic [SUBBAND_MAX-1:0][        N_ANT-1:0] model_mask;
+  logic [SUBBAND_MAX-1:0][  TRK_COUNT_W-1:0] model_mask_count;
+  logic [  TRK_CAPTURE_W-1:0]                occ_capture_thr;
 
-  cm_job_seq_model u_model (.*);
+  cm_job_seq_model #(
+      .N_ANT(N_ANT)
+  ) u_model (
+      .*
+  );
 
   // PREVIOUS CYCLE
   logic                   decision_d1 = '0;
@@ -200,11 +220,13 @@ module cm_vvalid_formal
       a_vvalid_clear : assert ((u_seq.vvalid & clear_event_d1) == '0);
 
       a_loss_alarm : assert (seq_ctl_track_loss == loss_event_d1);
-      if (seq_sel_start) begin
-        a_loss_flag : assert (seq_sel_loss == job_loss);
+
+      if (job_running) begin
+        a_trk_mask : assert (seq_trk_mask == model_mask[job_subband]);
       end
-      if (seq_sel_loss) begin
-        a_loss_only_warm : assert (seq_sel_warm);
+      if (seq_sel_start) begin
+        a_sel_count : assert (seq_sel_count == model_mask_count[job_subband] &&
+                              seq_sel_capture_thr == occ_capture_thr);
       end
     end
   end
