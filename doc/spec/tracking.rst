@@ -287,7 +287,8 @@ which is signed and ``TRK_ENERGY_W`` (36) bits wide. The mask holds at most 16 p
 to ``m - 1`` of the report, where ``m = seq_sel_count`` is the stored count of the previous write-back and not the
 beam count of the running job (design review, X4). The values are the signed Q1.31 entries of ``jac_sel_diag``
 that the selector sorts, and the sum is signed and 36 bits wide. ``m`` never exceeds ``N_BEAM`` of the build,
-because ``SHADOW0`` holds ``N_BEAM`` to that range.
+because ``SHADOW0`` holds ``N_BEAM`` to that range. The selector ranks the 16 largest values (all ``N_ANT`` when
+that is fewer), so the sum is exact for any ``m`` up to 16.
 
 **Test.** The job has lost track when
 

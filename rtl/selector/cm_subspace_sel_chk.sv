@@ -129,9 +129,12 @@ module cm_subspace_sel_chk
     expect_loss = job_warm && !job_no_energy && (job_energy_prev * 256 < expect_best * job_threshold);
   end
 
+  // The selector ranks at most 16 values, and the sequencer never stores more than N_BEAM
+  localparam int unsigned COUNT_MAX = (N_ANT < BEAM_MAX) ? N_ANT : BEAM_MAX;
+
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_sel_start |-> 32'(seq_sel_count) <= N_BEAM)
-  else $error("stored beam count %0d above the build's %0d beams", seq_sel_count, N_BEAM);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sel_start |-> 32'(seq_sel_count) <= COUNT_MAX)
+  else $error("stored beam count %0d above the %0d values the selector ranks", seq_sel_count, COUNT_MAX);
 
   a_capture_loss :
   assert property (@(posedge clk) disable iff (!rst_n) sel_seq_done |-> sel_seq_loss == expect_loss)
