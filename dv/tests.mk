@@ -256,24 +256,66 @@ $(1)_POST := $(call TRACK_CHAIN_CHECK,$(1))
 endef
 $(foreach t,$(TRACK_CHAIN_LONG),$(eval $(call track_chain_long,$(t))))
 
-# Fixed-point study: the job model alone over 256 warm jobs, the transform's A0 error and the unitarity of V
-TRACK_STUDY := track_study_sweep1_flat track_study_sweep1_sample track_study_sweep3_flat track_study_sweep3_sample \
-  track_study_sweep3_sample_2n
+# Fixed-point study: the job model alone over 256 warm jobs, the transform's A0 error, the unitarity of V and the
+# captured-energy ratio at the default CAPTURE_THR, on 64 and 16 antennas and on 32 antennas of the 64-antenna build
+TRACK_STUDY_FORMS := sweep1_flat sweep1_sample sweep3_flat sweep3_sample sweep3_sample_2n
+TRACK_STUDY := $(foreach f,$(TRACK_STUDY_FORMS),track_study_$(f) track_study_ul16_$(f) track_study_ant32_$(f))
 TESTS += $(TRACK_STUDY)
-track_study_sweep1_flat_ARGS := +seed=study_rowan +sweeps=1 +move=0.5 +floor=flat
-track_study_sweep1_sample_ARGS := +seed=study_willow +sweeps=1 +move=0.5 +floor=sample
-track_study_sweep3_flat_ARGS := +seed=study_alder +sweeps=3 +move=2.0 +floor=flat
-track_study_sweep3_sample_ARGS := +seed=study_yew +sweeps=3 +move=2.0 +floor=sample
-# A noise floor of 2 N snapshots spreads the noise eigenvalues over about 12 dB, so noise pairs pass the 3 dB gate
-track_study_sweep3_sample_2n_ARGS := +seed=study_rowan +sweeps=3 +move=2.0 +floor=sample +snapshots=128
+TRACK_STUDY_ARGS_sweep1_flat := +sweeps=1 +move=0.5 +floor=flat
+TRACK_STUDY_ARGS_sweep1_sample := +sweeps=1 +move=0.5 +floor=sample
+TRACK_STUDY_ARGS_sweep3_flat := +sweeps=3 +move=2.0 +floor=flat
+TRACK_STUDY_ARGS_sweep3_sample := +sweeps=3 +move=2.0 +floor=sample
+TRACK_STUDY_ARGS_sweep3_sample_2n := +sweeps=3 +move=2.0 +floor=sample
+track_study_sweep1_flat_ARGS := +seed=study_rowan
+track_study_sweep1_sample_ARGS := +seed=study_willow
+track_study_sweep3_flat_ARGS := +seed=study_alder
+track_study_sweep3_sample_ARGS := +seed=study_yew
+# A noise floor of 2 N snapshots spreads the noise eigenvalues over about 12 dB
+track_study_sweep3_sample_2n_ARGS := +seed=study_rowan +snapshots=128
+$(foreach f,$(TRACK_STUDY_FORMS),$(eval track_study_ul16_$(f)_ARGS := $(call SIM_PARAM,N_ANT=16) \
+  +seed=study_ul16_$(f)))
+track_study_ul16_sweep3_sample_2n_ARGS += +snapshots=32
+$(foreach f,$(TRACK_STUDY_FORMS),$(eval track_study_ant32_$(f)_ARGS := +antennas=32 +seed=study_ant32_$(f)))
+track_study_ant32_sweep3_sample_2n_ARGS += +snapshots=64
 define track_study
 $(1)_FILES := dv/track_chain/tb_track_study.f
 $(1)_TOP := tb_track_study
 $(1)_SEED := 1
-$(1)_ARGS += +occasions=256 +a0=4 +dump=$(BUILD)/test/$(1).dump
+$(1)_ARGS += $(TRACK_STUDY_ARGS_$(2)) +occasions=256 +a0=4 +dump=$(BUILD)/test/$(1).dump
 $(1)_POST := python3 dv/scripts/track_study.py $(BUILD)/test/$(1).dump
 endef
-$(foreach t,$(TRACK_STUDY),$(eval $(call track_study,$(t))))
+$(foreach f,$(TRACK_STUDY_FORMS),$(foreach t,track_study_$(f) track_study_ul16_$(f) track_study_ant32_$(f),\
+  $(eval $(call track_study,$(t),$(f)))))
+
+# Captured-energy cases of the tracking-loss target on the job model: a stationary channel drawn from 2 N snapshots
+# an occasion at k = 0 with its weakest dominant eigenvalue at 1 + sqrt(N/K) over the floor (never flagged), and a
+# channel replaced at occasion 8 at k = 0, 1 and 3 (the warm job of the replacement flags at k = 0 and 1, k = 3
+# never flags). The same stationary channel with equal dominant eigenvalues is flagged, see the known failures.
+TRACK_CAPTURE_SIZES := ul64 ul16 ant32
+TRACK_CAPTURE_SIZE_ul64 :=
+TRACK_CAPTURE_SIZE_ul16 := $(call SIM_PARAM,N_ANT=16)
+TRACK_CAPTURE_SIZE_ant32 := +antennas=32
+TRACK_CAPTURE_DRAW_ul64 := 128
+TRACK_CAPTURE_DRAW_ul16 := 32
+TRACK_CAPTURE_DRAW_ant32 := 64
+TRACK_CAPTURE_SEEDS := sorrel bramble thistle
+TRACK_CAPTURE := $(foreach z,$(TRACK_CAPTURE_SIZES),track_capture_stationary_$(z) $(foreach k,0 1 3,\
+  $(foreach e,$(TRACK_CAPTURE_SEEDS),track_capture_replaced_k$(k)_$(z)_$(e)))) \
+  $(foreach e,nettle teasel yarrow,track_capture_replaced_k1_ul16_$(e)) track_capture_stationary_equal_ul16
+TESTS += $(TRACK_CAPTURE)
+define track_capture
+$(1)_FILES := dv/track_chain/tb_track_study.f
+$(1)_TOP := tb_track_study
+$(1)_SEED := 1
+$(1)_ARGS := $(TRACK_CAPTURE_SIZE_$(2)) +seed=$(3) $(4)
+endef
+$(foreach z,$(TRACK_CAPTURE_SIZES),$(eval $(call track_capture,track_capture_stationary_$(z),$(z),capture_hawthorn,\
+  +occasions=32 +draw=$(TRACK_CAPTURE_DRAW_$(z)) +move=0)))
+$(foreach z,$(TRACK_CAPTURE_SIZES),$(foreach k,0 1 3,$(foreach e,$(TRACK_CAPTURE_SEEDS) nettle teasel yarrow,\
+  $(eval $(call track_capture,track_capture_replaced_k$(k)_$(z)_$(e),$(z),capture_$(e)_k$(k),+occasions=16 \
+  +replace=8 +k=$(k) +move=0.5 +floor=flat +flag_after=$(if $(filter 3,$(k)),0,1))))))
+$(eval $(call track_capture,track_capture_stationary_equal_ul16,ul16,capture_hawthorn,+occasions=32 +draw=32 +move=0 \
+  +spread=0 +lowest=1.75))
 
 # TIMING AND CONTROL
 TESTS += timing_ul timing_trx_seed_one timing_trx_seed_seven timing_trx_hold_lead
@@ -1291,7 +1333,8 @@ REGRESS_ONLY_TESTS := $(TOP_UL16_TWINS) $(TRX16_TWINS) \
   top_err_tag_mismatch_trx64 top_reset_hw_traffic_trx64 sound_accuracy_trx64 \
   timing_trx_seed_one timing_trx_seed_seven
 CI_TESTS = $(filter-out $(REGRESS_ONLY_TESTS),$(TESTS))
-REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY) job_chain_track_ul64
+REGRESS_ONLY_TESTS += $(TRACK_CHAIN_LONG) $(TRACK_STUDY) job_chain_track_ul64 \
+  $(foreach t,$(TRACK_CAPTURE),$(if $(findstring _ul16,$(t)),,$(t)))
 # 142 to 207 CPU seconds each, and the DL deadline table they check has no 16-antenna form for a CI twin
 REGRESS_ONLY_TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 

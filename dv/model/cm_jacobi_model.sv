@@ -65,15 +65,6 @@ package cm_jacobi_model_pkg;
     longint rot_c[];  // last step's rotations, by logical diagonal processor
     longint rot_g_re[];
     longint rot_g_im[];
-    bit rot_trip[];  // tracking-loss trip of each pair in the last step
-
-    int threshold;  // tracking-loss angle, units of 2^-12 rad
-    bit loss;  // any trip since the load
-    int trips;
-    longint gated_theta_max;  // largest |theta| of a gated pair since the load, Q2.22 rad
-    longint gated_theta_a;  // its pair and step
-    longint gated_theta_d;
-    int gated_theta_step;
     real unitary_start;  // |V^H V - I| of the loaded V
 
     int saturations;
@@ -108,8 +99,6 @@ package cm_jacobi_model_pkg;
       rot_c = new[n / 2];
       rot_g_re = new[n / 2];
       rot_g_im = new[n / 2];
-      rot_trip = new[n / 2];
-      threshold = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -141,9 +130,6 @@ package cm_jacobi_model_pkg;
       unitary_worst = 0.0;
       unitary_start = 0.0;
       trace_worst = 0.0;
-      loss = 1'b0;
-      trips = 0;
-      gated_theta_max = 0;
       errors.delete();
     endfunction
 
@@ -207,31 +193,7 @@ package cm_jacobi_model_pkg;
         rot_c[k] = c;
         rot_g_re[k] = g_re;
         rot_g_im[k] = g_im;
-        // A pair with b = 0 never trips, as the diagonal processor masks it
-        rot_trip[k] = ((a_re[2*k][2*k+1] != 0) || (a_im[2*k][2*k+1] != 0)) &&
-            trip(a_re[2*k][2*k], a_re[2*k+1][2*k+1], rotator.theta);
       end
-    endfunction
-
-    // Only pairs whose diagonals differ by 3 dB or more are judged, because
-    // nearly equal ones turn by up to pi/4 in normal tracking.
-    function bit trip(longint a, longint d, longint theta);
-      longint a32 = a <<< (32 - a_w);
-      longint d32 = d <<< (32 - a_w);
-      longint low = (a32 < d32) ? a32 : d32;
-      bit gate = cm_jacobi_rot::abs_of(a32 - d32) >= low;
-      longint size = cm_jacobi_rot::abs_of(theta);
-      if (!gate) return 1'b0;
-      if (size > gated_theta_max) begin
-        gated_theta_max  = size;
-        gated_theta_a    = a32;
-        gated_theta_d    = d32;
-        gated_theta_step = step_total;
-      end
-      if (size <= (longint'(threshold) <<< 10)) return 1'b0;
-      trips++;
-      loss = 1'b1;
-      return 1'b1;
     endfunction
 
     function void apply_step(int step_index);

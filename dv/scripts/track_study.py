@@ -2,6 +2,8 @@
 """Fixed-point study of the tracking transform and of the unitarity of the stored V."""
 
 import argparse
+import math
+import re
 import sys
 import zlib
 
@@ -133,6 +135,81 @@ def record_parts(matrix, frac):
     return re, im
 
 
+RUN_LINE = re.compile(r"^(\S+) (flat|sample) floor, (\d+) of (\d+) antennas, L (\d+), k (\d+),")
+DRAW_LINE = re.compile(r"^stationary channel of (\d+) snapshots .* spread ([-\d.]+) dB")
+LOW_LINE = re.compile(r"^capture \S+: lowest ratio ([\d.]+) at job (-?\d+), CAPTURE_THR (\d+)")
+AFTER_LINE = re.compile(r"^capture \S+: ratios from the replacement at job \d+ up to the first loss:(.*)$")
+
+
+def capture_run(path):
+    """Figures of one run of the model-only bench: its kind and its captured-energy ratios."""
+    run = {"path": path, "draw": 0, "spread": None, "after": None, "low": None}
+    with open(path) as log:
+        for line in log:
+            line = line.strip()
+            match = RUN_LINE.match(line)
+            if match:
+                run["antennas"], run["k"] = int(match.group(3)), int(match.group(6))
+                run["beams"] = int(match.group(5))
+            match = DRAW_LINE.match(line)
+            if match:
+                run["draw"], run["spread"] = int(match.group(1)), float(match.group(2))
+            match = LOW_LINE.match(line)
+            if match:
+                run["low"] = float(match.group(1)) if int(match.group(2)) >= 0 else None
+                run["thr"] = int(match.group(3))
+            match = AFTER_LINE.match(line)
+            if match:
+                run["after"] = [float(x) for x in match.group(1).split()]
+    if "antennas" not in run:
+        raise ValueError(f"{path}: no summary line of the bench")
+    return run
+
+
+def capture_derivation(paths):
+    """Default CAPTURE_THR from the ratios of the runs: the geometric mean of the highest ratio that must flag
+    (the first warm job after a replacement at k = 0 or 1 with L <= N/4) and the lowest one that must not (moving
+    and stationary channels with a spread spectrum), rounded down to 8 bits."""
+    quiet = []
+    flag = []
+    late = []
+    apart = []
+    for path in paths:
+        run = capture_run(path)
+        name = path.split("/")[-1]
+        if run["after"] is not None:
+            if run["low"] is not None:
+                quiet.append((run["low"], name))
+            first = run["after"][0] if run["after"] else None
+            if first is None:
+                continue
+            if run["k"] <= 1 and run["beams"] * 4 <= run["antennas"]:
+                flag.append((first, name))
+            else:
+                late.append((run["k"], run["after"], name))
+        elif run["draw"] and run["spread"] == 0.0:
+            apart.append((run["low"], name))
+        elif run["low"] is not None:
+            quiet.append((run["low"], name))
+    if not quiet or not flag:
+        print("ERROR: the derivation needs runs that must flag and runs that must not")
+        return 2
+    low, low_name = min(quiet)
+    high, high_name = max(flag)
+    threshold = int(math.floor(256.0 * math.sqrt(low * high)))
+    print(f"lowest ratio that must not flag: {low:.4f} ({low_name}), over {len(quiet)} runs")
+    print(f"highest ratio that must flag: {high:.4f} ({high_name}), over {len(flag)} runs")
+    print(f"CAPTURE_THR {threshold} ({threshold / 256.0:.4f}), margins {low - threshold / 256.0:.4f} and "
+          f"{threshold / 256.0 - high:.4f}")
+    for k, after, name in sorted(late):
+        flagged = next((i + 1 for i, ratio in enumerate(after) if ratio * 256.0 < threshold), None)
+        text = f"flags on warm job {flagged} after it" if flagged else "never flags"
+        print(f"k = {k}: ratios {' '.join(f'{x:.4f}' for x in after[:4])} after the replacement, {text} ({name})")
+    for ratio, name in apart:
+        print(f"equal dominant eigenvalues, outside the derivation: lowest ratio {ratio:.4f} ({name})")
+    return 0 if high * 256.0 < threshold <= low * 256.0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dumps", nargs="*", help="dumps of the model-only chain bench, one run each")
@@ -140,7 +217,15 @@ def main():
     parser.add_argument("--narrow", type=int, default=24, help="a narrower V word to compare, 0 for none")
     parser.add_argument("--tracking", type=int, default=4,
                         help="first warm jobs of each dump to transform, besides the last one")
+    parser.add_argument("--capture", nargs="+", metavar="LOG",
+                        help="logs of the model-only bench: derive the default CAPTURE_THR from their ratios")
     args = parser.parse_args()
+    if args.capture:
+        try:
+            return capture_derivation(args.capture)
+        except (OSError, ValueError) as err:
+            print(f"ERROR: {err}")
+            return 2
     failures = 0
 
     rng = np.random.default_rng(zlib.crc32(b"track_study_random"))

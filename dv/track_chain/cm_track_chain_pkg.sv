@@ -261,6 +261,72 @@ package cm_track_chain_pkg;
       return value;
     endfunction
 
+    // Stationary channel drawn from snapshots: the dominant eigenvalues stand
+    // over a white floor of 1, the smallest at `lowest` times it, the others
+    // spread above it by spread_db.
+    function void set_over_floor(real lowest, real spread);
+      int size = n - dominant;
+      foreach (eigen[k])
+        eigen[k] = lowest * ((dominant == 1) ? 1.0 : 10.0 ** (spread / 10.0 * (dominant - 1 - k) / (dominant - 1)));
+      foreach (floor_re[i, j]) begin
+        floor_re[i][j] = (i == j) ? 1.0 : 0.0;
+        floor_im[i][j] = 0.0;
+      end
+      floor_top = 1.0;
+    endfunction
+
+    // Sample covariance of `count` snapshots y = U B^(1/2) x, scaled as average()
+    function void draw(int count, output longint acc_re[], output longint acc_im[]);
+      real b_root[] = new[n];
+      real x_re[][] = new[n];
+      real x_im[][] = new[n];
+      real y_re[][] = new[n];
+      real y_im[][] = new[n];
+      real trace = 0.0;
+      real scale;
+      foreach (b_root[k]) b_root[k] = $sqrt((k < dominant) ? eigen[k] : floor_re[k-dominant][k-dominant]);
+      foreach (x_re[k]) begin
+        x_re[k] = new[count];
+        x_im[k] = new[count];
+        for (int t = 0; t < count; t++) begin
+          real x;
+          real y;
+          random.gauss_pair(x, y);
+          x_re[k][t] = b_root[k] * x;
+          x_im[k][t] = b_root[k] * y;
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        y_re[i] = new[count];
+        y_im[i] = new[count];
+        for (int t = 0; t < count; t++) begin
+          real sum_re = 0.0, sum_im = 0.0;
+          for (int k = 0; k < n; k++) begin
+            sum_re += u_re[i][k] * x_re[k][t] - u_im[i][k] * x_im[k][t];
+            sum_im += u_re[i][k] * x_im[k][t] + u_im[i][k] * x_re[k][t];
+          end
+          y_re[i][t] = sum_re;
+          y_im[i][t] = sum_im;
+        end
+      end
+      for (int i = 0; i < n; i++) for (int t = 0; t < count; t++) trace += y_re[i][t] ** 2 + y_im[i][t] ** 2;
+      scale = trace_target / trace;
+      acc_re = new[n * (n + 1) / 2];
+      acc_im = new[n * (n + 1) / 2];
+      for (int r = 0; r < n; r++) begin
+        for (int c = r; c < n; c++) begin
+          real sum_re = 0.0, sum_im = 0.0;
+          int e = cm_jacobi_average::index(n, r, c);
+          for (int t = 0; t < count; t++) begin
+            sum_re += y_re[r][t] * y_re[c][t] + y_im[r][t] * y_im[c][t];
+            sum_im += y_im[r][t] * y_re[c][t] - y_re[r][t] * y_im[c][t];
+          end
+          acc_re[e] = longint'(sum_re * scale);
+          acc_im[e] = (r == c) ? 0 : longint'(sum_im * scale);
+        end
+      end
+    endfunction
+
     // Average of the occasion as the covariance store holds it: upper
     // triangle packed by rows, integers of the 48-bit word, real diagonal
     function void average(output longint acc_re[], output longint acc_im[]);
@@ -307,6 +373,23 @@ package cm_track_chain_pkg;
       end
     endfunction
   endclass
+
+  // Packed upper triangle of an n-antenna average placed on antennas 0 to n - 1 of a larger build
+  function automatic void embed(int n, int n_build, longint acc_re[], longint acc_im[], output longint wide_re[],
+                                output longint wide_im[]);
+    wide_re = new[n_build * (n_build + 1) / 2];
+    wide_im = new[n_build * (n_build + 1) / 2];
+    foreach (wide_re[e]) begin
+      wide_re[e] = 0;
+      wide_im[e] = 0;
+    end
+    for (int r = 0; r < n; r++) begin
+      for (int c = r; c < n; c++) begin
+        wide_re[cm_jacobi_average::index(n_build, r, c)] = acc_re[cm_jacobi_average::index(n, r, c)];
+        wide_im[cm_jacobi_average::index(n_build, r, c)] = acc_im[cm_jacobi_average::index(n, r, c)];
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // UNITARITY OF A STORED V

@@ -459,9 +459,9 @@ module tb_track_chain;
                diag_seen, v_seen);
     end
     $display(
-        "%s: %s job of %0d sweeps, %0d cycles to the Jacobi start, %0d to its done, loss %0d, gated |theta| %.3f deg",
+        "%s: %s job of %0d sweeps, %0d cycles to the Jacobi start, %0d to its done, loss %0d, E_prev %0d, E_best %0d",
         name, warm ? "warm" : "cold", warm ? sweeps : ColdSweeps, jac_start_cycle - start_cycle,
-        done_cycle - start_cycle, loss, real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi);
+        done_cycle - start_cycle, loss, job.e_prev, job.e_best);
     jobs_checked++;
     tick();
   endtask
