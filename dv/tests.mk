@@ -299,9 +299,13 @@ TRACK_CAPTURE_DRAW_ul64 := 128
 TRACK_CAPTURE_DRAW_ul16 := 32
 TRACK_CAPTURE_DRAW_ant32 := 64
 TRACK_CAPTURE_SEEDS := sorrel bramble thistle
+# The replacements at k = 1 of the threshold study, on both floors
+TRACK_CAPTURE_REP := $(foreach f,flat sample,$(foreach e,a b c d e f,track_capture_replaced_k1_ul16_$(f)_$(e))) \
+  $(foreach e,a b c,track_capture_replaced_k1_ul64_flat_$(e))
 TRACK_CAPTURE := $(foreach z,$(TRACK_CAPTURE_SIZES),track_capture_stationary_$(z) $(foreach k,0 1 3,\
   $(foreach e,$(TRACK_CAPTURE_SEEDS),track_capture_replaced_k$(k)_$(z)_$(e)))) \
-  $(foreach e,nettle teasel yarrow,track_capture_replaced_k1_ul16_$(e)) track_capture_stationary_equal_ul16
+  $(foreach e,nettle teasel yarrow,track_capture_replaced_k1_ul16_$(e)) $(TRACK_CAPTURE_REP) \
+  track_capture_stationary_equal_ul16
 TESTS += $(TRACK_CAPTURE)
 define track_capture
 $(1)_FILES := dv/track_chain/tb_track_study.f
@@ -314,6 +318,8 @@ $(foreach z,$(TRACK_CAPTURE_SIZES),$(eval $(call track_capture,track_capture_sta
 $(foreach z,$(TRACK_CAPTURE_SIZES),$(foreach k,0 1 3,$(foreach e,$(TRACK_CAPTURE_SEEDS) nettle teasel yarrow,\
   $(eval $(call track_capture,track_capture_replaced_k$(k)_$(z)_$(e),$(z),capture_$(e)_k$(k),+occasions=16 \
   +replace=8 +k=$(k) +move=0.5 +floor=flat +flag_after=$(if $(filter 3,$(k)),0,1))))))
+$(foreach z,ul16 ul64,$(foreach f,flat sample,$(foreach e,a b c d e f,$(eval $(call track_capture,\
+  track_capture_replaced_k1_$(z)_$(f)_$(e),$(z),rep_$(e),+occasions=16 +replace=8 +k=1 +floor=$(f) +flag_after=1)))))
 $(eval $(call track_capture,track_capture_stationary_equal_ul16,ul16,capture_hawthorn,+occasions=32 +draw=32 +move=0 \
   +spread=0 +lowest=1.75))
 
@@ -1381,6 +1387,7 @@ $(eval $(call track_test,ant_pending,ul64,amber))
 $(eval $(call track_test,ant_pending,trx64,amber))
 REGRESS_ONLY_TESTS += sound_track_ant_pending_ul64 sound_track_ant_pending_trx64
 TRX_FULL_TESTS += sound_track_ant_pending_trx64
+
 
 # TOP LEVEL, RANDOM TRACKING
 # SHADOW2 commits with writes around the boundary, channel moves and replacements, silent subbands, report port

@@ -271,7 +271,7 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
    * - ``SHADOW2``
      - [31:24]
      - ``CAPTURE_THR``
-     - 224
+     - 218
      - 0 to 255, tracking-loss threshold on the captured energy in units of 1/256 (tracking section, Tracking
        loss). The reset value is ``cm_pkg::TRK_CAPTURE_RESET``
 

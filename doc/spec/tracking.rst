@@ -300,11 +300,53 @@ no-energy flag to keep that independent of the transform. Every Jacobi rotation 
 the one before it, so ``E_prev <= E_best`` up to rounding, and the positions that the exchange network moves do
 not matter.
 
-The reset value of ``CAPTURE_THR`` is 224 (0.875) for now. The threshold study derives the final default from
-the cases of the tracking-loss target (never flagged in the warm accuracy runs, on a sample-covariance floor of
-``2N`` snapshots, or on a resolvable stationary channel at ``k = 0``, and flagged on the first warm job after a
-replacement at ``k = 0`` and at ``k = 1`` with ``L <= N/4``) and gives the number of occasions the test takes at
-larger ``k``.
+**Default threshold.** The reset value of ``CAPTURE_THR`` is 218 (0.8516). We set it with the job model alone
+(``tb_track_study``), which gives ``E_prev / E_best`` of every warm job over the cases of the tracking-loss target.
+Every case ran at 64 and 16 antennas and on 32 antennas of the 64-antenna build, with ``L = N/4`` and dominant
+eigenvalues spread over 27 dB as in the accuracy runs. The stationary channel is drawn afresh from ``K``
+snapshots every occasion, with its weakest dominant eigenvalue at ``1 + sqrt(N/K)`` over a white floor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs
+     - ``E_prev / E_best``
+   * - warm accuracy runs (one sweep at 0.5 degrees, three at 2 degrees, flat and ``8N`` floors, 256 warm jobs)
+     - 12
+     - 0.9994 or more
+   * - three sweeps at 2 degrees on a ``2N`` floor, 256 warm jobs
+     - 3
+     - 0.9995 or more
+   * - stationary channel at ``k = 0``, ``K = 2N``, 32 occasions
+     - 3
+     - 0.9948 or more
+   * - first warm job after a replacement at ``k = 0``
+     - 9
+     - 0.19 to 0.44
+   * - first warm job after a replacement at ``k = 1``
+     - 27
+     - 0.59 to 0.733
+   * - first warm job after a replacement at ``k = 3``, and the two jobs after it
+     - 9
+     - 0.90 to 0.93, then above 0.97
+
+The default is the geometric mean of the lowest ratio that must not flag (0.9948) and the highest one that must
+(0.733), rounded down to 8 bits. This leaves a margin of 0.14 above and 0.12 below the threshold. The test
+list gives the runs as ``track_study_*`` and ``track_capture_*``, and ``dv/scripts/track_study.py --capture``
+repeats the derivation from their logs.
+
+At larger ``k`` the test flags a replacement only on its first warm job, if at all, because the warm sweeps follow
+the average while it blends. At ``k = 2`` that job saw 0.80 to 0.87 in 16 runs outside the test list, so most
+replacements are flagged and some are not. From ``k = 3`` on no replacement is flagged at the default
+threshold. Software that knows of a replacement must use the restart request.
+
+Note that the flag at ``k = 1`` relies on a spread of the dominant eigenvalues. When they are nearly equal, an
+average that is half an unrelated channel still leaves a ratio near 1. The stationary target has the converse
+limit. With equal dominant eigenvalues just above ``1 + sqrt(N/K)`` the sample eigenvectors are mostly noise, the
+ratio falls to between 0.39 and 0.73, and every warm job loses track (``track_capture_stationary_equal_ul16``, a
+known failure). At 16 antennas such a channel is first left alone at about six times ``1 + sqrt(N/K)`` with ``2N``
+snapshots, and at about twice with ``8N``.
 
 **Cycles.** The test adds no cycle to any job. Its signals are timed as follows, with ``t`` the cycle of
 ``sel_seq_done`` where it applies:
