@@ -83,7 +83,7 @@
 #define CM_SHADOW2_REFRESH_SHIFT      8
 #define CM_SHADOW2_CAPTURE_THR_MASK   0xFF000000u  /* loss below CAPTURE_THR / 256 of the best energy */
 #define CM_SHADOW2_CAPTURE_THR_SHIFT  24
-#define CM_SHADOW2_RESET              0xE0010010u
+#define CM_SHADOW2_RESET              0xDA010010u
 
 /* COMMIT */
 #define CM_COMMIT_REQUEST           0x00000001u

@@ -81,7 +81,7 @@ Register map
    * - 0x02C
      - ``SHADOW2``
      - RW, shadow
-     - tracking enable, restart request, warm sweeps, refresh period, capture threshold, reset 0xE001_0010
+     - tracking enable, restart request, warm sweeps, refresh period, capture threshold, reset 0xDA01_0010
    * - 0x030
      - ``POSITION``
      - RO

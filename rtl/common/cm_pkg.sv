@@ -31,7 +31,7 @@ package cm_pkg;
   localparam int unsigned TRK_ACC_FRAC = 64;
   localparam int unsigned TRK_REFRESH_W = 9;  // refresh period 1 to 256
   localparam int unsigned TRK_CAPTURE_W = 8;  // capture threshold, fraction over 256
-  localparam logic [TRK_CAPTURE_W-1:0] TRK_CAPTURE_RESET = TRK_CAPTURE_W'(224);  // 0.875, provisional
+  localparam logic [TRK_CAPTURE_W-1:0] TRK_CAPTURE_RESET = TRK_CAPTURE_W'(218);  // 0.8516
   localparam int unsigned TRK_ENERGY_W = JAC_A_W + $clog2(BEAM_MAX);  // sum of up to 16 diagonals
   localparam int unsigned TRK_COUNT_W = $clog2(BEAM_MAX) + 1;  // positions in a capture mask
 
