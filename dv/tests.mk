@@ -1351,7 +1351,7 @@ REGRESS_TESTS = $(TESTS) $(filter-out $(TESTS),$(TRX_FULL_TESTS))
 # Every case on UL16 in CI, and on UL64 and TRX64 in the regression. The one-sweep target of 16,000 cycles is set
 # at 64 antennas, so only the UL64 and TRX64 runs of sound_track_cycles check it.
 TRACK_CASES := warm refresh restart loss ant_change reset_wback reset_hw no_bank no_energy repeated enable_edge \
-  cycles deadline
+  cycles deadline stationary replaced_k1 replaced_k3 beams
 TRACK_UL64_CASES := $(TRACK_CASES)
 TRACK_TRX64_CASES := $(TRACK_CASES)
 define track_test
@@ -1388,6 +1388,11 @@ $(eval $(call track_test,ant_pending,trx64,amber))
 REGRESS_ONLY_TESTS += sound_track_ant_pending_ul64 sound_track_ant_pending_trx64
 TRX_FULL_TESTS += sound_track_ant_pending_trx64
 
+# 32 antennas on the 64-antenna builds, with a stationary and a replaced channel
+$(eval $(call track_test,ant32,ul64,amber))
+$(eval $(call track_test,ant32,trx64,amber))
+REGRESS_ONLY_TESTS += sound_track_ant32_ul64 sound_track_ant32_trx64
+TRX_FULL_TESTS += sound_track_ant32_trx64
 
 # TOP LEVEL, RANDOM TRACKING
 # SHADOW2 commits with writes around the boundary, channel moves and replacements, silent subbands, report port

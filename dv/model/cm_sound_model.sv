@@ -81,7 +81,10 @@ class cm_sound_model extends cm_sounding_sink;
   // ---------------------------------------------------------------------------
   // Hardware reset: AVG invalid everywhere, nothing in flight, no set pending
   function void hardware_reset(longint unsigned cycle);
-    foreach (chain[s]) chain[s].average.valid = 1'b0;
+    foreach (chain[s]) begin
+      chain[s].average.valid = 1'b0;
+      chain[s].clear_capture();
+    end
     flag_writes.delete();
     foreach (warm_count[s]) warm_count[s] = 0;
     occasions.delete();
@@ -578,10 +581,16 @@ class cm_sound_model extends cm_sounding_sink;
         (warm_count[s] < int'(occasion.cfg.refresh));
     if (job.warm) begin
       if (warm_count[s] < REFRESH_MAX) warm_count[s]++;
+      job.capture_count = chain[s].count;
       chain[s].run_warm(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget),
-                        int'(occasion.cfg.warm_sweeps), int'(occasion.cfg.n_beam), int'(occasion.cfg.angle_thr),
+                        int'(occasion.cfg.warm_sweeps), int'(occasion.cfg.n_beam), int'(occasion.cfg.capture_thr),
                         v_store_re[s], v_store_im[s]);
       job.loss   = chain[s].loss;
+      job.e_prev = chain[s].e_prev;
+      job.e_best = chain[s].e_best;
+      foreach (chain[s].errors[i])
+        errors.push_back($sformatf("occasion %0d subband %0d: %s", occasion.abs_slot, s, chain[s].errors[i]));
+      chain[s].errors.delete();
       job.sweeps = int'(occasion.cfg.warm_sweeps);
     end else begin
       chain[s].run(occasion.acc_re[s], occasion.acc_im[s], int'(occasion.cfg.k_forget), int'(occasion.cfg.sweeps),
@@ -721,6 +730,8 @@ class cm_sound_model extends cm_sounding_sink;
       warm_count[s] = set.prior.warm_count[s];
       v_store_re[s] = set.prior.v_re[s];
       v_store_im[s] = set.prior.v_im[s];
+      chain[s].mask = set.prior.capture_mask[s];
+      chain[s].count = set.prior.capture_count[s];
     end
     for (int w = flag_writes.size() - 1; w >= 0; w--) begin
       if (flag_writes[w].owner == set && (flag_writes[w].mask & later) != 0) flag_writes.delete(w);
@@ -745,6 +756,8 @@ class cm_sound_model extends cm_sounding_sink;
       state.warm_count[s] = warm_count[s];
       state.v_re[s] = v_store_re[s];
       state.v_im[s] = v_store_im[s];
+      state.capture_mask[s] = chain[s].mask;
+      state.capture_count[s] = chain[s].count;
     end
     state.sequencer_free = sequencer_free;
     state.sequencer_free_late = sequencer_free_late;
@@ -763,6 +776,8 @@ class cm_sound_model extends cm_sounding_sink;
       warm_count[s] = state.warm_count[s];
       v_store_re[s] = state.v_re[s];
       v_store_im[s] = state.v_im[s];
+      chain[s].mask = state.capture_mask[s];
+      chain[s].count = state.capture_count[s];
     end
     sequencer_free = state.sequencer_free;
     sequencer_free_late = state.sequencer_free_late;

@@ -19,6 +19,9 @@ class cm_sound_job_result;
   // tracking
   bit warm;
   bit loss;  // reported, raises track_loss
+  longint e_prev;  // capture sums of a warm job, Q1.31
+  longint e_best;
+  int capture_count;  // m of the previous write-back
   bit clear_pending;  // a clear event fell inside the job
   bit marked;  // its occasion was the first opened after a skip
   bit v_valid_before;  // V valid flag at the decision
@@ -33,14 +36,15 @@ class cm_sound_job_result;
 
   function string describe();
     return $sformatf(
-        "occasion %0d subband %0d %s%s%s%s, sweeps %0d",
+        "occasion %0d subband %0d %s%s%s%s, sweeps %0d%s",
         abs_slot,
         subband,
         warm ? "warm" : "cold",
         marked ? ", first after a skip" : "",
         loss ? ", lost track" : "",
         clear_pending ? ", clear pending" : "",
-        sweeps
+        sweeps,
+        warm ? $sformatf(", E_prev %0d E_best %0d over %0d beams", e_prev, e_best, capture_count) : ""
     );
   endfunction
 endclass
@@ -54,6 +58,8 @@ class cm_sound_snapshot;
   int warm_count[SUBBAND_MAX];
   longint v_re[SUBBAND_MAX][][];
   longint v_im[SUBBAND_MAX][][];
+  bit capture_mask[SUBBAND_MAX][];
+  int capture_count[SUBBAND_MAX];
   longint unsigned sequencer_free;
   longint unsigned sequencer_free_late;
   longint unsigned report_taken;

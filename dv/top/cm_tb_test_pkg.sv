@@ -30,7 +30,7 @@ package cm_tb_test_pkg;
   localparam int RING_SLOTS = 16;
   localparam logic [11:0] REG_SYMTAB = 12'h100;
 
-  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0102;
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_SOFT_RESET = 1;
   localparam int PULSE_TO_FRAME = 5;  // frame start is pulse + offset + 5
@@ -50,7 +50,7 @@ package cm_tb_test_pkg;
   localparam int SHADOW2_RESTART = 1;
   localparam int WARM_SWEEPS_RESET = 1;
   localparam int REFRESH_RESET = 256;
-  localparam int ANGLE_THR_RESET = 715;  // about 10 degrees in units of 2^-12 rad
+  localparam int CAPTURE_THR_RESET = 218;  // 0.8516, the tracking section's default
 
   // ---------------------------------------------------------------------------
   // TEST SETTINGS
@@ -82,7 +82,7 @@ package cm_tb_test_pkg;
       cfg.restart = 1'b0;
       cfg.warm_sweeps = 2'(WARM_SWEEPS_RESET);
       cfg.refresh = TRK_REFRESH_W'(REFRESH_RESET);
-      cfg.angle_thr = TRK_THR_W'(ANGLE_THR_RESET);
+      cfg.capture_thr = TRK_CAPTURE_W'(CAPTURE_THR_RESET);
       foreach (symbol_table[s, y]) symbol_table[s][y] = SYM_UL_DATA;
     endfunction
   endclass
@@ -339,7 +339,7 @@ package cm_tb_test_pkg;
       value[SHADOW2_RESTART] = cfg.restart;
       value[5:4] = cfg.warm_sweeps;
       value[16:8] = cfg.refresh;
-      value[31:20] = cfg.angle_thr;
+      value[31:24] = cfg.capture_thr;
       return value;
     endfunction
 

@@ -834,6 +834,11 @@ package cm_sound_test_pkg;
         "sound_track_skip_mark": track_skip_mark();
         "sound_track_no_energy": track_no_energy();
         "sound_track_repeated": track_repeated();
+        "sound_track_stationary": track_stationary();
+        "sound_track_replaced_k1": track_replacement(1);
+        "sound_track_replaced_k3": track_replacement(3);
+        "sound_track_beams": track_beams();
+        "sound_track_ant32": track_ant32();
         "sound_track_enable_edge": track_enable_edge();
         "sound_track_cycles": track_cycles();
         "sound_track_deadline": track_deadline();
@@ -1973,16 +1978,11 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // TRACKING
     // -------------------------------------------------------------------------
-    // Tracking enabled from bring-up. With k = 0 every AVG is a new sample
-    // covariance of 72 vectors a subband, whose noise positions move by 10 to
-    // 15 degrees between occasions and trip the loss. k = 3 moves AVG slowly,
-    // as tracking assumes. At 64 antennas 72 vectors leave eigenvalues near
-    // zero that move as much, so the full band is sounded there.
+    // Tracking enabled from bring-up, on the environment's k = 0 and 24 PRBs
+    // unless a case sets its own
     function void track_on(int warm_sweeps = WARM_SWEEPS_RESET, int refresh = REFRESH_RESET);
       env.settings.track_shadow = 1'b1;
       env.settings.cfg.track_en = 1'b1;
-      env.settings.cfg.k_forget = 4'd3;
-      if (n_ant_build == 64) env.settings.n_prb = PRB_MAX;
       env.settings.cfg.warm_sweeps = 2'(warm_sweeps);
       env.settings.cfg.refresh = TRK_REFRESH_W'(refresh);
     endfunction
@@ -2186,16 +2186,12 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // Cold on one channel, then the channel is replaced. The first warm job of
-    // every subband loses track, which raises the alarm and its interrupt, and
-    // the next jobs are cold, then warm again.
+    // Cold on one channel, then the channel is replaced at k = 0. The first
+    // warm job of every subband loses track, which raises the alarm and its
+    // interrupt, and the next jobs are cold, then warm again.
     task track_loss();
       logic [31:0] value;
       track_on();
-      // k = 0 gives AVG to the new channel at once, and the full band keeps the
-      // sample noise of later warm jobs below the threshold
-      env.settings.cfg.k_forget = 4'd0;
-      env.settings.n_prb = PRB_MAX;
       env.settings.cfg.d_delay = 3'd2;
       for (int s = 0; s <= 6; s += 2) env.sounding_at(s, 3);
       env.new_channel();
@@ -2228,8 +2224,7 @@ package cm_sound_test_pkg;
     // Two 64-antenna occasions, cold and warm, then the block is disabled,
     // STATIC0.ANT64 cleared and the block enabled again. At 64 antennas the
     // first job after the change is cold and bit-exact. UL16 ignores ANT64, so
-    // its job stays warm. A warm job at 32 antennas is left out, because every
-    // pair of the zero block outside 32 x 32 trips the loss.
+    // its job stays warm. The next job at 32 antennas is warm and keeps track.
     task track_ant_change();
       int second = 4;
       bit wide = (n_ant_build == 64);
@@ -2254,14 +2249,20 @@ package cm_sound_test_pkg;
       env.settings.symbol_table[0][3] = SYM_UL_DATA;
       env.settings.symbol_table[2][3] = SYM_UL_DATA;
       env.sounding_at(second, 3);
+      env.sounding_at(second + 2, 3);
       start_traffic();
       env.wait_for_slot(second - 1);
       data_around(second);
       occasion(second, 3, 1);
       data_around(second + 2);
-      wait_done(second + 3);
+      occasion(second + 2, 3, 1);
+      data_around(second + 4);
+      wait_done(second + 5);
       expect_live(second, second + 2);
+      expect_live(second + 2, second + 4);
       expect_jobs(second, wide ? "cc" : "ww");
+      expect_jobs(second + 2, "ww");
+      show_capture(second + 2);
       env.check_sound_counters();
     endtask
 
@@ -2496,15 +2497,14 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // Subband 2 has no energy in the warm occasion 2. Its stored V and flag
-    // stay as occasion 0 left them, so occasion 4 is warm from that V.
+    // Subband 2 has no energy in the warm occasion 2, which must not lose
+    // track. Its stored V, mask and flag stay as occasion 0 left them, so
+    // occasion 4 is warm from that V.
     task track_no_energy();
       cm_sound_set set;
       track_on();
-      // a silent subband has a zero AVG only with k = 0, and the full band keeps
-      // the sample noise of the other warm jobs below the threshold
+      // a silent subband has a zero AVG only with k = 0
       env.settings.cfg.k_forget = 4'd0;
-      env.settings.n_prb = PRB_MAX;
       env.settings.cfg.d_delay = 3'd2;
       for (int s = 0; s <= 4; s += 2) env.sounding_at(s, 5);
       env.new_channel();
@@ -2528,12 +2528,150 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // Two equal eigenvalues: the warm jobs rotate the pair freely, which the
-    // 3 dB gate must not take for a loss. The dump compares the projector.
+    // Two equal eigenvalues: the warm jobs rotate the pair freely, which must
+    // not be taken for a loss. The dump compares the projector.
     task track_repeated();
       env.channel = CHANNEL_REPEATED;
       env.settings.cfg.n_beam = 5'd2;
       track_warm();
+    endtask
+
+    // Every warm job of the occasion that has energy must have summed a real
+    // E_best, so that the test compares more than zeros
+    function void show_capture(int occasion_slot);
+      cm_sound_set set = set_of(occasion_slot);
+      if (set == null) return;
+      foreach (set.jobs[j]) begin
+        cm_sound_job_result job = set.jobs[j];
+        if (!job.warm || job.no_energy) continue;
+        $display("occasion %0d subband %0d: E_prev / E_best %.4f over %0d beams, CAPTURE_THR %0d / 256",
+                 occasion_slot, job.subband, real'(job.e_prev) / real'(job.e_best), job.capture_count,
+                 set.source.cfg.capture_thr);
+        env.checks++;
+        if (job.e_best <= 0 || job.capture_count == 0)
+          env.fail($sformatf("%s sums no captured energy", job.describe()));
+      end
+    endfunction
+
+    // Occasions every other slot from slot 0 to `last`, with data around each go-live slot
+    task track_occasions(int first, int last);
+      for (int s = first; s <= last; s += 2) begin
+        occasion(s, 3, 1);
+        data_around(s + 2);
+      end
+    endtask
+
+    // A stationary channel at k = 0 on 24 PRBs. Every AVG is a new sample
+    // covariance of 72 vectors a subband, and every user stands far enough
+    // over the floor to be resolved, so no warm job may lose track.
+    task track_stationary();
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 8; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      track_occasions(0, 8);
+      wait_done(11);
+      for (int s = 0; s <= 8; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      for (int s = 2; s <= 8; s += 2) begin
+        expect_jobs(s, "wwww");
+        show_capture(s);
+      end
+      env.check_sound_counters();
+    endtask
+
+    // The channel is replaced after two occasions, with L = N/4 and the users
+    // spread over 27 dB as in the threshold study. At k = 1 the new channel
+    // makes up half of the first AVG after it, and that job must lose track.
+    // At k = 3 it makes up an eighth and the warm sweep follows the blend, so
+    // no job may lose track.
+    task track_replacement(int k);
+      string lost = (k == 3) ? "wwww" : "llll";
+      string after = (k == 3) ? "wwww" : "cccc";
+      track_on();
+      env.settings.cfg.k_forget = 4'(k);
+      env.settings.cfg.n_beam = 5'(n_ant_build / 4);
+      env.user_step_db = 27.0 / (env.users - 1);
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 8; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      track_occasions(0, 2);
+      env.new_channel();
+      track_occasions(4, 8);
+      wait_done(11);
+      for (int s = 0; s <= 8; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      expect_jobs(4, lost);
+      expect_jobs(6, after);
+      for (int s = 2; s <= 8; s += 2) show_capture(s);
+      env.check_sound_counters();
+    endtask
+
+    // Design review X4: the beam count changes between jobs. On a stationary
+    // channel it goes from 1 to N/4, back to 1 and up again with no loss,
+    // because E_best sums as many values as the previous job chose. It then
+    // falls to 1 as the channel is replaced, which must still be flagged.
+    // Commits are 8 slots apart, and the last occasions fall on the sounding
+    // slots of the first frame.
+    task track_beams();
+      int wide = n_ant_build / 4;
+      int slots[6] = '{0, 2, 10, 18, 40, 42};
+      int beams[6] = '{1, wide, 1, wide, 1, 1};
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.cfg.n_beam = 5'd1;
+      foreach (slots[i]) env.sounding_at(env.slot_in_frame(slots[i]), 3);
+      env.new_channel();
+      start_traffic();
+      for (int f = 1; f <= 2; f++)
+        env.pulse_gen.schedule(env.model.timing.slot_start(20 * f) - env.settings.pulse_offset - PULSE_TO_FRAME);
+      foreach (slots[i]) begin
+        if (beams[i] != int'(env.settings.cfg.n_beam)) begin
+          env.wait_for_slot(slots[i] - 1);
+          env.settings.cfg.n_beam = 5'(beams[i]);
+          commit_track(slots[i]);
+        end
+        if (i == 4) env.new_channel();
+        track_occasions(slots[i], slots[i]);
+      end
+      wait_done(45);
+      foreach (slots[i]) expect_live(slots[i], slots[i] + 2);
+      expect_jobs(0, "cccc");
+      for (int i = 1; i <= 3; i++) expect_jobs(slots[i], "wwww");
+      expect_jobs(40, "llll");
+      expect_jobs(42, "cccc");
+      for (int i = 1; i <= 4; i++) show_capture(slots[i]);
+      env.check_sound_counters();
+    endtask
+
+    // 32 antennas on the 64-antenna build from bring-up, L = 8: the zero
+    // positions never enter the test, so the warm jobs of a stationary
+    // channel keep track. The channel is then replaced at k = 0, which the
+    // first warm job after it must flag.
+    task track_ant32();
+      track_on();
+      env.settings.ant64 = 1'b0;
+      env.ul_driver.n_port_used = 2;
+      env.ul_driver.junk_unused_ports = 1'b1;
+      env.settings.cfg.n_beam = 5'd8;
+      env.settings.cfg.d_delay = 3'd2;
+      for (int s = 0; s <= 10; s += 2) env.sounding_at(s, 3);
+      env.new_channel();
+      start_traffic();
+      track_occasions(0, 6);
+      env.new_channel();
+      track_occasions(8, 10);
+      wait_done(13);
+      for (int s = 0; s <= 10; s += 2) expect_live(s, s + 2);
+      expect_jobs(0, "cccc");
+      for (int s = 2; s <= 6; s += 2) expect_jobs(s, "wwww");
+      expect_jobs(8, "llll");
+      expect_jobs(10, "cccc");
+      for (int s = 2; s <= 8; s += 2) show_capture(s);
+      env.check_sound_counters();
     endtask
 
     // Tracking off at bring-up. A commit request waits for the boundary into

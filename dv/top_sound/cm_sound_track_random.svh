@@ -3,7 +3,7 @@
     // -------------------------------------------------------------------------
     localparam int TRACK_IDLE_RESET_FROM = 70000;  // cycles into a slot, after any sounding symbol
     localparam int TRACK_COMMIT_FROM = 100000;  // cycles into a slot, after the write-backs of the slot
-    localparam int TRACK_LOSS_THR_MAX = 715;  // a replacement must trip at this threshold or below
+    localparam int TRACK_LOSS_THR_MIN = CAPTURE_THR_RESET;  // a replacement at k = 0 must trip at this threshold or above
 
     cm_epoch_cfg_t track_shadow2;  // SHADOW2 as the register holds it
     bit track_occasion[int];
@@ -43,16 +43,16 @@
       pick = env.rng.below(100);
       model_jobs(losses, no_energy);
       // keep a threshold that a replacement trips until the model has run a lost job
-      if (losses == 0 && pick >= 85) pick = env.rng.below(85);
-      if (pick < 50) cfg.angle_thr = TRK_THR_W'(ANGLE_THR_RESET);
-      else if (pick < 70) cfg.angle_thr = TRK_THR_W'(env.rng.range(1, 100));
-      else if (pick < 85) cfg.angle_thr = TRK_THR_W'(env.rng.range(100, ANGLE_THR_RESET));
-      else cfg.angle_thr = TRK_THR_W'(env.rng.range(ANGLE_THR_RESET, 4095));
+      if (losses == 0 && pick >= 70) pick = env.rng.below(70);
+      if (pick < 50) cfg.capture_thr = TRK_CAPTURE_W'(CAPTURE_THR_RESET);
+      else if (pick < 70) cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(CAPTURE_THR_RESET, 255));
+      else if (pick < 85) cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(100, CAPTURE_THR_RESET));
+      else cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(0, 100));
     endfunction
 
     function string shadow2_text(cm_epoch_cfg_t cfg);
-      return $sformatf("track_en %0b restart %0b warm_sweeps %0d refresh %0d angle_thr %0d", cfg.track_en,
-                       cfg.restart, cfg.warm_sweeps, cfg.refresh, cfg.angle_thr);
+      return $sformatf("track_en %0b restart %0b warm_sweeps %0d refresh %0d capture_thr %0d", cfg.track_en,
+                       cfg.restart, cfg.warm_sweeps, cfg.refresh, cfg.capture_thr);
     endfunction
 
     // Every user column turns by `degrees` towards an independent one of the same power
@@ -350,7 +350,7 @@
           model_jobs(losses, no_energy);
           track_occasion[s] = 1'b1;
           if (occasions > 0 && (env.rng.chance(12) || (occasions >= 2 && losses == 0 && cfg.track_en &&
-                                                        int'(cfg.angle_thr) <= TRACK_LOSS_THR_MAX))) begin
+                                                        int'(cfg.capture_thr) >= TRACK_LOSS_THR_MIN))) begin
             env.new_channel();
             track_replaced[s] = 1'b1;
           end else if (occasions > 0) move_channel(env.rng.range(0, 30) / 10.0);
@@ -432,11 +432,11 @@
           last_loss.delete(job.subband);
           if (job.loss) last_loss[job.subband] = 1;
           if (track_replaced.exists(set.occasion) && job.warm && !job.no_energy &&
-              int'(cfg.angle_thr) <= TRACK_LOSS_THR_MAX) begin
+              int'(cfg.capture_thr) >= TRACK_LOSS_THR_MIN) begin
             env.checks++;
             if (!job.loss)
-              env.fail($sformatf("%s runs warm on a replaced channel at ANGLE_THR %0d and does not lose track",
-                                 job.describe(), cfg.angle_thr));
+              env.fail($sformatf("%s runs warm on a replaced channel at CAPTURE_THR %0d and does not lose track",
+                                 job.describe(), cfg.capture_thr));
           end
         end
         // a cut write-back leaves V invalid, so the subband starts over

@@ -87,11 +87,9 @@
     env.settings.cfg.d_delay = 3'd2;
     env.settings.cfg.sweeps = 4'd4;
     env.settings.cfg.warm_sweeps = 2'd3;
-    // No pair can trip at the largest threshold, because no pair rotates by
-    // more than pi/4. At the reset threshold the first warm job after a cold
-    // start of 4 sweeps can lose track on noise pairs, and the next job of
-    // that subband is then cold, which changes the mix.
-    env.settings.cfg.angle_thr = '1;
+    // A threshold of 0 never flags, so no lost job turns the next one cold
+    // and changes the mix
+    env.settings.cfg.capture_thr = '0;
     foreach (env.settings.symbol_table[s, y]) env.settings.symbol_table[s][y] = SYM_UL_DATA;
     for (int s = 0; s <= 4; s += 2) env.settings.symbol_table[s][LIMIT_SOUND_SYMBOL] = SYM_UL_SOUND;
     for (int s = 2; s <= 7; s++) env.settings.symbol_table[s][LIMIT_DL_SYMBOL] = SYM_DL;
