@@ -314,9 +314,10 @@ testbench reads ``seq_cov_avg_start`` to place the reset. That read never gives 
 Tracking tests
 ~~~~~~~~~~~~~~
 
-The sounding model keeps, per subband, the V valid flag, the count of warm jobs since the last cold job and the V
-that the last job with energy wrote back. It takes the cold or warm decision at the end of each averaging pass,
-runs a warm job through the reference model's warm run and expects the warm and loss bits of the report header, the
+The sounding model keeps, per subband, the V valid flag, the count of warm jobs since the last cold job, the V
+that the last job with energy wrote back and that job's capture mask and beam count. It takes the cold or warm
+decision at the end of each averaging pass, runs a warm job through the reference model's warm run, which makes
+the captured-energy test bit for bit, and expects the warm and loss bits of the report header, the
 ``track_loss`` counter at 0x0A0 and ``STATUS`` bit 16. Every write of a V valid flag is known to a window of
 cycles: a write-back, a tracking loss, or a clear event (restart pulse, AVG valid clear, soft reset in a
 write-back). A clear event inside a job sets that job's clear-pending bit. A restart or a soft reset can be known
@@ -338,12 +339,11 @@ The model places a warm job between a lower bound (averaging pass, ``N^2`` cycle
 the transform absorbs and 256 cycles of transform pipeline. The write-back adds ``N`` to ``N + 24`` cycles to every
 job with energy. A cold job keeps its count to the last weight write.
 
-The tests run with ``k = 3``, so that AVG moves slowly between warm jobs as tracking assumes. With ``k = 0`` every
-AVG is a new sample covariance of 72 vectors a subband (24 PRBs in four subbands), and its noise positions move by
-10 to 15 degrees between occasions, which trips the loss threshold. At 64 antennas 72 vectors also leave
-eigenvalues near zero that move as much, so the UL64 and TRX64 runs sound the full band of 273 PRBs. The loss and
-no-energy tests need AVG replaced, so they run with ``k = 0`` on the full band in every build, where the warm jobs
-of a fixed channel stay below 4 degrees.
+The tests run with ``k = 0`` on 24 PRBs in four subbands unless the case calls for another ``k``, so every AVG is
+a new sample covariance of 72 vectors a subband. The captured-energy test ignores the noise positions that moved
+by 10 to 15 degrees between such occasions and tripped the angle test of release 1.1, which had made the tests
+run at ``k = 3`` and, at 64 antennas, on the full band. The warm jobs of a fixed channel keep ``E_prev / E_best``
+between 0.86 and 0.994 on UL16.
 
 Every test below also fails when the model's decisions differ from the pattern of cold, warm and lost jobs that
 the test sets up, so a stimulus that misses its case cannot pass. All run on UL16 in CI. Those whose last column
@@ -377,12 +377,30 @@ Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep targe
        symbol committed in the same request, which the jobs after the enable must use
      - none
    * - ``sound_track_loss``
-     - the channel is replaced after a cold occasion. Every first warm job loses track (report, ``STATUS``,
-       counter, ``irq``) and the next jobs are cold
+     - the channel is replaced at ``k = 0`` after a cold occasion. Every first warm job loses track (report,
+       ``STATUS``, counter, ``irq``) and the next jobs are cold
      - UL64, TRX64
+   * - ``sound_track_stationary``
+     - a stationary channel at ``k = 0``, a cold occasion and four warm ones with no loss
+     - UL64, TRX64
+   * - ``sound_track_replaced_k1``
+     - ``L = N/4``, users spread over 27 dB, the channel replaced at ``k = 1`` after a warm occasion. The first
+       warm job after it loses track and the next jobs are cold
+     - UL64, TRX64
+   * - ``sound_track_replaced_k3``
+     - as ``sound_track_replaced_k1`` at ``k = 3``, where no job may lose track
+     - UL64, TRX64
+   * - ``sound_track_beams``
+     - the beam count goes from 1 to ``N/4``, back to 1 and up again on a stationary channel with no loss, then
+       falls to 1 as the channel is replaced, which loses track (design review, X4)
+     - UL64, TRX64
+   * - ``sound_track_ant32``
+     - 32 antennas and ``L = 8`` on the 64-antenna build. A stationary channel keeps track over three warm
+       occasions, and a replacement at ``k = 0`` loses it
+     - UL64 and TRX64 only
    * - ``sound_track_ant_change``
      - ``ANT64`` cleared while disabled after a warm 64-antenna occasion. At 64 antennas the next job is cold and
-       bit-exact, on UL16 it stays warm
+       bit-exact, on UL16 it stays warm. The job after it is warm with no loss
      - UL64, TRX64
    * - ``sound_track_ant_pending``
      - 32 antennas. A no-energy occasion holds the sequencer while the report port stalls, so at the disable
@@ -404,7 +422,8 @@ Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep targe
        occasions 1 and 2 are still to run. Occasions 1 and 2 are warm, occasion 4 cold and occasion 5 warm again
      - none
    * - ``sound_track_no_energy``
-     - a warm no-energy job keeps the stored V and the flag, so the next job is warm from the older V
+     - a warm no-energy job does not lose track and keeps the stored V, mask and flag, so the next job is warm
+       from the older V
      - UL64, TRX64
    * - ``sound_track_repeated``
      - two equal eigenvalues in warm jobs, no loss, projector compared with ``eigh`` from the dump

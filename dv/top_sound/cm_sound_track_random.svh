@@ -43,10 +43,10 @@
       pick = env.rng.below(100);
       model_jobs(losses, no_energy);
       // keep a threshold that a replacement trips until the model has run a lost job
-      if (losses == 0 && pick >= 70) pick = env.rng.below(70);
+      if (losses == 0 && pick >= 85) pick = env.rng.below(85);
       if (pick < 50) cfg.capture_thr = TRK_CAPTURE_W'(CAPTURE_THR_RESET);
       else if (pick < 70) cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(CAPTURE_THR_RESET, 255));
-      else if (pick < 85) cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(100, CAPTURE_THR_RESET));
+      else if (pick < 85) cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(150, CAPTURE_THR_RESET));
       else cfg.capture_thr = TRK_CAPTURE_W'(env.rng.range(0, 100));
     endfunction
 
@@ -127,11 +127,13 @@
       int pick;
       int first_slot;
       bit force_restart = track_restarts == 0 && (track_commits >= 1 || short_run);
-      bit rewrite = env.rng.chance(70) || force_restart;
+      // the first commit always changes the warm sweep count, so that warm jobs run with two counts
+      bit rewrite = env.rng.chance(70) || force_restart || track_commits == 0;
       bit has_second;
       bit safe;
       cm_epoch_cfg_t late_value;
       cm_model_epoch epoch;
+      cm_epoch_cfg_t previous = env.settings.cfg;
       logic error;
       env.wait_until(env.model.timing.slot_start(s - 1) + TRACK_COMMIT_FROM);
       safe = restart_clear_of_jobs(boundary);
@@ -176,6 +178,8 @@
       if (has_second) begin
         late_value = track_shadow2;
         draw_shadow2(late_value, 1'b0);
+        if (track_commits == 0 && offset <= -3 && late_value.warm_sweeps == previous.warm_sweeps)
+          late_value.warm_sweeps = env.settings.cfg.warm_sweeps;
         late_value.restart = env.rng.chance(40) || (force_restart && offset <= -3);
         second = longint'(boundary) + longint'(offset);  // an unsigned sum would zero-extend the offset
         // a restart that joins this epoch must stay clear of the jobs as well
