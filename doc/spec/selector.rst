@@ -103,9 +103,8 @@ Capture test
 The selector makes the tracking-loss test of a warm job (tracking section, Tracking loss). From the cycle after
 the beam schedule starts it reads one sorted value a cycle, for ranks 0 to 15 (0 to ``N_ANT - 1`` when
 ``N_ANT`` is below 16). A value of rank below ``m`` is added to ``E_best``, and the position of a rank below
-``L`` (at most ``N_BEAM``) is set in the mask. The product ``E_best * CAPTURE_THR`` takes two register stages,
-as two halves of 4 threshold bits and their sum, and the compare one, so the result is ready 21 cycles after the
-start of the schedule, long before the last beam.
+``L`` (at most ``N_BEAM``) is set in the mask. The product ``E_best * CAPTURE_THR`` and the compare take one
+register stage each, so the result is ready 20 cycles after the start of the schedule, long before the last beam.
 ``sel_seq_loss`` and ``sel_seq_mask`` hold from then until the next beam schedule starts, and the report's
 ``track_loss`` bit is ``sel_seq_loss``. The test adds no cycle to the job.
 

@@ -235,14 +235,11 @@ module cm_subspace_sel
   // CAPTURE TEST
   // ---------------------------------------------------------------------------
   // One sorted value a cycle from the beam start. E_best sums the m largest, the mask takes the positions of
-  // beams 0 to L - 1, and the scaled compare follows in three more stages, long before the last beam ends. The
-  // product with the threshold is split into two 36 x 4 halves, because the whole 36 x 8 product was the
-  // unit's slowest path.
+  // beams 0 to L - 1, and the scaled compare follows in two more stages, long before the last beam ends.
   localparam int unsigned TERMS = (N_ANT < BEAM_MAX) ? N_ANT : BEAM_MAX;
   localparam int unsigned TERM_W = $clog2(TERMS);
   localparam int unsigned SCALED_W = TRK_ENERGY_W + TRK_CAPTURE_W;
-  localparam int unsigned HALF_W = TRK_CAPTURE_W / 2;
-  localparam int unsigned CAPTURE_CYCLES = TERMS + 5;
+  localparam int unsigned CAPTURE_CYCLES = TERMS + 4;
 
   if (CAPTURE_CYCLES >= N_BEAM * PERIOD) begin : g_bad_capture
     $error("cm_subspace_sel: the capture test needs %0d cycles of the beam schedule", CAPTURE_CYCLES);
@@ -258,12 +255,9 @@ module cm_subspace_sel
   logic        [       LOG_N-1:0] term_position_s1;
   logic                           best_done_s2;
   logic signed [TRK_ENERGY_W-1:0] energy_best_s2;
-  logic                           half_valid_s3;
-  logic signed [    SCALED_W-1:0] best_low_s3;  // E_best times the low half of the threshold
-  logic signed [    SCALED_W-1:0] best_high_s3;
-  logic                           scaled_valid_s4;
-  logic signed [    SCALED_W-1:0] best_scaled_s4;
-  logic signed [    SCALED_W-1:0] prev_scaled_s4;
+  logic                           scaled_valid_s3;
+  logic signed [    SCALED_W-1:0] best_scaled_s3;
+  logic signed [    SCALED_W-1:0] prev_scaled_s3;
   logic        [       KEY_W-1:0] term_key;
 
   assign term_key = sorted_key[term_index];
@@ -274,20 +268,17 @@ module cm_subspace_sel
       term_index      <= '0;
       term_valid_s1   <= 1'b0;
       best_done_s2    <= 1'b0;
-      half_valid_s3   <= 1'b0;
-      scaled_valid_s4 <= 1'b0;
+      scaled_valid_s3 <= 1'b0;
       sel_seq_loss    <= 1'b0;
     end else if (ctl_all_soft_reset) begin
       term_run        <= 1'b0;
       term_valid_s1   <= 1'b0;
       best_done_s2    <= 1'b0;
-      half_valid_s3   <= 1'b0;
-      scaled_valid_s4 <= 1'b0;
+      scaled_valid_s3 <= 1'b0;
     end else begin
       term_valid_s1   <= term_run;
       best_done_s2    <= term_valid_s1 && term_last_s1;
-      half_valid_s3   <= best_done_s2;
-      scaled_valid_s4 <= half_valid_s3;
+      scaled_valid_s3 <= best_done_s2;
 
       if (run_start) begin
         term_run     <= 1'b1;
@@ -298,8 +289,8 @@ module cm_subspace_sel
         if (32'(term_index) == TERMS - 1) term_run <= 1'b0;
       end
 
-      if (scaled_valid_s4) begin
-        sel_seq_loss <= job_warm && !job_no_energy && (prev_scaled_s4 < best_scaled_s4);
+      if (scaled_valid_s3) begin
+        sel_seq_loss <= job_warm && !job_no_energy && (prev_scaled_s3 < best_scaled_s3);
       end
     end
   end
@@ -314,13 +305,8 @@ module cm_subspace_sel
     end
 
     if (best_done_s2) begin
-      best_low_s3  <= SCALED_W'(energy_best_s2) * SCALED_W'($signed({1'b0, job_capture_thr[HALF_W-1:0]}));
-      best_high_s3 <= SCALED_W'(energy_best_s2) * SCALED_W'($signed({1'b0, job_capture_thr[TRK_CAPTURE_W-1:HALF_W]}));
-    end
-
-    if (half_valid_s3) begin
-      best_scaled_s4 <= best_low_s3 + (best_high_s3 <<< HALF_W);
-      prev_scaled_s4 <= SCALED_W'(job_energy_prev) <<< TRK_CAPTURE_W;
+      best_scaled_s3 <= SCALED_W'(energy_best_s2) * SCALED_W'($signed({1'b0, job_capture_thr}));
+      prev_scaled_s3 <= SCALED_W'(job_energy_prev) <<< TRK_CAPTURE_W;
     end
   end
 
