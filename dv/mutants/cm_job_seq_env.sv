@@ -39,9 +39,7 @@ module cm_job_seq_env
     input  logic                        nrm_seq_no_energy,
 
     // Jacobi array
-    input  logic                 jac_seq_done,
-    input  logic                 jac_seq_loss,
-    output logic [TRK_THR_W-1:0] seq_jac_threshold,
+    input logic jac_seq_done,
 
     // tracking transform
     output logic                 seq_trk_warm,
@@ -49,6 +47,7 @@ module cm_job_seq_env
     output logic [          1:0] seq_trk_sweeps,
     output logic                 seq_trk_wb_start,
     input  logic                 trk_seq_wb_done,
+    output logic [         63:0] seq_trk_mask,
 
     // weight store
     output logic                   seq_ws_job_valid,
@@ -73,9 +72,12 @@ module cm_job_seq_env
     output logic        [           3:0] seq_sel_sweeps,
     output logic                         seq_sel_no_energy,
     output logic                         seq_sel_restart,
-    output logic                         seq_sel_warm,
-    output logic                         seq_sel_loss,
-    input  logic                         sel_seq_done,
+    output logic                            seq_sel_warm,
+    output logic        [  TRK_COUNT_W-1:0] seq_sel_count,
+    output logic        [TRK_CAPTURE_W-1:0] seq_sel_capture_thr,
+    input  logic                            sel_seq_done,
+    input  logic                            sel_seq_loss,
+    input  logic        [             63:0] sel_seq_mask,
 
     // control
     output logic seq_ctl_track_loss,
