@@ -18,12 +18,10 @@ interface cm_jacobi_if #(
   logic                               nrm_jac_start;
   logic         [          3:0]       nrm_jac_sweeps;
   logic                               trk_jac_warm;
-  logic         [TRK_THR_W-1:0]       seq_jac_threshold;
   logic                               jac_busy;
 
   // RESULTS
   logic                               jac_sel_done;
-  logic                               jac_seq_loss;
   logic         [    N_ANT-1:0][31:0] jac_sel_diag;
   logic         [          5:0]       sel_eig_rd_col;
   cm_jac_cpx_t  [    N_ANT-1:0]       eig_sel_col;

@@ -27,11 +27,9 @@ module tb;
       .nrm_jac_start     (bus.nrm_jac_start),
       .nrm_jac_sweeps    (bus.nrm_jac_sweeps),
       .trk_jac_warm      (bus.trk_jac_warm),
-      .seq_jac_threshold (bus.seq_jac_threshold),
       .jac_busy          (bus.jac_busy),
       .jac_sel_done      (bus.jac_sel_done),
       .jac_sel_diag      (bus.jac_sel_diag),
-      .jac_seq_loss      (bus.jac_seq_loss),
       .jac_eig_start     (bus.jac_eig_start),
       .jac_eig_warm      (bus.jac_eig_warm),
       .jac_eig_rot_valid (bus.jac_eig_rot_valid),
@@ -139,30 +137,37 @@ module tb;
 
     // WARM JOBS
     // Each case runs cold, and its V then starts warm jobs on the same average
-    // (no loss expected) and on the next case's average (a replaced channel).
+    // and on the next case's average (a replaced channel). The capture test at the
+    // reset threshold, from the loaded A0 and the model's final diagonal, must pass
+    // the first and flag the second, with the mask of the cold job's L dominant positions.
     if ($test$plusargs("warm")) begin
       if (cases.size() < 2) $fatal(1, "warm jobs need two cases, one to replace the other");
       foreach (cases[c]) begin
         logic [63:0] v[];
+        logic [63:0] mask;
+        int m;
         cm_jacobi_case same;
         cm_jacobi_case replaced;
         env.run_job(cases[c], 8);
         env.v_words(v);
+        m = (cases[c].dominant > 0) ? cases[c].dominant : 1;
+        mask = env.dominant_mask(m);
         same = env.rotated_case({"warm_", cases[c].name}, cases[c], v);
         replaced = env.rotated_case({"replaced_", cases[c].name}, cases[(c+1)%cases.size()], v);
-        env.run_warm_job(same, v, 1, ThresholdReset);
-        if (env.trip_certain || env.trip_in_band)
-          env.fail({same.name, ": a trip on the same average"});
-        env.run_warm_job(same, v, 3, ThresholdReset);
-        env.run_warm_job(replaced, v, 1, ThresholdReset);
-        if (!env.trip_certain) env.fail({replaced.name, ": no certain trip on a replaced average"});
-        env.run_warm_job(replaced, v, 2, 4095);
+        env.run_warm_job(same, v, 1, mask, m);
+        if (env.capture_loss) env.fail({same.name, ": capture test flags the same average"});
+        env.run_warm_job(same, v, 3, mask, m);
+        if (env.capture_loss) env.fail({same.name, ": capture test flags the same average after three sweeps"});
+        env.run_warm_job(replaced, v, 1, mask, m);
+        if (!env.capture_loss) env.fail({replaced.name, ": capture test misses a replaced average"});
+        env.run_warm_job(replaced, v, 2, mask, m);
+        if (!env.capture_loss) env.fail({replaced.name, ": capture test misses a replaced average after two sweeps"});
       end
       env.run_job(cases[0], sweep_list[0]);
       $display("warm jobs %0d, loss flagged %0d", env.warm_jobs, env.loss_flagged);
       if (env.warm_jobs != 4 * cases.size()) env.fail("warm jobs missing");
-      if (env.loss_flagged != cases.size())
-        env.fail("loss not flagged once for every replaced average");
+      if (env.loss_flagged != 2 * cases.size())
+        env.fail("loss not flagged on exactly the replaced averages");
       stress_count = 0;
       cases = cases[0:0];
     end else begin

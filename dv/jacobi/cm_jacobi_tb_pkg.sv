@@ -11,10 +11,7 @@ package cm_jacobi_tb_pkg;
   localparam int DoneOffset = 14;
   localparam int FirstStrobe = 1 + DiagLatency + 5;
   localparam int ReadLatency = 2;
-  localparam int ThresholdReset = 715;  // tracking-loss threshold, units of 2^-12 rad
-  // An inner angle closer than this to the threshold is not judged in real
-  // arithmetic, a quarter of the threshold LSB
-  localparam real TripBand = 1.0 / 16384.0;
+  localparam int CaptureReset = 224;  // capture threshold over 256
   // Longer than the checker's idle window after the last eigenvector step
   localparam int RowLoadGap = 80;
 
@@ -93,10 +90,12 @@ package cm_jacobi_tb_pkg;
     int rotation_mismatches;
     bit soft_reset_seen;
     bit job_warm;
-    int job_threshold;
-    bit trip_certain;  // some gated pair of the job is over the threshold by more than the band
-    bit trip_in_band;  // some gated pair is within the band
     int warm_jobs;
+
+    // Capture test of the last warm job, from the loaded A0 and the model's final diagonal
+    longint capture_prev;
+    longint capture_best;
+    bit capture_loss;
     int loss_flagged;
 
     function new(virtual cm_jacobi_if #(N_ANT) vif);
@@ -127,7 +126,6 @@ package cm_jacobi_tb_pkg;
       vif.nrm_jac_sweeps = '0;
       vif.sel_eig_rd_col = '0;
       vif.trk_jac_warm = 1'b0;
-      vif.seq_jac_threshold = TRK_THR_W'(ThresholdReset);
       vif.trk_eig_load_valid = 1'b0;
       vif.trk_eig_load_row = '0;
       vif.trk_eig_load_data = '0;
@@ -256,9 +254,6 @@ package cm_jacobi_tb_pkg;
       step_dones = 0;
       rotation_mismatches = 0;
       job_warm = 1'b0;
-      job_threshold = ThresholdReset;
-      trip_certain = 1'b0;
-      trip_in_band = 1'b0;
     endfunction
 
     task automatic disturb_busy_array(int sweeps);
@@ -363,7 +358,6 @@ package cm_jacobi_tb_pkg;
 
       step_in_sweep = strobes % (N_ANT - 1);
       if (step_in_sweep == 0) model.begin_sweep();
-      note_trips();
       model.compute_rotations();
       for (int k = 0; k < N_ANT / 2; k++) begin
         cm_jac_rot_t seen = vif.jac_eig_rot[k];
@@ -399,23 +393,6 @@ package cm_jacobi_tb_pkg;
       model.apply_step(step_in_sweep);
       if (step_in_sweep == N_ANT - 2) model.check_sweep(strobes / (N_ANT - 1));
       strobes++;
-    endfunction
-
-    // Tracking trips of the step's pairs, from the model's entries in real
-    // arithmetic: gate |a - d| >= min(a, d), angle 0.5 atan(2|b| / |a - d|)
-    function void note_trips();
-      real limit = real'(job_threshold) / 4096.0;
-      for (int k = 0; k < N_ANT / 2; k++) begin
-        real a = real'(model.a_re[2*k][2*k]);
-        real d = real'(model.a_re[2*k+1][2*k+1]);
-        real b_re = real'(model.a_re[2*k][2*k+1]);
-        real b_im = real'(model.a_im[2*k][2*k+1]);
-        real spread = (a > d) ? a - d : d - a;
-        real theta = 0.5 * $atan2(2.0 * $sqrt(b_re * b_re + b_im * b_im), spread);
-        if (spread < ((a < d) ? a : d) || (b_re == 0.0 && b_im == 0.0)) continue;
-        if (theta - limit < TripBand && limit - theta < TripBand) trip_in_band = 1'b1;
-        else if (theta > limit) trip_certain = 1'b1;
-      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -468,11 +445,6 @@ package cm_jacobi_tb_pkg;
       int diag_bad = 0;
       int v_bad = 0;
       int row_bad = 0;
-
-      if (!job_warm && vif.jac_seq_loss !== 1'b0)
-        fail($sformatf("%s S=%0d: loss flag %b after a cold job", job.name, sweeps, vif.jac_seq_loss
-             ));
-      if (job_warm) check_loss(job, sweeps);
 
       foreach (model.errors[i]) fail($sformatf("%s: %s", job.name, model.errors[i]));
       if (rotation_mismatches != 0)
@@ -554,17 +526,45 @@ package cm_jacobi_tb_pkg;
       if (dump_fd != 0 && dump_ok) dump(job, sweeps, v_seen);
     endtask
 
-    // Loss flag of a warm job against the trips noted from the model. A job whose
-    // only candidate trips lie in the band is not judged.
-    function void check_loss(cm_jacobi_case job, int sweeps);
-      bit judged = trip_certain || !trip_in_band;
-      $display("%s S=%0d warm, threshold %0d: loss flag %b, expected %s", job.name, sweeps,
-               job_threshold, vif.jac_seq_loss, !judged ? "not judged" : trip_certain ? "1" : "0");
-      if (judged && vif.jac_seq_loss !== trip_certain)
-        fail($sformatf(
-             "%s S=%0d: loss flag %b, expected %b", job.name, sweeps, vif.jac_seq_loss, trip_certain
-             ));
-      if (vif.jac_seq_loss === 1'b1) loss_flagged++;
+    // Positions of the m largest entries of the model's diagonal, larger first and lower position first
+    function void largest_positions(int m, output int order[]);
+      bit used[];
+      used  = new[N_ANT];
+      order = new[m];
+      for (int k = 0; k < m; k++) begin
+        int best = -1;
+        for (int p = 0; p < N_ANT; p++) begin
+          if (!used[p] && (best < 0 || model.a_re[p][p] > model.a_re[best][best])) best = p;
+        end
+        order[k]   = best;
+        used[best] = 1'b1;
+      end
+    endfunction
+
+    // Mask of the m dominant positions after a job, as the selector would store it
+    function logic [63:0] dominant_mask(int m);
+      int order[];
+      logic [63:0] mask = '0;
+      largest_positions(m, order);
+      foreach (order[k]) mask[order[k]] = 1'b1;
+      return mask;
+    endfunction
+
+    // E_prev from the A0 diagonal as loaded, E_best from the model's final diagonal
+    function void capture_test(cm_jacobi_case job, int sweeps, logic [63:0] mask, int m);
+      int order[];
+      capture_prev = 0;
+      for (int p = 0; p < N_ANT; p++) begin
+        if (mask[p]) capture_prev += longint'($signed(job.words[p*N_ANT+p][63:32]));
+      end
+      largest_positions(m, order);
+      capture_best = 0;
+      foreach (order[k]) capture_best += model.a_re[order[k]][order[k]];
+      capture_loss = capture_prev * 256 < capture_best * CaptureReset;
+      if (capture_loss) loss_flagged++;
+      $display("%s S=%0d warm: E_prev %0d, E_best %0d, ratio %.4f, loss at %0d/256 %b", job.name, sweeps,
+               capture_prev, capture_best, real'(capture_prev) / real'(capture_best), CaptureReset,
+               capture_loss);
     endfunction
 
     // Dump what the arrays presented, for the accuracy check
@@ -748,7 +748,7 @@ package cm_jacobi_tb_pkg;
 
     // Warm job: A0 beats and the rows of V, then a warm start. The model starts
     // from the same V, so every rotation and the final V are checked to the bit.
-    task automatic run_warm_job(cm_jacobi_case job, logic [63:0] v[], int sweeps, int threshold);
+    task automatic run_warm_job(cm_jacobi_case job, logic [63:0] v[], int sweeps, logic [63:0] mask, int m);
       model.load(job.words);
       for (int r = 0; r < N_ANT; r++) begin
         for (int c = 0; c < N_ANT; c++) begin
@@ -759,7 +759,6 @@ package cm_jacobi_tb_pkg;
       model.bounds_apply = 1'b0;
       begin_job(sweeps);
       job_warm = 1'b1;
-      job_threshold = threshold;
 
       repeat (RowLoadGap) tick();
       load(job);
@@ -769,7 +768,6 @@ package cm_jacobi_tb_pkg;
       vif.nrm_jac_start = 1'b1;
       vif.nrm_jac_sweeps = 4'(sweeps);
       vif.trk_jac_warm = 1'b1;
-      vif.seq_jac_threshold = TRK_THR_W'(threshold);
       start_cycle = vif.cycle;
       job_open = 1'b1;
       tick();
@@ -777,6 +775,7 @@ package cm_jacobi_tb_pkg;
       wait_done(sweeps);
       check_counts(job, sweeps);
       check_results(job, sweeps, 1'b0);
+      capture_test(job, sweeps, mask, m);
       jobs_checked++;
       warm_jobs++;
     endtask

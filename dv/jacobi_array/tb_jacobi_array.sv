@@ -39,7 +39,6 @@ module tb_jacobi_array;
   logic                                step_done;
   cm_jac_cpx_t  [  N-1:0]              col;
   logic                                warm = 1'b0;
-  logic                                loss;
   logic                                eig_warm;
   logic                                row_load_valid = 1'b0;
   logic         [    5:0]              row_load_row = '0;
@@ -62,11 +61,9 @@ module tb_jacobi_array;
       .nrm_jac_start     (start),
       .nrm_jac_sweeps    (sweeps),
       .trk_jac_warm      (warm),
-      .seq_jac_threshold (TRK_THR_W'(715)),
       .jac_busy          (busy),
       .jac_sel_done      (done),
       .jac_sel_diag      (diag),
-      .jac_seq_loss      (loss),
       .jac_eig_start     (eig_start),
       .jac_eig_warm      (eig_warm),
       .jac_eig_rot_valid (rot_valid),
@@ -238,8 +235,8 @@ module tb_jacobi_array;
       errors++;
     end
     @(negedge clk);
-    if (eig_warm !== job_warm || (!job_warm && loss !== 1'b0)) begin
-      $error("job of warm %b: loss flag %b, warm flag %b", job_warm, loss, eig_warm);
+    if (eig_warm !== job_warm) begin
+      $error("job of warm %b: warm flag %b", job_warm, eig_warm);
       errors++;
     end
     if (rot_strobes != job_sweeps * (N - 1)) begin
@@ -307,29 +304,6 @@ module tb_jacobi_array;
     end
     @(negedge clk);
     row_load_valid = 1'b0;
-  endtask
-
-  // Trips of the first step, which pairs the loaded entries (2k, 2k+1), judged in
-  // real arithmetic. An angle within a quarter of the threshold LSB is not judged.
-  task automatic first_step_trips(input int unsigned threshold, output int certain,
-                                  output int in_band);
-    real limit;
-    limit   = real'(threshold) / 4096.0;
-    certain = 0;
-    in_band = 0;
-    for (int k = 0; k < N / 2; k++) begin
-      real a, d, b_re, b_im, spread, theta;
-      a = $itor($signed(a_fix[2*k][2*k].re));
-      d = $itor($signed(a_fix[2*k+1][2*k+1].re));
-      b_re = $itor($signed(a_fix[2*k][2*k+1].re));
-      b_im = $itor($signed(a_fix[2*k][2*k+1].im));
-      spread = (a > d) ? a - d : d - a;
-      theta = 0.5 * $atan2(2.0 * $sqrt(b_re * b_re + b_im * b_im), spread);
-      if (spread >= ((a < d) ? a : d) && (b_re != 0.0 || b_im != 0.0)) begin
-        if (fabs(theta - limit) < 1.0 / 16384.0) in_band++;
-        else if (theta > limit) certain++;
-      end
-    end
   endtask
 
   // Rows in order, each shown two edges after its address
@@ -447,8 +421,7 @@ module tb_jacobi_array;
     cm_jac_cpx_t        v_first       [N] [N];
     logic        [31:0] d_first       [N];
     int                 mismatches;
-    int                 trips_certain;
-    int                 trips_in_band;
+    longint             warm_cycles;
 
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -571,7 +544,7 @@ module tb_jacobi_array;
 
     // WARM SWEEP ON A CONVERGED V
     // The V of a long job goes back in by rows, and one warm sweep on V^H A V must
-    // leave the original A diagonal in the final V, with no loss flagged.
+    // leave the original A diagonal in the final V.
     make_matrix(32'h5eed_0004, N / 4);
     load_matrix();
     run_job(LONG_SWEEPS, job_cycles);
@@ -588,32 +561,23 @@ module tb_jacobi_array;
     end
     load_matrix();
     run_job(1, job_cycles, 1'b1);
-    if (loss !== 1'b0) begin
-      $error("tracking loss on the converged V");
-      errors++;
-    end
+    warm_cycles = job_cycles;
     read_results();
     check_results("warm", LONG_SWEEPS + 1, LONG_OFF_LIMIT, off_long);
 
     // WARM SWEEP ON A REPLACED CHANNEL
-    // An unrelated matrix in the basis of the V just left must flag tracking loss,
-    // and the next cold job must clear the flag.
+    // An unrelated matrix in the basis of the V just left takes the same cycles as the converged one, and a
+    // cold job follows it.
     for (int r = 0; r < N; r++) for (int c = 0; c < N; c++) v_first[r][c] = v_fix[r][c];
     make_matrix(32'h5eed_0005, N / 4);
     rotate_into_basis();
-    first_step_trips(715, trips_certain, trips_in_band);
-    $display("replaced channel: %0d pairs of the first step trip, %0d within the band",
-             trips_certain, trips_in_band);
-    if (trips_certain == 0) begin
-      $error("replaced channel: no pair of the first step clears the threshold");
-      errors++;
-    end
     repeat (80) @(negedge clk);
     load_rows(v_first);
     load_matrix();
     run_job(1, job_cycles, 1'b1);
-    if (loss !== 1'b1) begin
-      $error("no tracking loss on a replaced channel");
+    if (job_cycles != warm_cycles) begin
+      $error("warm sweep on a replaced channel took %0d cycles, on the converged V %0d", job_cycles,
+             warm_cycles);
       errors++;
     end
     load_matrix();

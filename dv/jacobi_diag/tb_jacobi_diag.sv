@@ -10,30 +10,21 @@ module tb_jacobi_diag;
   localparam real NORM_BOUND = 1.0 / 1048576.0;  // 2^-20
   localparam real OFFDIAG_BOUND = 1.0 / 32768.0;  // 2^-15 of the eigenvalue spread
   localparam real Q22 = 4194304.0;
-  localparam real THR_UNIT = 1.0 / 4096.0;  // threshold LSB, rad
-  // An inner angle this close to the threshold is not judged in real arithmetic,
-  // because the CORDIC angle may land on either side. A quarter of the threshold LSB.
-  localparam real TRIP_BAND = 1.0 / 16384.0;
-  localparam logic [TRK_THR_W-1:0] RESET_THRESHOLD = 715;  // about 10 degrees
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         pair_valid;
-  cm_jac_pair_t                 pair;
-  logic                         rot_valid;
-  cm_jac_rot_t                  rot;
-  logic                         trip;
-  logic         [TRK_THR_W-1:0] threshold;
+  logic         clk;
+  logic         rst_n;
+  logic         pair_valid;
+  cm_jac_pair_t pair;
+  logic         rot_valid;
+  cm_jac_rot_t  rot;
 
   cm_jacobi_diag u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .jac_diag_pair_valid_s0(pair_valid),
       .jac_diag_pair_s0      (pair),
-      .jac_diag_threshold    (threshold),
       .diag_jac_rot_valid    (rot_valid),
-      .diag_jac_rot          (rot),
-      .diag_jac_trip         (trip)
+      .diag_jac_rot          (rot)
   );
 
   initial clk = 1'b0;
@@ -259,77 +250,10 @@ module tb_jacobi_diag;
   endtask
 
   // ---------------------------------------------------------------------------
-  // TRIP CHECKS
-  // ---------------------------------------------------------------------------
-  int trip_exact_errors;
-  int trip_real_errors;
-  int trip_excluded;
-  int trips_seen;
-  int trips_judged;
-
-  // The gate in integers, with min(a, d) as written
-  function automatic bit gate_of(cm_jac_pair_t p);
-    longint a, d;
-    a = longint'(p.a);
-    d = longint'(p.d);
-    return magnitude(a - d) >= ((a < d) ? a : d);
-  endfunction
-
-  // Bit-exact expectation from the integer model's inner angle
-  function automatic bit exact_trip(cm_jac_pair_t p, longint theta_inner,
-                                    logic [TRK_THR_W-1:0] thr);
-    bit b_zero;
-    b_zero = (p.b.re == 0) && (p.b.im == 0);
-    return gate_of(p) && !b_zero && (magnitude(theta_inner) > (longint'(thr) <<< 10));
-  endfunction
-
-  // 0 or 1 from the angle 0.5 atan(2|b| / |a - d|) in real arithmetic, or -1 inside the band
-  function automatic int real_trip(cm_jac_pair_t p, logic [TRK_THR_W-1:0] thr);
-    real a, d, re, im, theta, limit;
-    bit gate;
-    a = real'(p.a);
-    d = real'(p.d);
-    re = real'(p.b.re);
-    im = real'(p.b.im);
-    gate = (a > d ? a - d : d - a) >= (a < d ? a : d);
-    theta = 0.5 * $atan2(2.0 * $sqrt(re * re + im * im), (a > d) ? a - d : d - a);
-    limit = real'(thr) * THR_UNIT;
-    // b zero is the identity, an angle of exactly zero that needs no band
-    if (!gate || (re == 0.0 && im == 0.0)) return 0;
-    if (theta - limit < TRIP_BAND && limit - theta < TRIP_BAND) return -1;
-    return (theta > limit) ? 1 : 0;
-  endfunction
-
-  task automatic check_trip(cm_jac_pair_t p, longint theta_inner, logic [TRK_THR_W-1:0] thr,
-                            logic seen);
-    bit exact;
-    int judged;
-    exact  = exact_trip(p, theta_inner, thr);
-    judged = real_trip(p, thr);
-    if (seen === 1'b1) trips_seen++;
-    if (seen !== exact) begin
-      trip_exact_errors++;
-      $error("trip bit: a=%0d d=%0d b=(%0d,%0d) threshold %0d inner angle %0d, got %b expected %b",
-             p.a, p.d, p.b.re, p.b.im, thr, theta_inner, seen, exact);
-    end
-    if (judged < 0) trip_excluded++;
-    else begin
-      trips_judged++;
-      if (seen !== judged[0]) begin
-        trip_real_errors++;
-        $error(
-            "trip in real arithmetic: a=%0d d=%0d b=(%0d,%0d) threshold %0d, got %b expected %0d",
-            p.a, p.d, p.b.re, p.b.im, thr, seen, judged);
-      end
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
   // SCOREBOARD
   // ---------------------------------------------------------------------------
-  cm_jac_pair_t                 sent_pair     [$];
-  longint                       sent_cycle    [$];
-  logic         [TRK_THR_W-1:0] sent_threshold[$];
+  cm_jac_pair_t sent_pair [$];
+  longint       sent_cycle[$];
 
   function automatic longint cycle();
     return longint'($time) / 2;
@@ -339,21 +263,18 @@ module tb_jacobi_diag;
     if (rst_n && pair_valid) begin
       sent_pair.push_back(pair);
       sent_cycle.push_back(cycle());
-      sent_threshold.push_back(threshold);
     end
     if (rst_n && rot_valid) begin
       if (sent_pair.size() == 0) begin
         latency_errors++;
         $error("rotation presented with no pair outstanding");
       end else begin
-        cm_jac_pair_t                 p;
-        cm_jac_rot_t                  expected;
-        longint                       sent;
-        longint                       theta_inner;
-        logic         [TRK_THR_W-1:0] thr;
+        cm_jac_pair_t p;
+        cm_jac_rot_t  expected;
+        longint       sent;
+        longint       theta_inner;
         p = sent_pair.pop_front();
         sent = sent_cycle.pop_front();
-        thr = sent_threshold.pop_front();
         if (cycle() - sent != SPEC_LATENCY) begin
           latency_errors++;
           $error("latency %0d, expected %0d", cycle() - sent, SPEC_LATENCY);
@@ -367,7 +288,6 @@ module tb_jacobi_diag;
               expected.g_im);
         end
         check_float(p, rot);
-        check_trip(p, theta_inner, thr, trip);
         checked++;
       end
     end
@@ -402,102 +322,8 @@ module tb_jacobi_diag;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Pair whose inner angle is the threshold plus offset (rad), for b at phase phi
-  task automatic send_near(int a, int d, real phi, real offset);
-    real spread, b_mag;
-    spread = (a > d) ? real'(a) - real'(d) : real'(d) - real'(a);
-    b_mag  = 0.5 * spread * $tan(2.0 * (real'(threshold) * THR_UNIT + offset));
-    send(a, d, $rtoi($floor(b_mag * $cos(phi) + 0.5)), $rtoi($floor(b_mag * $sin(phi) + 0.5)));
-  endtask
-
-  // Change the threshold only with the pipeline empty, as the array does per job
-  task automatic set_threshold(int value);
-    idle(int'(SPEC_LATENCY) + 2);
-    threshold = TRK_THR_W'(value);
-  endtask
-
-  localparam int TRIP_CASES_N = 24;
-
-  // {a, d, b.re, b.im, threshold, trip} with the trip from 0.5 atan(2|b| / |a - d|)
-  int trip_cases[TRIP_CASES_N][6] = '{
-      // 3 dB gate edges at 0.30 rad: a = 2d, a = 2d - 1, a = 2d + 1, d = 2a, d = 2a - 2
-      '{
-          1 << 29,
-          1 << 28,
-          91_800_000,
-          0,
-          715,
-          1
-      },
-      '{(1 << 29) - 1, 1 << 28, 91_800_000, 0, 715, 0},
-      '{(1 << 29) + 1, 1 << 28, 0, -91_800_000, 715, 1},
-      '{1 << 28, 1 << 29, 91_800_000, 0, 715, 1},
-      '{(1 << 28) + 1, 1 << 29, -64_900_000, 64_900_000, 715, 0},
-      // a = d, so the gate is open only for a <= 0
-      '{
-          1 << 28,
-          1 << 28,
-          1 << 20,
-          0,
-          715,
-          0
-      },
-      '{0, 0, 1 << 20, -(1 << 20), 715, 1},
-      '{-9, -9, 0, 1, 715, 1},
-      '{-9, -9, 0, 1, 4095, 0},
-      // b zero
-      '{
-          0,
-          0,
-          0,
-          0,
-          0,
-          0
-      },
-      '{1 << 29, 0, 0, 0, 0, 0},
-      '{-5, -3, 0, 0, 0, 0},
-      // negative and small diagonals: 0.64, 0.64, 0.109, 0.192, 0.192 and 0.55 rad
-      '{
-          -5,
-          -3,
-          3,
-          -2,
-          715,
-          1
-      },
-      '{-3, -5, -3, 2, 715, 1},
-      '{-7, 2, 0, 1, 715, 0},
-      '{3, -4, 1, 1, 715, 1},
-      '{-4, 3, -1, -1, 800, 0},
-      '{MIN32, MIN32 + 1, 1, 0, 715, 1},
-      // full scale: 0.478, 0.478 and 0.062 rad
-      '{
-          MAX32,
-          MIN32,
-          MIN32,
-          MIN32,
-          715,
-          1
-      },
-      '{MAX32, MIN32, MIN32, MIN32, 2000, 0},
-      '{MIN32, MAX32, 1 << 28, 0, 715, 0},
-      // threshold ends: 2^-10 rad against 0 and 5 LSB, 0.615 rad against 4095 LSB
-      '{
-          1 << 30,
-          0,
-          1 << 20,
-          0,
-          0,
-          1
-      },
-      '{1 << 30, 0, 1 << 20, 0, 5, 0},
-      '{0, 1 << 30, 1 << 30, 1 << 30, 4095, 0}
-  };
-
   localparam int DIRECTED_N = 27;
-  localparam int SWEEP_PAIRS = 400;
-  int near_thresholds[4] = '{1, 715, 2000, 3000};
-  int sweep_thresholds[6] = '{0, 90, 715, 1500, 3000, 4095};
+  localparam int NORMALIZED_PAIRS = 2400;
 
   int directed[DIRECTED_N][4] = '{
       '{0, 0, 0, 0},
@@ -543,12 +369,6 @@ module tb_jacobi_diag;
     exact_errors = 0;
     latency_errors = 0;
     checked = 0;
-    trip_exact_errors = 0;
-    trip_real_errors = 0;
-    trip_excluded = 0;
-    trips_seen = 0;
-    trips_judged = 0;
-    threshold = RESET_THRESHOLD;
     pair_valid = 1'b0;
     pair = 'x;
     rst_n = 1'b0;
@@ -584,7 +404,6 @@ module tb_jacobi_diag;
     idle(1);
     sent_pair.delete();
     sent_cycle.delete();
-    sent_threshold.delete();
     idle(2);
     rst_n = 1'b1;
     send(1 << 28, 1 << 27, 1 << 26, -(1 << 25));
@@ -593,47 +412,13 @@ module tb_jacobi_diag;
     end
     idle(int'(SPEC_LATENCY) + 4);
 
-    // TRIP TABLE
-    for (int n = 0; n < TRIP_CASES_N; n++) begin
-      cm_jac_pair_t p;
-      p.a = trip_cases[n][0];
-      p.d = trip_cases[n][1];
-      p.b.re = trip_cases[n][2];
-      p.b.im = trip_cases[n][3];
-      if (real_trip(p, TRK_THR_W'(trip_cases[n][4])) != trip_cases[n][5]) begin
-        trip_real_errors++;
-        $error("trip table row %0d: real arithmetic gives %0d, table says %0d", n, real_trip(
-               p, TRK_THR_W'(trip_cases[n][4])), trip_cases[n][5]);
-      end
-      if (threshold != TRK_THR_W'(trip_cases[n][4])) set_threshold(trip_cases[n][4]);
-      send(p.a, p.d, p.b.re, p.b.im);
-    end
-
-    // Angles half a threshold LSB either side of the threshold, gate open
-    foreach (near_thresholds[t]) begin
-      set_threshold(near_thresholds[t]);
-      for (int k = 0; k < 8; k++) begin
-        real phi;
-        phi = TWO_PI * real'(k) / 8.0 + 0.3;
-        send_near(1 << 27, 1 << 24, phi, 0.5 * THR_UNIT);
-        send_near(1 << 27, 1 << 24, phi, -0.5 * THR_UNIT);
-        send_near(1 << 23, 1 << 26, phi, 0.5 * THR_UNIT);
-        send_near(1 << 23, 1 << 26, phi, -0.5 * THR_UNIT);
-        send_near(-(1 << 20), 1 << 21, phi, 0.5 * THR_UNIT);
-        send_near(-(1 << 20), 1 << 21, phi, -0.5 * THR_UNIT);
-      end
-    end
-
-    // Normalized pairs at every threshold of the sweep
-    foreach (sweep_thresholds[t]) begin
-      set_threshold(sweep_thresholds[t]);
-      for (int n = 0; n < SWEEP_PAIRS; n++) begin
-        a = int'($urandom_range(MAX32 / 2, 0)) >>> $urandom_range(12, 0);
-        d = int'($urandom_range(MAX32 / 2, 0)) >>> $urandom_range(12, 0);
-        amplitude = $sqrt(real'(a) * real'(d)) * (real'($urandom_range(1000, 0)) / 1000.0);
-        angle = TWO_PI * real'($urandom) / 4294967296.0;
-        send(a, d, int'(amplitude * $cos(angle)), int'(amplitude * $sin(angle)));
-      end
+    // Further normalized pairs after the reset
+    for (int n = 0; n < NORMALIZED_PAIRS; n++) begin
+      a = int'($urandom_range(MAX32 / 2, 0)) >>> $urandom_range(12, 0);
+      d = int'($urandom_range(MAX32 / 2, 0)) >>> $urandom_range(12, 0);
+      amplitude = $sqrt(real'(a) * real'(d)) * (real'($urandom_range(1000, 0)) / 1000.0);
+      angle = TWO_PI * real'($urandom) / 4294967296.0;
+      send(a, d, int'(amplitude * $cos(angle)), int'(amplitude * $sin(angle)));
     end
     idle(int'(SPEC_LATENCY) + 4);
 
@@ -649,19 +434,11 @@ module tb_jacobi_diag;
         worst_theta, $ln(worst_theta) / $ln(2.0), worst_phase, worst_component);
     $display("jacobi_diag: worst |norm - 1| %g (2^%0.2f), worst offdiag / spread %g (2^%0.2f)",
              worst_norm, $ln(worst_norm) / $ln(2.0), worst_offdiag, $ln(worst_offdiag) / $ln(2.0));
-    $display(
-        "jacobi_diag: %0d trips, %0d bit mismatches, %0d judged in reals, %0d errors, %0d in the band",
-        trips_seen, trip_exact_errors, trips_judged, trip_real_errors, trip_excluded);
     if (checked < RANDOM_PAIRS) $error("only %0d rotations checked", checked);
-    if (trips_seen < TRIP_CASES_N / 2 || trips_judged < RANDOM_PAIRS)
-      $error("only %0d trips seen and %0d judged", trips_seen, trips_judged);
-    if (exact_errors == 0 && float_errors == 0 && latency_errors == 0 && checked >= RANDOM_PAIRS
-        && trip_exact_errors == 0 && trip_real_errors == 0 && trips_seen >= TRIP_CASES_N / 2
-        && trips_judged >= RANDOM_PAIRS)
+    if (exact_errors == 0 && float_errors == 0 && latency_errors == 0 && checked >= RANDOM_PAIRS)
       $display("TEST PASSED jacobi_diag checks=%0d", checked);
     else begin
-      $display("TEST FAILED jacobi_diag errors=%0d",
-               exact_errors + float_errors + latency_errors + trip_exact_errors + trip_real_errors);
+      $display("TEST FAILED jacobi_diag errors=%0d", exact_errors + float_errors + latency_errors);
       $error("jacobi_diag: FAIL");
     end
     $finish;
