@@ -27,10 +27,14 @@ module tb_subspace_sel;
   logic                                      seq_sel_no_energy;
   logic                                      seq_sel_restart;
   logic                                      seq_sel_warm;
-  logic                                      seq_sel_loss;
+  logic        [TRK_COUNT_W-1:0]             seq_sel_count;
+  logic        [TRK_CAPTURE_W-1:0]           seq_sel_capture_thr;
+  logic signed [TRK_ENERGY_W-1:0]            trk_sel_energy;
   bit                                        expected_warm;  // job fields are taken with the start only
   bit                                        expected_loss;
   logic                                      sel_seq_done;
+  logic                                      sel_seq_loss;
+  logic        [     N_ANT-1:0]              sel_seq_mask;
   logic                                      jac_sel_done;
   logic        [     N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
   logic        [           5:0]              sel_eig_rd_col;
@@ -124,6 +128,65 @@ module tb_subspace_sel;
       order[k]   = best;
       used[best] = 1'b1;
     end
+  endfunction
+
+  // Sum of the m largest diagonal values, in the sorted order
+  function automatic longint best_energy(int m);
+    longint sum;
+    sum = 0;
+    for (int k = 0; k < m; k++) sum += diag_value[order[k]];
+    return sum;
+  endfunction
+
+  // Positions of beams 0 to L-1
+  function automatic logic [N_ANT-1:0] beam_mask(int n_beam);
+    logic [N_ANT-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < n_beam && k < N_ANT; k++) mask[order[k]] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic longint random_energy();
+    longint value;
+    value = (longint'($signed($urandom)) <<< 4) ^ longint'($urandom % 16);
+    return value;
+  endfunction
+
+  // CAPTURE TEST PER JOB
+  // Jobs take four kinds in turn: cold with an energy that would flag, warm exactly at the threshold, warm one
+  // LSB below it, and warm with any energy and threshold. The stored count differs from the beam count.
+  int     loss_jobs;
+  int     kept_jobs;
+  int     boundary_jobs;
+  longint job_energy;
+  int     job_count;
+  int     job_threshold;
+
+  function automatic void capture_plan(int n_beam, bit write);
+    longint best;
+    longint target;
+    longint at_limit;
+    int     kind;
+    kind = jobs_run % 4;
+    job_count = $urandom % (N_BEAM + 1);
+    if (job_count == n_beam && N_BEAM > 1) job_count = (job_count == 0) ? 1 : job_count - 1;
+    job_threshold = (kind == 3) ? $urandom % 256 : 128 + $urandom % 128;
+    best = best_energy(job_count);
+    target = best * job_threshold;
+
+    // Smallest E_prev that does not flag
+    at_limit = (target >= 0) ? (target + 255) / 256 : -((-target) / 256);
+    case (kind)
+      0: job_energy = at_limit - 1;
+      1: job_energy = at_limit;
+      2: job_energy = at_limit - 1;
+      default: job_energy = random_energy();
+    endcase
+    if (job_energy > (longint'(1) <<< (TRK_ENERGY_W - 1)) - 1 || job_energy < -(longint'(1) <<< (TRK_ENERGY_W - 1)))
+      job_energy = random_energy();
+    expected_warm = kind != 0;
+    expected_loss = expected_warm && write && (job_energy * 256 < best * job_threshold);
+    if (kind == 1 || kind == 2) boundary_jobs++;
   endfunction
 
   // The coefficient c + js of the phase section
@@ -257,13 +320,20 @@ module tb_subspace_sel;
     subband = $urandom % 4;
     bank = $urandom % 2;
     reference_order();
+    capture_plan(n_beam, write);
     for (int p = 0; p < N_ANT; p++) jac_sel_diag[p] = 32'(diag_value[p]);
+    trk_sel_energy = TRK_ENERGY_W'(job_energy);
 
+    // Count and threshold are valid only from the start
     jac_sel_done = 1'b1;
     done_cycle   = cycle;
     @(negedge clk);
     jac_sel_done = 1'b0;
-    repeat (start_delay) @(negedge clk);
+    repeat (start_delay) begin
+      seq_sel_count = TRK_COUNT_W'($urandom);
+      seq_sel_capture_thr = TRK_CAPTURE_W'($urandom);
+      @(negedge clk);
+    end
     seq_sel_start     = 1'b1;
     seq_sel_subband   = SUBBAND_W'(subband);
     seq_sel_bank      = bank;
@@ -274,14 +344,12 @@ module tb_subspace_sel;
     seq_sel_sweeps    = 4'(4 + $urandom % 7);
     seq_sel_no_energy = !write;
     seq_sel_restart   = 1'($urandom);
-    seq_sel_warm      = (jobs_run % 3) != 0;  // cold, warm and warm with tracking loss in turn
-    seq_sel_loss      = (jobs_run % 3) == 2;
-    expected_warm     = seq_sel_warm;
-    expected_loss     = seq_sel_loss;
+    seq_sel_warm      = expected_warm;
+    seq_sel_count     = TRK_COUNT_W'(job_count);
+    seq_sel_capture_thr = TRK_CAPTURE_W'(job_threshold);
     @(negedge clk);
     seq_sel_start = 1'b0;
     seq_sel_warm  = !expected_warm;
-    seq_sel_loss  = !expected_loss;
 
     writes = 0;
     finished = 1'b0;
@@ -317,10 +385,21 @@ module tb_subspace_sel;
         writes++;
         beams_checked++;
       end
-      // The new record is offered with the done pulse
+      // The new record is offered with the done pulse, together with the loss and the mask
       if (sel_seq_done) begin
         reported = sel_ctl_rpt_valid;
         check_record(subband, label);
+        if (sel_seq_loss !== expected_loss) begin
+          $error("%s: loss %b, expected %b (E_prev %0d, E_best %0d of %0d values, threshold %0d)", label,
+                 sel_seq_loss, expected_loss, job_energy, best_energy(job_count), job_count, job_threshold);
+          errors++;
+        end
+        if (write && sel_seq_mask !== beam_mask(n_beam)) begin
+          $error("%s: mask %h, expected %h", label, sel_seq_mask, beam_mask(n_beam));
+          errors++;
+        end
+        if (sel_seq_loss === 1'b1) loss_jobs++;
+        else kept_jobs++;
       end
       if (sel_seq_done) finished = 1'b1;
       @(negedge clk);
@@ -339,6 +418,9 @@ module tb_subspace_sel;
       errors++;
     end
     jobs_run++;
+    trk_sel_energy = TRK_ENERGY_W'(random_energy());
+    seq_sel_count = TRK_COUNT_W'($urandom);
+    seq_sel_capture_thr = TRK_CAPTURE_W'($urandom);
     if (write && !stalled && start_delay < SORT_STAGES && last_write_cycle - done_cycle != SELECT_CYCLES) begin
       $error("%s: last write %0d cycles after done, expected %0d", label,
              last_write_cycle - done_cycle, SELECT_CYCLES);
@@ -414,7 +496,12 @@ module tb_subspace_sel;
     seq_sel_no_energy = 1'b0;
     seq_sel_restart = 1'b0;
     seq_sel_warm = 1'b0;
-    seq_sel_loss = 1'b0;
+    seq_sel_count = '0;
+    seq_sel_capture_thr = '0;
+    trk_sel_energy = '0;
+    loss_jobs = 0;
+    kept_jobs = 0;
+    boundary_jobs = 0;
     expected_warm = 1'b0;
     expected_loss = 1'b0;
     jac_sel_done = 1'b0;
@@ -436,6 +523,12 @@ module tb_subspace_sel;
       random_diagonal();
       run_job(1 + $urandom % N_BEAM, 1'b1, $urandom % 4, $sformatf("random %0d", job));
     end
+
+    $display("case extremes");
+    for (int p = 0; p < N_ANT; p++) diag_value[p] = 64'sh7fff_ffff;
+    run_job(N_BEAM, 1'b1, 1, "largest diagonal");
+    for (int p = 0; p < N_ANT; p++) diag_value[p] = -64'sh8000_0000;
+    run_job(N_BEAM, 1'b1, 1, "smallest diagonal");
 
     $display("case zeros");
     for (int p = 0; p < N_ANT; p++) diag_value[p] = 0;
@@ -539,6 +632,11 @@ module tb_subspace_sel;
     run_job(N_BEAM, 1'b1, 1, "after soft reset");
 
     repeat (8) @(negedge clk);
+    $display("capture test: %0d jobs flagged, %0d not, %0d at the threshold", loss_jobs, kept_jobs, boundary_jobs);
+    if (loss_jobs == 0 || kept_jobs == 0 || boundary_jobs < 4) begin
+      $error("capture test not exercised on both sides");
+      errors++;
+    end
     if (reports_taken != jobs_run) begin
       $error("%0d records taken for %0d jobs", reports_taken, jobs_run);
       errors++;
