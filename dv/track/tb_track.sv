@@ -13,6 +13,8 @@ module tb_track;
   localparam int unsigned WB_LIMIT = N_ANT + 16;  // write-back start to done
   localparam int unsigned COLD_SWEEPS = 8;
   localparam int unsigned RESET_HOLD = 6;
+  localparam int unsigned MASK_MAX = (N_ANT < BEAM_MAX) ? N_ANT : BEAM_MAX;  // positions of a stored mask
+  localparam int unsigned ENERGY_LAG = 1;  // start to the first cycle of a valid E_prev
 
   typedef cm_jac_cpx_t [N_ANT-1:0] row_t;
 
@@ -26,6 +28,7 @@ module tb_track;
   logic                         seq_trk_warm;
   logic         [SUBBAND_W-1:0] seq_trk_subband;
   logic         [          1:0] seq_trk_sweeps;
+  logic         [    N_ANT-1:0] seq_trk_mask;
   logic                         nrm_trk_load_valid;
   cm_jac_load_t                 nrm_trk_load;
   logic                         nrm_trk_start;
@@ -42,6 +45,7 @@ module tb_track;
   logic         [          5:0] trk_eig_rd_row;
   row_t                         eig_trk_row;
   logic                         trk_seq_wb_done;
+  logic signed  [TRK_ENERGY_W-1:0] trk_sel_energy;
 
   cm_track #(
       .N_ANT(N_ANT)
@@ -53,6 +57,7 @@ module tb_track;
       .seq_trk_warm      (seq_trk_warm),
       .seq_trk_subband   (seq_trk_subband),
       .seq_trk_sweeps    (seq_trk_sweeps),
+      .seq_trk_mask      (seq_trk_mask),
       .nrm_trk_load_valid(nrm_trk_load_valid),
       .nrm_trk_load      (nrm_trk_load),
       .nrm_trk_start     (nrm_trk_start),
@@ -68,7 +73,8 @@ module tb_track;
       .seq_trk_wb_start  (seq_trk_wb_start),
       .trk_eig_rd_row    (trk_eig_rd_row),
       .eig_trk_row       (eig_trk_row),
-      .trk_seq_wb_done   (trk_seq_wb_done)
+      .trk_seq_wb_done   (trk_seq_wb_done),
+      .trk_sel_energy    (trk_sel_energy)
   );
 
   // Reset falls before the first clock edge, so a random start state is cleared
@@ -200,6 +206,55 @@ module tb_track;
   end
 
   // ---------------------------------------------------------------------------
+  // CAPTURED ENERGY
+  // ---------------------------------------------------------------------------
+  // E_prev is taken ENERGY_LAG cycles after the start of a complete warm job and must hold through cold jobs
+  // and write-backs until the first load beat of the next warm job.
+  bit                            energy_armed;
+  bit                            energy_taken;
+  int                            energy_wait;
+  logic signed [TRK_ENERGY_W-1:0] energy_held;
+  int                            energy_checks;
+  int                            energy_hold_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && !(reset_window && cycle > reset_cycle)) begin
+      if (seq_trk_warm && nrm_trk_load_valid) begin
+        energy_armed = 1'b0;
+        energy_taken = 1'b0;
+      end
+      if (energy_armed) begin
+        energy_hold_cycles++;
+        if (trk_sel_energy !== energy_held) begin
+          if (errors < 20) begin
+            $error("cycle %0d: E_prev changed from %0d to %0d before the next warm job", cycle, energy_held,
+                   trk_sel_energy);
+          end
+          errors++;
+          energy_held = trk_sel_energy;
+        end
+      end
+      if (warm_mode && trk_jac_start) energy_wait = ENERGY_LAG + 1;
+      if (energy_wait > 0) begin
+        energy_wait--;
+        if (energy_wait == 0) begin
+          energy_held  = trk_sel_energy;
+          energy_armed = 1'b1;
+          energy_taken = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sum of the diagonal of A0 at the mask positions, from the model's load words
+  function automatic longint capture_energy(logic [63:0] a0[], logic [63:0] mask);
+    longint sum;
+    sum = 0;
+    for (int p = 0; p < N_ANT; p++) if (mask[p]) sum += longint'(signed'(a0[p*N_ANT+p][63:32]));
+    return sum;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
   longint stored_re[SUBBAND_MAX][N_ANT][N_ANT];  // what the V store must hold
@@ -287,6 +342,7 @@ module tb_track;
     int        gap;          // idle cycles before the job
     int        rn_index;     // first word in rn_bank
     int        v_index;      // first entry in v_bank_re and v_bank_im
+    logic [63:0] mask;       // stored capture mask of the subband
   } job_t;
 
   // Stimulus of every job, planned before the run
@@ -300,6 +356,25 @@ module tb_track;
     longint        v_bank_re[          $];
     longint        v_bank_im[          $];
     bit            planned_v[SUBBAND_MAX];
+    logic   [63:0] next_mask;  // mask of the next warm job, random unless set
+    bit            next_mask_set;
+
+    // Up to MASK_MAX positions, sometimes none or all of the first MASK_MAX
+    function logic [63:0] random_mask();
+      logic [63:0] mask;
+      int positions[N_ANT];
+      int count;
+      mask = '0;
+      case ($urandom % 8)
+        0: count = 0;
+        1: count = MASK_MAX;
+        default: count = 1 + $urandom % MASK_MAX;
+      endcase
+      foreach (positions[k]) positions[k] = k;
+      positions.shuffle();
+      for (int k = 0; k < count; k++) mask[positions[k]] = 1'b1;
+      return mask;
+    endfunction
 
     function void add(job_kind_e kind, int subband, int sweeps, cut_e cut, expect_e expect_rule,
                       logic [63:0] rn[], string label);
@@ -310,6 +385,8 @@ module tb_track;
       job.cut = cut;
       job.expect_rule = expect_rule;
       job.gap = $urandom % 6;
+      job.mask = next_mask_set ? next_mask : random_mask();
+      next_mask_set = 1'b0;
 
       // The job after a reset starts in the first cycle without it
       if (jobs.size() > 0 && jobs[$].cut != CUT_NONE) job.gap = 0;
@@ -615,8 +692,14 @@ module tb_track;
       v_constant(-(64'sd1 <<< 31), -(64'sd1 <<< 31));
       add_write_back(2, "extreme V write-back");
       rn_constant((64'sd1 <<< 31) - 1, 0, rn);
+
+      // Every mask position at the largest diagonal gives the largest E_prev
+      next_mask = 64'((65'd1 << MASK_MAX) - 1) << (N_ANT - MASK_MAX);
+      next_mask_set = 1'b1;
       add_warm(2, 1, rn, "extreme V");
       rn_constant(-(64'sd1 <<< 31), 0, rn);
+      next_mask = 64'((65'd1 << MASK_MAX) - 1);
+      next_mask_set = 1'b1;
       add_warm(2, 1, rn, "extreme V, Rn at -2^31");
     endfunction
   endclass
@@ -639,6 +722,7 @@ module tb_track;
       if (!warm_mode && !wb_mode) begin
         seq_trk_subband = SUBBAND_W'($urandom);
         seq_trk_sweeps  = 2'($urandom);
+        seq_trk_mask    = N_ANT'({$urandom, $urandom});
       end
       @(negedge clk);
     end
@@ -669,6 +753,9 @@ module tb_track;
     reset_window = 1'b0;
     warm_mode = 1'b0;
     wb_mode = 1'b0;
+    energy_armed = 1'b0;
+    energy_taken = 1'b0;
+    energy_wait = 0;
   endtask
 
   function automatic void job_rn(int index, output logic [63:0] rn[]);
@@ -979,6 +1066,7 @@ module tb_track;
     seq_trk_warm = 1'b1;
     seq_trk_subband = SUBBAND_W'(subband);
     seq_trk_sweeps = 2'(sweeps);
+    seq_trk_mask = N_ANT'(plan.jobs[index].mask);
     warm_mode = 1'b1;
     idle(1 + $urandom % 4);
 
@@ -1020,6 +1108,22 @@ module tb_track;
     check_eig_loads(subband, label);
     check_beats(subband, rn, label, a0);
     check_expectation(plan.jobs[index].expect_rule, rn, a0, label);
+
+    // E_prev from the model's A0
+    begin
+      longint want;
+      want = capture_energy(a0, plan.jobs[index].mask);
+      checks++;
+      energy_checks++;
+      if (!energy_taken) begin
+        $error("%s: no E_prev taken after the start", label);
+        errors++;
+      end else if (longint'(energy_held) != want) begin
+        $error("%s: E_prev %0d, expected %0d over %0d positions", label, energy_held, want,
+               $countones(plan.jobs[index].mask));
+        errors++;
+      end
+    end
     if (start_log.size() == 1) begin
       int cycles;
       int row_at;
@@ -1066,6 +1170,11 @@ module tb_track;
     passed_beats = 0;
     passed_starts = 0;
     foreach (stored_valid[s]) stored_valid[s] = 1'b0;
+    energy_armed = 1'b0;
+    energy_taken = 1'b0;
+    energy_wait = 0;
+    energy_checks = 0;
+    energy_hold_cycles = 0;
     for (int r = 0; r < N_ANT; r++) eig_array[r] = random_row();
     if (!$value$plusargs("case=%s", case_name)) case_name = "all";
     if (!$value$plusargs("random=%d", random_jobs)) random_jobs = 4;
@@ -1089,6 +1198,7 @@ module tb_track;
     seq_trk_warm = 1'b0;
     seq_trk_subband = '0;
     seq_trk_sweeps = '0;
+    seq_trk_mask = '0;
     seq_trk_wb_start = 1'b0;
     drive_idle();
     repeat (3) @(negedge clk);
@@ -1107,7 +1217,9 @@ module tb_track;
 
     $display("tb_track: %0d warm jobs, %0d cold jobs, %0d write-backs of %0d cycles, N_ANT %0d",
              warm_jobs, cold_jobs, write_backs, wb_cycles, N_ANT);
-    if (warm_jobs == 0 || cold_jobs == 0 || write_backs == 0 || checks == 0) begin
+    $display("tb_track: %0d E_prev values checked, held for %0d cycles", energy_checks, energy_hold_cycles);
+    if (warm_jobs == 0 || cold_jobs == 0 || write_backs == 0 || checks == 0 || energy_checks != warm_jobs ||
+        energy_hold_cycles == 0) begin
       $display("TEST FAILED tb_track checked nothing");
       $fatal(1, "tb_track checked nothing");
     end
