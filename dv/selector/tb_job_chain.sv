@@ -96,15 +96,18 @@ module tb_job_chain;
   logic seq_ctl_quiet;
   logic [SUBBAND_MAX-1:0] cov_seq_avg_clear;
   logic tim_seq_restart;
-  logic jac_seq_loss;
-  logic [TRK_THR_W-1:0] seq_jac_threshold;
   logic seq_trk_warm;
   logic [SUBBAND_W-1:0] seq_trk_subband;
   logic [1:0] seq_trk_sweeps;
+  logic [N_ANT-1:0] seq_trk_mask;
   logic seq_trk_wb_start;
   logic trk_seq_wb_done;
+  logic signed [TRK_ENERGY_W-1:0] trk_sel_energy;
   logic seq_sel_warm;
-  logic seq_sel_loss;
+  logic [TRK_COUNT_W-1:0] seq_sel_count;
+  logic [TRK_CAPTURE_W-1:0] seq_sel_capture_thr;
+  logic sel_seq_loss;
+  logic [N_ANT-1:0] sel_seq_mask;
   logic seq_ctl_track_loss;
   logic [5:0] sel_eig_rd_col;
   cm_jac_cpx_t [N_ANT-1:0] eig_sel_col;
@@ -128,7 +131,7 @@ module tb_job_chain;
 
   cm_normalizer #(.N_ANT(N_ANT)) u_nrm (.*);
 
-  cm_job_seq u_seq (
+  cm_job_seq #(.N_ANT(N_ANT)) u_seq (
       .*,
       .jac_seq_done(jac_sel_done)
   );
@@ -155,7 +158,8 @@ module tb_job_chain;
   // ---------------------------------------------------------------------------
   // The loaded matrix is kept, the diagonal is handed back unchanged and V stays the identity. With V the
   // identity the transform's A0 equals the loaded matrix exactly, so a warm job only delays the Jacobi
-  // start by the transform's TRK_CYCLES. A V write-back takes N_ANT + 2 cycles.
+  // start by the transform's TRK_CYCLES, and E_prev is the loaded diagonal summed over the stored mask.
+  // A V write-back takes N_ANT + 2 cycles.
   logic [JAC_A_W-1:0] loaded_re     [N_ANT][N_ANT];
   logic [JAC_A_W-1:0] loaded_im     [N_ANT][N_ANT];
   int                 beats_seen;
@@ -163,9 +167,7 @@ module tb_job_chain;
   int                 trk_countdown;
   int                 wb_countdown;
   logic [        5:0] column_s1;
-  logic               jac_loss_flag;
   logic               jac_start;
-  bit                 lose_track    [N_SUB];  // warm jobs of the subband lose track
 
   assign jac_start = !ctl_all_soft_reset && ((nrm_jac_start && !seq_trk_warm) || trk_countdown == 1);
 
@@ -186,17 +188,20 @@ module tb_job_chain;
     else if (nrm_jac_start && seq_trk_warm) trk_countdown <= TRK_CYCLES;
     else if (trk_countdown > 0) trk_countdown <= trk_countdown - 1;
 
-    // The loss flag is cleared by the start and shown from the done until the next start
+    // E_prev of a warm job from its start, held until the next warm job
+    if (jac_start && seq_trk_warm) begin
+      logic signed [TRK_ENERGY_W-1:0] sum;
+      sum = '0;
+      for (int p = 0; p < N_ANT; p++) if (seq_trk_mask[p]) sum += TRK_ENERGY_W'($signed(loaded_re[p][p]));
+      trk_sel_energy <= sum;
+    end
     if (ctl_all_soft_reset) jac_countdown <= 0;
     else if (jac_start) begin
       jac_countdown <= JAC_CYCLES - 1;
-      jac_loss_flag <= seq_trk_warm && lose_track[seq_trk_subband];
-      jac_seq_loss  <= 1'b0;
     end else if (jac_countdown > 0) begin
       jac_countdown <= jac_countdown - 1;
       if (jac_countdown == 1) begin
         jac_sel_done <= 1'b1;
-        jac_seq_loss <= jac_loss_flag;
         for (int p = 0; p < N_ANT; p++) jac_sel_diag[p] <= loaded_re[p][p];
       end
     end
@@ -245,6 +250,7 @@ module tb_job_chain;
     logic                 loss;
     logic                 energy;
     logic [3:0]           sweeps;
+    logic [4:0]           n_beam;
   } job_record_t;
 
   typedef struct packed {
@@ -310,6 +316,45 @@ module tb_job_chain;
   int               wb_checks;
   int               header_checks;
 
+  // Stored capture mask and count of each subband, taken at the end of a write-back
+  logic [N_ANT-1:0] model_mask         [N_SUB];
+  int               model_m            [N_SUB];
+  logic [N_ANT-1:0] job_mask;  // beams 0 to L-1 of the running job
+  bit               select_open;
+  int               loss_cycle;
+  int               alarm_delay;
+  int               capture_checks;
+  int               capture_kept;
+  int               capture_lost;
+  int               beam_up_kept;  // warm jobs with L above the stored count, no loss
+  int               beam_down_kept;
+  int               beam_down_lost;
+  int               zero_threshold_warm;
+
+  // Loaded diagonal in the selector's order: larger value first, lower position first among equals
+  function automatic void diagonal_order(output int order[N_ANT]);
+    bit used[N_ANT];
+    for (int p = 0; p < N_ANT; p++) used[p] = 1'b0;
+    for (int k = 0; k < N_ANT; k++) begin
+      int best;
+      best = -1;
+      for (int p = 0; p < N_ANT; p++) begin
+        if (!used[p] && (best < 0 || $signed(loaded_re[p][p]) > $signed(loaded_re[best][best]))) best = p;
+      end
+      order[k]   = best;
+      used[best] = 1'b1;
+    end
+  endfunction
+
+  // Capture test of the running job, from the model's stored mask and count
+  function automatic bit capture_loss(int s, int order[N_ANT], output longint e_prev, output longint e_best);
+    e_prev = 0;
+    e_best = 0;
+    for (int p = 0; p < N_ANT; p++) if (model_mask[s][p]) e_prev += longint'($signed(loaded_re[p][p]));
+    for (int k = 0; k < model_m[s] && k < N_ANT; k++) e_best += longint'($signed(loaded_re[order[k]][order[k]]));
+    return e_prev * 256 < e_best * longint'(job_cfg.capture_thr);
+  endfunction
+
   task automatic model_error(string text);
     if (errors < 20) $error("cycle %0d: %s", cycle, text);
     errors++;
@@ -328,6 +373,11 @@ module tb_job_chain;
       close_job();
       model_vvalid = '0;
       for (int s = 0; s < N_SUB; s++) model_count[s] = 0;
+      for (int s = 0; s < N_SUB; s++) begin
+        model_mask[s] = '0;
+        model_m[s] = 0;
+      end
+      select_open = 1'b0;
       model_pending = 1'b0;
       mark_pending = 1'b0;
       job_running = 1'b0;
@@ -352,9 +402,40 @@ module tb_job_chain;
       if (ctl_all_soft_reset) mark_pending = 1'b0;
       if (seq_cov_avg_start) pass_subband = seq_cov_avg_subband;
 
-      // Clear events seen in this cycle
-      loss_now = job_running && model_job.warm && jac_sel_done && jac_seq_loss;
+      // Capture test at the selector's done
+      loss_now = 1'b0;
+      if (sel_seq_done && job_running) begin
+        int     order[N_ANT];
+        longint e_prev;
+        longint e_best;
+        bit     lost;
+        diagonal_order(order);
+        job_mask = '0;
+        for (int k = 0; k < int'(model_job.n_beam) && k < N_ANT; k++) job_mask[order[k]] = 1'b1;
+        if (model_job.energy && sel_seq_mask !== job_mask)
+          model_error($sformatf("subband %0d: selector mask %h, expected %h", s, sel_seq_mask, job_mask));
+        lost = 1'b0;
+        if (model_job.warm && model_job.energy) begin
+          lost = capture_loss(s, order, e_prev, e_best);
+          capture_checks++;
+          if (lost) capture_lost++;
+          else capture_kept++;
+          if (int'(model_job.n_beam) > model_m[s] && !lost) beam_up_kept++;
+          if (int'(model_job.n_beam) < model_m[s] && !lost) beam_down_kept++;
+          if (int'(model_job.n_beam) < model_m[s] && lost) beam_down_lost++;
+          if (job_cfg.capture_thr == 0) zero_threshold_warm++;
+          $display("subband %0d warm: E_prev %0d, E_best %0d of %0d values, threshold %0d, L %0d, loss %b", s, e_prev,
+                   e_best, model_m[s], job_cfg.capture_thr, model_job.n_beam, lost);
+        end
+        if (sel_seq_loss !== lost)
+          model_error($sformatf("subband %0d: sel_seq_loss %b, expected %b", s, sel_seq_loss, lost));
+        loss_now = lost;
+        if (lost) loss_cycle = cycle;
+        if (lost && report_pushed) report_queue[$].loss = 1'b1;
+      end
       if (loss_now) model_job.loss = 1'b1;
+
+      // Clear events seen in this cycle
       events = cov_seq_avg_clear[N_SUB-1:0];
       if (tim_seq_restart) events = '1;
       if ((ctl_all_soft_reset && in_wback) || loss_now) events[s] = 1'b1;
@@ -388,6 +469,8 @@ module tb_job_chain;
         model_job.loss = 1'b0;
         model_job.energy = (cov_seq_trace != 0);
         model_job.sweeps = model_job.warm ? 4'(model_cfg.warm_sweeps) : model_cfg.sweeps;
+        model_job.n_beam = model_cfg.n_beam;
+        select_open = 1'b0;
         job_cfg = model_cfg;
         job_running = 1'b1;
         job_open = 1'b1;
@@ -414,35 +497,46 @@ module tb_job_chain;
           model_error($sformatf("subband %0d: seq_trk warm %b subband %0d sweeps %0d, expected %b %0d %0d",
                                 model_job.subband, seq_trk_warm, seq_trk_subband, seq_trk_sweeps,
                                 model_job.warm, model_job.subband, job_cfg.warm_sweeps));
+        if (model_job.warm && seq_trk_mask !== model_mask[s])
+          model_error($sformatf("subband %0d: seq_trk_mask %h, expected %h", s, seq_trk_mask, model_mask[s]));
       end
-      if (job_running && jac_start) begin
-        jacobi_started = 1'b1;
-        if (seq_jac_threshold != job_cfg.angle_thr)
-          model_error($sformatf("threshold %0d, expected %0d", seq_jac_threshold, job_cfg.angle_thr));
-      end
+      if (job_running && jac_start) jacobi_started = 1'b1;
 
-      // Report fields with the selector start
+      // Report fields with the selector start, and the capture inputs held until the done
       if (seq_sel_start && job_running) begin
         if (!beats_started || !jacobi_started) model_error("selector start before the Jacobi start");
-        if (seq_sel_warm != model_job.warm || seq_sel_loss != model_job.loss || seq_sel_sweeps != model_job.sweeps)
-          model_error($sformatf("subband %0d: seq_sel warm %b loss %b sweeps %0d, expected %b %b %0d",
-                                model_job.subband, seq_sel_warm, seq_sel_loss, seq_sel_sweeps, model_job.warm,
-                                model_job.loss, model_job.sweeps));
+        if (seq_sel_warm != model_job.warm || seq_sel_sweeps != model_job.sweeps)
+          model_error($sformatf("subband %0d: seq_sel warm %b sweeps %0d, expected %b %0d", model_job.subband,
+                                seq_sel_warm, seq_sel_sweeps, model_job.warm, model_job.sweeps));
         report_queue.push_back(model_job);
         report_pushed = 1'b1;
+        select_open = 1'b1;
       end
+      if (select_open && job_running) begin
+        if (seq_sel_capture_thr != job_cfg.capture_thr)
+          model_error($sformatf("subband %0d: capture threshold %0d, expected %0d", s, seq_sel_capture_thr,
+                                job_cfg.capture_thr));
+        if (int'(seq_sel_count) != model_m[s])
+          model_error($sformatf("subband %0d: stored count %0d, expected %0d", s, seq_sel_count, model_m[s]));
+      end
+      if (sel_seq_done) select_open = 1'b0;
       if (sel_seq_done && job_running) report_offered = 1'b1;
 
+      // The alarm follows the selector's done by one cycle
       if (seq_ctl_track_loss) begin
         loss_alarms++;
         if (!job_open || !model_job.loss || loss_pulsed) model_error("unexpected track_loss alarm");
+        else if (cycle - loss_cycle != 1) model_error($sformatf("track_loss alarm %0d cycles after the done",
+                                                                cycle - loss_cycle));
+        else alarm_delay = cycle - loss_cycle;
         loss_pulsed = 1'b1;
       end
 
-      // Write-back two cycles after the last weight write of a job with energy
+      // Write-back two cycles after the last weight write of a job with energy. Beams from L on are written as
+      // zeros, so the last write is always beam N_BEAM - 1.
       if (sel_ws_wr_valid && job_running) begin
         beams_written++;
-        if (beams_written == int'(job_cfg.n_beam)) wb_due = cycle + 2;
+        if (beams_written == N_BEAM) wb_due = cycle + 2;
       end
       if (seq_trk_wb_start) begin
         wb_checks++;
@@ -461,14 +555,18 @@ module tb_job_chain;
         if (events[s]) wb_end_clears++;
         model_vvalid[s] = !model_job.loss && !model_pending;
         if (!model_job.warm) model_count[s] = 0;
+        model_mask[s] = job_mask;
+        model_m[s] = int'(model_job.n_beam);
         in_wback = 1'b0;
         job_running = 1'b0;
       end
+
       // A record not yet offered is dropped with the job
       if (ctl_all_soft_reset) begin
         if (job_running && report_pushed && !report_offered) void'(report_queue.pop_back());
         job_running = 1'b0;
         in_wback = 1'b0;
+        select_open = 1'b0;
       end
 
       // A clear event wins over the write-back end
@@ -579,10 +677,10 @@ module tb_job_chain;
         errors++;
       end
     end
-    // With V the identity, beam b is the unit vector of antenna order[b]
+    // With V the identity, beam b is the unit vector of antenna order[b], and the beams from L on are zero
     for (int b = 0; b < N_BEAM && trace != 0; b++) begin
       for (int a = 0; a < N_ANT; a++) begin
-        if (written[b][a] != ((a == order[b]) ? 32'h0000_7fff : 32'h0)) begin
+        if (written[b][a] != ((a == order[b] && b < int'(record.n_beam)) ? 32'h0000_7fff : 32'h0)) begin
           $error("subband %0d: beam %0d antenna %0d weight %h", subband, b, a, written[b][a]);
           errors++;
         end
@@ -621,6 +719,22 @@ module tb_job_chain;
     end
   endtask
 
+  // DOMINANT SUBSPACE OF THE TRACKING RUN
+  // The diagonal of a subband is large on a set of DOMINANT positions, each within 2% of the others, and small
+  // elsewhere. The set holds more positions than N_BEAM, so that the stored mask of any beam count stays inside
+  // it and captures nearly all of E_best. Replacing the channel moves the set by N_ANT / 2, which takes it
+  // clear of the old mask.
+  localparam int unsigned DOMINANT = N_BEAM + N_BEAM / 4 + 1;
+
+  int dominant_first[N_SUB];  // first position of the set, or -1 for the random diagonal
+
+  function automatic logic [N_ANT-1:0] dominant_set(int first);
+    logic [N_ANT-1:0] set;
+    set = '0;
+    for (int k = 0; k < int'(DOMINANT); k++) set[(first+k)%N_ANT] = 1'b1;
+    return set;
+  endfunction
+
   task automatic send_run(int unsigned slot, int unsigned subband);
     for (int unsigned word = 0; word < WORDS; word++) begin
       mac_cov_drain_valid      = 1'b1;
@@ -632,13 +746,19 @@ module tb_job_chain;
         longint re;
         longint im;
         bit on_diagonal;
+        int diagonal_row;
         e = word * LANES + lane;
-        on_diagonal = 1'b0;
-        for (int r = 0; r < N_ANT; r++) if (row_start[r] == e) on_diagonal = 1'b1;
+        diagonal_row = -1;
+        for (int r = 0; r < N_ANT; r++) if (row_start[r] == e) diagonal_row = r;
+        on_diagonal = diagonal_row >= 0;
         re = 0;
         im = 0;
         if (e < ENTRIES) begin
           re = longint'($urandom) << ($urandom % 8);
+          if (on_diagonal && dominant_first[subband] >= 0) begin
+            re = dominant_set(dominant_first[subband])[diagonal_row] ?
+                (longint'(1) <<< 38) + (longint'($urandom % (1 << 30)) <<< 2) : longint'($urandom % (1 << 30));
+          end
           if (!on_diagonal) re = re / 4 - longint'($urandom);
           im = on_diagonal ? 0 : longint'($urandom) - longint'($urandom);
           acc[subband][e][0] += re;
@@ -671,10 +791,11 @@ module tb_job_chain;
     logic                     track_en;
     logic [TRK_REFRESH_W-1:0] refresh;
     logic [1:0]               sweeps;
-    logic [TRK_THR_W-1:0]     threshold;
+    logic [TRK_CAPTURE_W-1:0] threshold;
+    logic [4:0]               n_beam;
     logic [2:0]               subbands;
     logic [SUBBAND_MAX-1:0]   energy;
-    logic [SUBBAND_MAX-1:0]   lose;  // warm jobs of these subbands lose track
+    logic [SUBBAND_MAX-1:0]   replace;  // the channel of these subbands is replaced by an unrelated one
     logic [SUBBAND_MAX-1:0]   check;  // reports taken and checked
     logic                     gives_set;
     logic                     defer;  // checked after the next occasion that is not deferred
@@ -695,16 +816,18 @@ module tb_job_chain;
   int               track_jobs;
 
   function automatic void add_step(bit track_en, int refresh, int sweeps, int threshold, int subbands,
-                                   logic [3:0] energy, logic [3:0] lose = 4'b0000, logic [3:0] check = 4'b1111,
-                                   bit gives_set = 1'b1, bit defer = 1'b0, action_e action = ACT_NONE);
+                                   logic [3:0] energy, logic [3:0] replace = 4'b0000, logic [3:0] check = 4'b1111,
+                                   bit gives_set = 1'b1, bit defer = 1'b0, action_e action = ACT_NONE,
+                                   int n_beam = N_BEAM);
     step_t step;
     step.track_en = track_en;
     step.refresh = TRK_REFRESH_W'(refresh);
     step.sweeps = 2'(sweeps);
-    step.threshold = TRK_THR_W'(threshold);
+    step.threshold = TRK_CAPTURE_W'(threshold);
+    step.n_beam = 5'(n_beam);
     step.subbands = 3'(subbands);
     step.energy = energy;
-    step.lose = lose;
+    step.replace = replace;
     step.check = check & SUBBAND_MAX'((1 << subbands) - 1);
     step.gives_set = gives_set;
     step.defer = defer;
@@ -713,54 +836,66 @@ module tb_job_chain;
   endfunction
 
   function automatic void make_plan();
-    // Cold with tracking off, then warm to the refresh count, with a loss on subband 0
-    add_step(1'b0, 2, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 2, 2, 715, 2, 4'b0011, 4'b0001);
-    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
+    // Cold with tracking off, then warm to the refresh count, with subband 0 replaced
+    add_step(1'b0, 2, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 224, 2, 4'b0011, 4'b0001);
+    add_step(1'b1, 2, 2, 224, 2, 4'b0011);
 
     // REFRESH lowered below the count
-    add_step(1'b1, 4, 1, 1000, 2, 4'b0011);
-    add_step(1'b1, 4, 1, 1000, 2, 4'b0011);
-    add_step(1'b1, 1, 1, 1000, 2, 4'b0011);
+    add_step(1'b1, 4, 1, 200, 2, 4'b0011);
+    add_step(1'b1, 4, 1, 200, 2, 4'b0011);
+    add_step(1'b1, 1, 1, 200, 2, 4'b0011);
 
     // Restart after the decision of subband 0, then in its decision cycle
-    add_step(1'b1, 1, 3, 715, 2, 4'b0011, .action(ACT_RESTART_AFTER_START));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .action(ACT_RESTART_AT_DONE));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .action(ACT_RESTART_AT_WB_DONE));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 1, 3, 224, 2, 4'b0011, .action(ACT_RESTART_AFTER_START));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .action(ACT_RESTART_AT_DONE));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .action(ACT_RESTART_AT_WB_DONE));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // The third of three occasions finds no bank, and the next one opened is marked and cold
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .defer(1'b1));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0000), .gives_set(1'b0));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .defer(1'b1));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .defer(1'b1));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .check(4'b0000), .gives_set(1'b0));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // Soft reset in the write-back of a warm job, then in an averaging pass
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_WBACK));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_AVG));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_WBACK));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_AVG));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // Hardware reset with V valid set, then a warm job of a subband without energy
-    add_step(1'b1, 4, 2, 715, 3, 4'b0111, .action(ACT_HW_RESET));
-    add_step(1'b1, 4, 2, 715, 3, 4'b0011);
-    add_step(1'b1, 4, 2, 715, 3, 4'b0111);
+    add_step(1'b1, 4, 2, 224, 3, 4'b0111, .action(ACT_HW_RESET));
+    add_step(1'b1, 4, 2, 224, 3, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 3, 4'b0111);
 
-    // A soft reset after a loss, before the write-back, leaves V valid clear
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, 4'b0001, 4'b0000, 1'b0, .action(ACT_RESET_AFTER_DONE));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    // A soft reset in the selection of a job whose channel was replaced comes before its capture test, so V
+    // valid stays set and the next job flags the loss
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, 4'b0001, 4'b0000, 1'b0, .action(ACT_RESET_AFTER_DONE));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // A cold job abandoned in its write-back keeps the count. Its set completed with its last weight write.
-    add_step(1'b1, 2, 1, 715, 1, 4'b0001, .action(ACT_RESET_WBACK));
-    add_step(1'b1, 2, 1, 715, 1, 4'b0001);
-    add_step(1'b1, 2, 1, 715, 1, 4'b0001);
+    add_step(1'b1, 2, 1, 224, 1, 4'b0001, .action(ACT_RESET_WBACK));
+    add_step(1'b1, 2, 1, 224, 1, 4'b0001);
+    add_step(1'b1, 2, 1, 224, 1, 4'b0001);
 
-    // Tracking off with V valid set, then on again
-    add_step(1'b0, 2, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 2, 2, 715, 2, 4'b0011, 4'b0010);
-    add_step(1'b1, 2, 2, 715, 2, 4'b0011);
+    // Tracking off with V valid set, then on again with subband 1 replaced
+    add_step(1'b0, 2, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 2, 2, 224, 2, 4'b0011, 4'b0010);
+    add_step(1'b1, 2, 2, 224, 2, 4'b0011);
+
+    // Beam count raised and lowered between warm jobs on a stationary channel, then lowered with subband 0
+    // replaced, and a replacement that a threshold of 0 does not flag
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, .n_beam(N_BEAM / 4));
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, .n_beam(N_BEAM));
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, .n_beam(N_BEAM / 4));
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, .n_beam(N_BEAM));
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, 4'b0001, .n_beam(N_BEAM / 4));
+    add_step(1'b1, 8, 1, 224, 2, 4'b0011, .n_beam(N_BEAM / 2));
+    add_step(1'b1, 8, 1, 0, 2, 4'b0011, 4'b0010, .n_beam(N_BEAM / 2));
+    add_step(1'b1, 8, 1, 255, 2, 4'b0011, .n_beam(N_BEAM / 2));
   endfunction
 
   task automatic soft_reset_pulse();
@@ -838,7 +973,8 @@ module tb_job_chain;
     tim_all_ul_epoch_next.cfg.track_en = step.track_en;
     tim_all_ul_epoch_next.cfg.refresh = step.refresh;
     tim_all_ul_epoch_next.cfg.warm_sweeps = step.sweeps;
-    tim_all_ul_epoch_next.cfg.angle_thr = step.threshold;
+    tim_all_ul_epoch_next.cfg.capture_thr = step.threshold;
+    tim_all_ul_epoch_next.cfg.n_beam = step.n_beam;
     tim_all_ul_epoch_next.cfg.restart = 1'b0;
     tim_all_ul_epoch_cur = tim_all_ul_epoch_next;
     track_slot += 2;
@@ -862,6 +998,7 @@ module tb_job_chain;
     track_slot = 8;
     held_count = 0;
     for (int s = 0; s < N_SUB; s++) avg_valid[s] = 1'b0;
+    for (int s = 0; s < N_SUB; s++) dominant_first[s] = 3 * s;
     ws_seq_bank_free = 4'b1111;
     tim_all_ul_epoch_next.first_slot = '0;
     tim_all_ul_epoch_next.cfg.k_forget = 4'd0;
@@ -880,7 +1017,7 @@ module tb_job_chain;
       end else begin
         armed = step.action;
       end
-      for (int s = 0; s < N_SUB; s++) lose_track[s] = step.lose[s];
+      for (int s = 0; s < N_SUB; s++) if (step.replace[s]) dominant_first[s] += N_ANT / 2;
       track_send(step);
       held[held_count] = '{slot: 16'(track_slot), check: step.check};
       for (int s = 0; s < N_SUB; s++) for (int e = 0; e < ENTRIES; e++) acc_held[held_count][s][e] = acc[s][e];
@@ -900,7 +1037,6 @@ module tb_job_chain;
         held_count = 0;
       end
       wait (armed == ACT_NONE);
-      for (int s = 0; s < N_SUB; s++) lose_track[s] = 1'b0;
     end
     repeat (50) @(negedge clk);
     close_job();
@@ -941,12 +1077,19 @@ module tb_job_chain;
     $display("refresh lowered below the count %0d, clear in the decision cycle %0d, at a write-back end %0d",
              lowered_refresh, decision_cycle_clears, wb_end_clears);
     $display("clear pending %0d", pending_clears);
-    $display("warm jobs without energy %0d, track_loss alarms %0d", warm_no_energy, loss_alarms);
+    $display("warm jobs without energy %0d, track_loss alarms %0d, %0d cycles after the done", warm_no_energy,
+             loss_alarms, alarm_delay);
+    $display("capture tests %0d: %0d kept, %0d lost", capture_checks, capture_kept, capture_lost);
+    $display("beam count above the stored count and kept %0d, below and kept %0d, below and lost %0d",
+             beam_up_kept, beam_down_kept, beam_down_lost);
+    $display("warm jobs at a threshold of 0: %0d", zero_threshold_warm);
     $display("warm jobs between a skip and the occasion it marks %0d", warm_after_skip);
     $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
              header_checks, track_jobs);
     if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
-        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0) begin
+        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0 || capture_kept == 0 || capture_lost == 0 ||
+        beam_up_kept == 0 || beam_down_kept == 0 || beam_down_lost == 0 || zero_threshold_warm == 0 ||
+        loss_alarms != capture_lost) begin
       $error("a planned case did not occur");
       errors++;
     end
@@ -963,9 +1106,24 @@ module tb_job_chain;
     beats_seen = 0;
     jac_countdown = 0;
     trk_countdown = 0;
-    jac_seq_loss = 1'b0;
-    jac_loss_flag = 1'b0;
+    trk_sel_energy = '0;
     model_job = '0;
+    job_mask = '0;
+    select_open = 1'b0;
+    loss_cycle = 0;
+    alarm_delay = -1;
+    capture_checks = 0;
+    capture_kept = 0;
+    capture_lost = 0;
+    beam_up_kept = 0;
+    beam_down_kept = 0;
+    beam_down_lost = 0;
+    zero_threshold_warm = 0;
+    for (int s = 0; s < N_SUB; s++) begin
+      model_mask[s] = '0;
+      model_m[s] = 0;
+      dominant_first[s] = -1;
+    end
     job_running = 1'b0;
     job_open = 1'b0;
     in_wback = 1'b0;
@@ -982,7 +1140,6 @@ module tb_job_chain;
     header_checks = 0;
     for (int k = 0; k < DECISION_KINDS; k++) decision_count[k] = 0;
     for (int k = 0; k < CLEAR_KINDS; k++) clear_count[k] = 0;
-    for (int subband = 0; subband < N_SUB; subband++) lose_track[subband] = 1'b0;
     begin
       int start;
       start = 0;
@@ -1013,7 +1170,7 @@ module tb_job_chain;
         track_en: 1'b0,
         warm_sweeps: 2'd1,
         refresh: 9'd256,
-        angle_thr: 12'd715,
+        capture_thr: 8'd224,
         restart: 1'b0
     };
     tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
