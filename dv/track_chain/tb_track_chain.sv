@@ -42,6 +42,8 @@ module tb_track_chain;
   logic                                            seq_trk_warm;
   logic              [ SUBBAND_W-1:0]              seq_trk_subband;
   logic              [           1:0]              seq_trk_sweeps;
+  logic              [     N_ANT-1:0]              seq_trk_mask;
+  logic signed       [TRK_ENERGY_W-1:0]            trk_sel_energy;
   logic                                            trk_jac_load_valid;
   cm_jac_load_t                                    trk_jac_load;
   logic                                            trk_jac_start;
@@ -54,12 +56,10 @@ module tb_track_chain;
   logic              [           5:0]              trk_eig_rd_row;
   cm_jac_cpx_t       [     N_ANT-1:0]              eig_trk_row;
   logic                                            trk_seq_wb_done;
-  logic              [ TRK_THR_W-1:0]              seq_jac_threshold;
   logic                                            jac_ctl_quiet;
   logic                                            jac_busy;
   logic                                            jac_sel_done;
   logic              [     N_ANT-1:0][JAC_A_W-1:0] jac_sel_diag;
-  logic                                            jac_seq_loss;
   logic                                            jac_eig_start;
   logic                                            jac_eig_warm;
   logic                                            jac_eig_rot_valid;
@@ -77,7 +77,10 @@ module tb_track_chain;
   logic                                            seq_sel_no_energy;
   logic                                            seq_sel_restart;
   logic                                            seq_sel_warm;
-  logic                                            seq_sel_loss;
+  logic              [TRK_COUNT_W-1:0]             seq_sel_count;
+  logic              [TRK_CAPTURE_W-1:0]           seq_sel_capture_thr;
+  logic                                            sel_seq_loss;
+  logic              [     N_ANT-1:0]              sel_seq_mask;
   logic                                            sel_seq_done;
   logic              [           5:0]              sel_eig_rd_col;
   cm_jac_cpx_t       [     N_ANT-1:0]              eig_sel_col;
@@ -180,6 +183,8 @@ module tb_track_chain;
   int nrm_dones;
   int jac_dones;
   int sel_dones;
+  bit sel_loss;  // the selector's capture test, as it shows with its done
+  logic [N_ANT-1:0] sel_mask;
 
   function automatic void fail(string text);
     errors++;
@@ -204,7 +209,11 @@ module tb_track_chain;
       jac_dones++;
     end
     if (nrm_seq_done) nrm_dones++;
-    if (sel_seq_done) sel_dones++;
+    if (sel_seq_done) begin
+      sel_dones++;
+      sel_loss = sel_seq_loss;
+      sel_mask = sel_seq_mask;
+    end
 
     // Rows the transform reads back, taken as the array gives them
     rd_row_s1  <= trk_eig_rd_row;
@@ -229,7 +238,10 @@ module tb_track_chain;
   longint store_im[SUBBAND_MAX][][];
   bit vvalid[SUBBAND_MAX];
   int count[SUBBAND_MAX];
+  logic [N_ANT-1:0] stored_mask[SUBBAND_MAX];  // capture mask and count of the last write-back
+  int stored_count[SUBBAND_MAX];
   int threshold;
+  real worst_ratio;  // smallest E_prev / E_best of a warm job that was not replaced
   int dump_fd;
   int jobs_checked;
   longint warm_cycles[int];  // start to done of a warm job, by sweep count
@@ -246,7 +258,26 @@ module tb_track_chain;
     end
   endtask
 
-  // One job of subband s on the average acc. Returns the tracking loss the array reported.
+  // E_prev of a warm job: the A0 diagonal at the stored mask, with A0 formed from the job's normalized
+  // average and the stored V by the transform model
+  function automatic longint capture_prev(cm_jacobi_job job, int s);
+    logic [63:0] rn[];
+    logic [63:0] a0[];
+    longint sum = 0;
+    job.normalizer.normalize(N_ANT, job.average.avg_re, job.average.avg_im, job.trace, rn);
+    cm_track_model::transform(N_ANT, rn, store_re[s], store_im[s], a0);
+    for (int p = 0; p < N_ANT; p++) if (stored_mask[s][p]) sum += longint'($signed(a0[p*N_ANT+p][63:32]));
+    return sum;
+  endfunction
+
+  // E_best: the stored count of the largest eigenvalues in the model's sorted order
+  function automatic longint capture_best(cm_jacobi_job job, int m);
+    longint sum = 0;
+    for (int k = 0; k < m; k++) sum += longint'($signed(job.selector.eigenvalues[k]));
+    return sum;
+  endfunction
+
+  // One job of subband s on the average acc. Returns the tracking loss the selector reported.
   task automatic run_job(int s, int sweeps, longint acc_re[], longint acc_im[], string name,
                          real move_deg, output bit loss);
     cm_jacobi_job job = model[s];
@@ -263,12 +294,22 @@ module tb_track_chain;
     int nrm_target = nrm_dones + 1;
     int jac_target = jac_dones + 1;
     int sel_target;
+    longint e_prev = 0;
+    longint e_best = 0;
+    bit expected_loss;
+    logic [N_ANT-1:0] expected_mask;
 
-    // Expected results
-    if (warm)
-      job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, threshold, store_re[s], store_im[s]);
+    // Expected results. The model's own angle test is not used, so its threshold is the largest.
+    if (warm) job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, 4095, store_re[s], store_im[s]);
     else job.run(acc_re, acc_im, 0, ColdSweeps, Dominant);
     foreach (job.jacobi.errors[i]) fail($sformatf("%s: model: %s", name, job.jacobi.errors[i]));
+    if (warm) begin
+      e_prev = capture_prev(job, s);
+      e_best = capture_best(job, stored_count[s]);
+    end
+    expected_loss = warm && (e_prev * 256 < e_best * threshold);
+    expected_mask = '0;
+    for (int b = 0; b < Dominant; b++) expected_mask[job.selector.order[b]] = 1'b1;
 
     for (int r = 0; r < N_ANT; r++) trace += acc_re[cm_jacobi_average::index(N_ANT, r, r)];
     foreach (avg_re[e]) begin
@@ -284,7 +325,7 @@ module tb_track_chain;
     seq_trk_warm = warm;
     seq_trk_subband = SUBBAND_W'(s);
     seq_trk_sweeps = 2'(sweeps);
-    seq_jac_threshold = TRK_THR_W'(threshold);
+    seq_trk_mask = stored_mask[s];
     seq_nrm_subband = SUBBAND_W'(s);
     seq_nrm_trace = 55'(trace);
     seq_nrm_sweeps = 4'(ColdSweeps);
@@ -300,7 +341,6 @@ module tb_track_chain;
     wait_count(jac_dones, jac_target, "Jacobi done");
     job_open = 1'b0;
     seq_trk_warm = 1'b0;
-    loss = jac_seq_loss;
 
     if (no_energy != job.normalizer.no_energy)
       fail($sformatf("%s: no-energy flag %0d", name, no_energy));
@@ -308,7 +348,8 @@ module tb_track_chain;
       fail($sformatf(
            "%s: %0d Jacobi starts, warm %0d, %0d sweeps", name, jac_starts, start_warm, start_sweeps
            ));
-    if (loss != job.loss) fail($sformatf("%s: loss %0d, model %0d", name, loss, job.loss));
+    if (warm && longint'(trk_sel_energy) != e_prev)
+      fail($sformatf("%s: E_prev %0d from the transform, expected %0d", name, trk_sel_energy, e_prev));
     if (warm) begin
       for (int r = 0; r < N_ANT; r++) begin
         if (row_loads[r] != 1)
@@ -360,7 +401,8 @@ module tb_track_chain;
     seq_sel_sweeps = 4'(warm ? sweeps : ColdSweeps);
     seq_sel_restart = job.restart;
     seq_sel_warm = warm;
-    seq_sel_loss = loss;
+    seq_sel_count = TRK_COUNT_W'(stored_count[s]);
+    seq_sel_capture_thr = TRK_CAPTURE_W'(threshold);
     seq_sel_start = 1'b1;
     sel_target = sel_dones + 1;
     tick();
@@ -395,6 +437,14 @@ module tb_track_chain;
     tick();
     ctl_sel_rpt_ready = 1'b0;
     wait_count(sel_dones, sel_target, "selector done");
+    loss = sel_loss;
+    if (loss != expected_loss)
+      fail($sformatf("%s: loss %0d, expected %0d from E_prev %0d and E_best %0d", name, loss, expected_loss,
+                     e_prev, e_best));
+    if (sel_ctl_rpt_header.track_loss !== expected_loss)
+      fail($sformatf("%s: report track_loss %0d, expected %0d", name, sel_ctl_rpt_header.track_loss, expected_loss));
+    if (!no_energy && sel_mask !== expected_mask)
+      fail($sformatf("%s: selector mask %h, expected %h", name, sel_mask, expected_mask));
     if (writes != (no_energy ? 0 : Dominant)) fail($sformatf("%s: %0d beam writes", name, writes));
     for (int b = 0; b < Dominant && !no_energy; b++) begin
       for (int a = 0; a < N_ANT; a++) begin
@@ -448,6 +498,8 @@ module tb_track_chain;
       end
       store_re[s] = job.jacobi.v_re;
       store_im[s] = job.jacobi.v_im;
+      stored_mask[s] = expected_mask;
+      stored_count[s] = Dominant;
       vvalid[s]   = !loss;
     end
     count[s] = warm ? count[s] + 1 : 0;
@@ -458,10 +510,11 @@ module tb_track_chain;
       dump_job(dump_fd, name, N_ANT, Dominant, warm ? sweeps : ColdSweeps, warm, loss, move_deg, rn,
                diag_seen, v_seen);
     end
-    $display(
-        "%s: %s job of %0d sweeps, %0d cycles to the Jacobi start, %0d to its done, loss %0d, gated |theta| %.3f deg",
-        name, warm ? "warm" : "cold", warm ? sweeps : ColdSweeps, jac_start_cycle - start_cycle,
-        done_cycle - start_cycle, loss, real'(job.jacobi.gated_theta_max) / 2.0 ** 22 * 180.0 / Pi);
+    $display("%s: %s job of %0d sweeps, %0d cycles to the Jacobi start, %0d to its done, loss %0d, capture %.5f",
+             name, warm ? "warm" : "cold", warm ? sweeps : ColdSweeps, jac_start_cycle - start_cycle,
+             done_cycle - start_cycle, loss, (e_best != 0) ? real'(e_prev) / real'(e_best) : 1.0);
+    if (warm && move_deg != 0.0 && e_best != 0 && real'(e_prev) / real'(e_best) < worst_ratio)
+      worst_ratio = real'(e_prev) / real'(e_best);
     jobs_checked++;
     tick();
   endtask
@@ -494,7 +547,7 @@ module tb_track_chain;
     void'($value$plusargs("subband=%d", subband));
     void'($value$plusargs("move=%f", move_deg));
     void'($value$plusargs("snapshots=%d", snapshots));
-    threshold = 715;
+    threshold = int'(TRK_CAPTURE_RESET);
     void'($value$plusargs("threshold=%d", threshold));
     if (floor_kind != "flat" && floor_kind != "sample") $fatal(1, "floor must be flat or sample");
     if (sweeps < 1 || sweeps > 3) $fatal(1, "warm sweeps must be 1 to 3");
@@ -513,6 +566,8 @@ module tb_track_chain;
       model[s]  = new(N_ANT, N_BEAM);
       vvalid[s] = 1'b0;
       count[s]  = 0;
+      stored_mask[s] = '0;
+      stored_count[s] = 0;
     end
     channel = new(N_ANT, Dominant, floor_kind == "sample", seed, 27.0, snapshots);
 
@@ -529,7 +584,8 @@ module tb_track_chain;
     seq_trk_subband = '0;
     seq_trk_sweeps = '0;
     seq_trk_wb_start = 1'b0;
-    seq_jac_threshold = '0;
+    seq_trk_mask = '0;
+    worst_ratio = 1.0;
     seq_sel_start = 1'b0;
     seq_sel_subband = '0;
     seq_sel_bank = 1'b0;
@@ -541,7 +597,8 @@ module tb_track_chain;
     seq_sel_no_energy = 1'b0;
     seq_sel_restart = 1'b0;
     seq_sel_warm = 1'b0;
-    seq_sel_loss = 1'b0;
+    seq_sel_count = '0;
+    seq_sel_capture_thr = '0;
     ctl_sel_rpt_ready = 1'b0;
     repeat (4) tick();
     rst_n = 1'b1;
@@ -572,6 +629,7 @@ module tb_track_chain;
     if (replace_at != 0 && occasions > replace_at && vvalid[subband] != 1'b1)
       fail("V not valid after the cold job that followed the loss");
 
+    $display("smallest capture ratio of a moved channel %.5f, threshold %0d/256", worst_ratio, threshold);
     expected_jobs = occasions + 1;
     if (dump_fd != 0) $fclose(dump_fd);
     foreach (warm_cycles[s])
