@@ -7,7 +7,7 @@ module tb_commit;
   localparam int PULSE_LATENCY = 5;
   localparam int ADVANCE = 3;  // DL advance in symbols for TRX_EN
   localparam int COMMIT_GAP = 8;
-  localparam bit [31:0] SHADOW2_RESTART = 32'h2CB1_0012;
+  localparam bit [31:0] SHADOW2_RESTART = 32'hE001_0012;
 
   // ---------------------------------------------------------------------------
   // DUT: control and timing

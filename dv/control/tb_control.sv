@@ -11,7 +11,7 @@ module tb_control;
   localparam int COUNT_MAX = 65535;
   localparam int ALARMS = 17;
   localparam int COUNT_LOW = 16;  // counters of alarms 0 to 15 at 0x040, the rest from 0x0A0
-  localparam bit [31:0] SHADOW2_RESET = 32'h2CB1_0010;
+  localparam bit [31:0] SHADOW2_RESET = {TRK_CAPTURE_RESET, 24'h01_0010};
 
   typedef logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] sym_table_t;
 
@@ -128,7 +128,7 @@ module tb_control;
   bit            m_restart;
   int            m_warm_sweeps;
   int            m_refresh;
-  int            m_angle_thr;
+  int            m_capture_thr;
   bit            m_restart_set_last;  // RESTART written with 1 in the previous cycle
   bit            m_commit;
   bit     [ALARMS-1:0] m_status;
@@ -186,7 +186,7 @@ module tb_control;
     m_restart     = 0;
     m_warm_sweeps = 1;
     m_refresh     = 256;
-    m_angle_thr   = 715;
+    m_capture_thr = int'(TRK_CAPTURE_RESET);
     m_restart_set_last = 0;
     m_commit      = 0;
     m_status      = '0;
@@ -221,7 +221,7 @@ module tb_control;
     value = '0;
     if (offset[1:0] != 0) return 0;
     case (offset)
-      'h000: value = 32'h434D_0101;
+      'h000: value = 32'h434D_0102;
       'h004: value = (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT);
       'h008: value = {30'd0, m_soft, m_enable};
       'h00C:
@@ -237,7 +237,7 @@ module tb_control;
       'h024: value = 32'(m_irq_enable);
       'h028: value = 32'(m_status & m_irq_enable);
       'h02C:
-      value = (32'(m_angle_thr) << 20) | (32'(m_refresh) << 8) | (32'(m_warm_sweeps) << 4) |
+      value = (32'(m_capture_thr) << 24) | (32'(m_refresh) << 8) | (32'(m_warm_sweeps) << 4) |
                      (32'(m_restart) << 1) | 32'(m_track_en);
       'h030: value = {tim_valid, 5'd0, tim_frame, 4'd0, tim_symbol, 3'd0, tim_slot};
       'h034: value = {TRX_EN ? tim_dl_abs : 16'd0, tim_ul_abs};
@@ -334,7 +334,7 @@ module tb_control;
       end
       if (epoch_cfg.track_en !== m_track_en || epoch_cfg.restart !== m_restart ||
           epoch_cfg.warm_sweeps !== 2'(m_warm_sweeps) || epoch_cfg.refresh !== 9'(m_refresh) ||
-          epoch_cfg.angle_thr !== 12'(m_angle_thr)) begin
+          epoch_cfg.capture_thr !== TRK_CAPTURE_W'(m_capture_thr)) begin
         fail($sformatf("tracking shadow outputs, restart %0b expected %0b", epoch_cfg.restart, m_restart));
       end
       for (int slot = 0; slot < 20; slot++) begin
@@ -417,7 +417,7 @@ module tb_control;
               m_track_en = merged[0];
               m_warm_sweeps = merged[5:4];
               m_refresh = merged[16:8];
-              m_angle_thr = merged[31:20];
+              m_capture_thr = merged[31:24];
               restart_written = pstrb[0];
               restart_set = pstrb[0] && pwdata[1];
             end
@@ -678,7 +678,7 @@ module tb_control;
     rst_n = 1'b1;
     reset_release = cycle;
     checking = 1'b1;
-    expect_read('h000, 32'h434D_0101, "ID right after reset");
+    expect_read('h000, 32'h434D_0102, "ID right after reset");
     expect_read('h004, (32'(TRX_EN) << 16) | (32'(N_BEAM) << 8) | 32'(N_ANT), "BUILD");
     expect_read('h008, 32'h0000_0000, "CTRL reset");
     expect_read('h00C, 32'h0001_1111, "STATIC0 reset");
@@ -823,7 +823,7 @@ module tb_control;
     // Tracking shadow register: read back and range errors
     // -------------------------------------------------------------------------
     apb_write('h02C, 32'hFFF1_0031);
-    expect_read('h02C, 32'hFFF1_0031, "SHADOW2 read back");
+    expect_read('h02C, 32'hFF01_0031, "SHADOW2 read back, [23:20] as 0");
     apb_write('h02C, 32'h0001_0001);
     apb_write('h02C, 32'h0000_0011);
     apb_write('h02C, 32'h0001_0111);
@@ -831,77 +831,81 @@ module tb_control;
     apb_write('h02C, 32'h0000_0000, 4'b0100);
     apb_write('h02C, 32'h0000_0500, 4'b0010);
     apb_write('h02C, 32'h0000_0000, 4'b0001);
-    expect_read('h02C, 32'hFFF1_0031, "refused SHADOW2 writes");
+    expect_read('h02C, 32'hFF01_0031, "refused SHADOW2 writes");
     apb_write('h02C, 32'h0000_FF00, 4'b0010);
     apb_write('h02C, 32'h0000_FF00, 4'b0110);
     expect_read('h02C, 32'hFF00_FF31, "REFRESH 255 by two byte lanes");
     apb_write('h02C, 32'h0001_0000, 4'b0100);
     expect_read('h02C, 32'hFF00_FF31, "REFRESH 511 by one byte lane refused");
-    apb_write('h02C, 32'h2CB0_0120);
-    expect_read('h02C, 32'h2CB0_0120, "REFRESH 1, two warm sweeps");
-    apb_write('h02C, 32'hABC0_0000, 4'b1100);
-    expect_read('h02C, 32'hABC0_0120, "ANGLE_THR by two byte lanes");
+    apb_write('h02C, 32'hE0B0_0120);
+    expect_read('h02C, 32'hE000_0120, "REFRESH 1, two warm sweeps");
+    apb_write('h02C, 32'h5A00_0000, 4'b1000);
+    expect_read('h02C, 32'h5A00_0120, "CAPTURE_THR by its byte lane");
+    apb_write('h02C, 32'h00F0_0000, 4'b0100);
+    expect_read('h02C, 32'h5A00_0120, "[23:20] written 1 read as 0");
+    apb_write('h02C, 32'h0000_0000, 4'b1000);
+    expect_read('h02C, 32'h0000_0120, "CAPTURE_THR 0");
 
     // -------------------------------------------------------------------------
     // RESTART cleared by the commit that carries it
     // -------------------------------------------------------------------------
     apb_write('h008, 32'h1);
-    apb_write('h02C, 32'h2CB1_0012);
-    expect_read('h02C, 32'h2CB1_0012, "RESTART set");
+    apb_write('h02C, 32'hE001_0012);
+    expect_read('h02C, 32'hE001_0012, "RESTART set");
     pulse_commit_done();
-    expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the commit");
+    expect_read('h02C, 32'hE001_0010, "RESTART cleared by the commit");
     pulse_commit_done();
-    expect_read('h02C, 32'h2CB1_0010, "RESTART stays clear");
+    expect_read('h02C, 32'hE001_0010, "RESTART stays clear");
     // a commit completed while disabled clears it as well, and a commit after the enable finds it clear
     apb_write('h008, 32'h0);
-    apb_write('h02C, 32'h2CB1_0013);
+    apb_write('h02C, 32'hE001_0013);
     idle(1);
     pulse_commit_done();
-    expect_read('h02C, 32'h2CB1_0011, "RESTART cleared by a commit while disabled");
+    expect_read('h02C, 32'hE001_0011, "RESTART cleared by a commit while disabled");
     apb_write('h008, 32'h1);
     idle(1);
     pulse_commit_done();
-    expect_read('h02C, 32'h2CB1_0011, "RESTART clear after the enable");
+    expect_read('h02C, 32'hE001_0011, "RESTART clear after the enable");
 
     // set with other settings while disabled, and committed with them in one request
     apb_write('h008, 32'h0);
     apb_write('h014, 32'h0509_0302);
     apb_write('h018, 32'h0005_0603);
-    apb_write('h02C, 32'h1230_0223);
+    apb_write('h02C, 32'h1200_0223);
     apb_write('h01C, 32'h1);
     pulse_commit_done();
-    expect_read('h02C, 32'h1230_0221, "RESTART committed with other settings while disabled");
+    expect_read('h02C, 32'h1200_0221, "RESTART committed with other settings while disabled");
     expect_read('h014, 32'h0509_0302, "SHADOW0 kept by the commit");
     expect_read('h018, 32'h0005_0603, "SHADOW1 kept by the commit");
     expect_read('h01C, 32'h0, "request completed while disabled");
     apb_write('h008, 32'h1);
     idle(1);
-    expect_read('h02C, 32'h1230_0221, "RESTART clear after the enable");
+    expect_read('h02C, 32'h1200_0221, "RESTART clear after the enable");
 
     // writes of 1 around the acknowledgement, enabled and disabled: in its cycle and one before they stay,
     // two before they do not
     for (int disabled = 0; disabled < 2; disabled++) begin
       apb_write('h008, disabled ? 32'h0 : 32'h1);
       for (int lead = 0; lead < 4; lead++) begin
-        write_restart_near_done(32'h2CB1_0012, lead);
-        expect_read('h02C, (lead < 3) ? 32'h2CB1_0012 : 32'h2CB1_0010,
+        write_restart_near_done(32'hE001_0012, lead);
+        expect_read('h02C, (lead < 3) ? 32'hE001_0012 : 32'hE001_0010,
                     $sformatf("RESTART with the acknowledgement %0d cycles after the access phase, %s", lead - 1,
                               disabled ? "disabled" : "enabled"));
         pulse_commit_done();
-        expect_read('h02C, 32'h2CB1_0010, "RESTART cleared by the next commit");
+        expect_read('h02C, 32'hE001_0010, "RESTART cleared by the next commit");
       end
     end
     apb_write('h008, 32'h1);
     // a write that leaves byte lane 0 alone does not keep RESTART
     for (int lead = 1; lead < 3; lead++) begin
-      apb_write('h02C, 32'h2CB1_0012);
-      write_restart_near_done(32'h2CB1_0012, lead, 4'b1110);
-      expect_read('h02C, 32'h2CB1_0010, $sformatf("RESTART beside an upper-lane write, lead %0d", lead));
+      apb_write('h02C, 32'hE001_0012);
+      write_restart_near_done(32'hE001_0012, lead, 4'b1110);
+      expect_read('h02C, 32'hE001_0010, $sformatf("RESTART beside an upper-lane write, lead %0d", lead));
     end
     // a 0 in the acknowledgement cycle clears as well
-    apb_write('h02C, 32'h2CB1_0012);
-    write_restart_near_done(32'h2CB1_0010, 1);
-    expect_read('h02C, 32'h2CB1_0010, "RESTART written 0 with the acknowledgement");
+    apb_write('h02C, 32'hE001_0012);
+    write_restart_near_done(32'hE001_0010, 1);
+    expect_read('h02C, 32'hE001_0010, "RESTART written 0 with the acknowledgement");
     apb_write('h02C, SHADOW2_RESET);
 
     // -------------------------------------------------------------------------

@@ -669,8 +669,8 @@ module tb_cov_store;
     // the current epoch alone has k = 2, and the tracking fields travel with the rest
     epoch = (cfg.k_forget == tim_all_ul_epoch_cur.cfg.k_forget) ? tim_all_ul_epoch_cur.cfg :
         tim_all_ul_epoch_next.cfg;
-    if ({cfg.track_en, cfg.warm_sweeps, cfg.refresh, cfg.angle_thr, cfg.restart} !==
-        {epoch.track_en, epoch.warm_sweeps, epoch.refresh, epoch.angle_thr, epoch.restart}) begin
+    if ({cfg.track_en, cfg.warm_sweeps, cfg.refresh, cfg.capture_thr, cfg.restart} !==
+        {epoch.track_en, epoch.warm_sweeps, epoch.refresh, epoch.capture_thr, epoch.restart}) begin
       $error("slot %0d: captured tracking fields differ from the epoch", slot);
       errors++;
     end
@@ -743,7 +743,7 @@ module tb_cov_store;
         track_en: 1'b0,
         warm_sweeps: 2'd1,
         refresh: 9'd256,
-        angle_thr: 12'd715,
+        capture_thr: 8'd224,
         restart: 1'b0
     };
     tim_all_ul_epoch_next = tim_all_ul_epoch_cur;
@@ -753,7 +753,7 @@ module tb_cov_store;
     tim_all_ul_epoch_next.cfg.track_en = 1'b1;
     tim_all_ul_epoch_next.cfg.warm_sweeps = 2'd3;
     tim_all_ul_epoch_next.cfg.refresh = 9'd17;
-    tim_all_ul_epoch_next.cfg.angle_thr = 12'hABC;
+    tim_all_ul_epoch_next.cfg.capture_thr = 8'hAB;
     tim_all_ul_epoch_next.cfg.restart = 1'b1;
     tim_ws_ul_slot_start = 1'b0;
     tim_ws_ul_abs_slot = '0;

@@ -10,7 +10,7 @@ module tb_gate_reset;
   localparam int unsigned CHECK_FROM_CYCLE = 4;  // reset synchronizer assertion settles
   localparam int unsigned RUN_CYCLES = 200;
   localparam int unsigned APB_WAIT_MAX = 8;
-  localparam logic [31:0] ID_VALUE = 32'h434D_0101;
+  localparam logic [31:0] ID_VALUE = 32'h434D_0102;
   localparam logic [31:0] BUILD_VALUE = {15'd0, 1'b0, 3'd0, 5'(N_BEAM), 8'(N_ANT)};
 
   logic clk;

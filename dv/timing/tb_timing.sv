@@ -670,7 +670,7 @@ module tb_timing;
     value.track_en  = 1'($urandom_range(0, 1));
     value.warm_sweeps = 2'($urandom_range(1, 3));
     value.refresh   = 9'($urandom_range(1, 256));
-    value.angle_thr = 12'($urandom());
+    value.capture_thr = TRK_CAPTURE_W'($urandom());
     value.restart   = 1'($urandom_range(0, 1));
     return value;
   endfunction
