@@ -1,4 +1,4 @@
-// Cover points of the sequencer's cold or warm decision and of the V valid clear events.
+// Cover points of the sequencer's cold or warm decision, the V valid clear events and the capture test.
 module cm_track_cov
   import cm_pkg::*;
 (
@@ -17,7 +17,12 @@ module cm_track_cov
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear,
     input logic tim_seq_restart,
     input logic state_wback,
-    input logic seq_ctl_track_loss
+    input logic seq_ctl_track_loss,
+    input logic sel_seq_done,
+    input logic seq_sel_warm,
+    input logic sel_seq_loss,
+    input logic [4:0] seq_sel_n_beam,
+    input logic [TRK_COUNT_W-1:0] seq_sel_count
 );
 
   typedef enum int {
@@ -39,8 +44,23 @@ module cm_track_cov
     CLEAR_LOSS
   } clear_e;
 
+  typedef enum int {
+    CAPTURE_NONE,
+    CAPTURE_KEPT,
+    CAPTURE_LOST
+  } capture_e;
+
+  typedef enum int {
+    COUNT_NONE,
+    COUNT_SAME,
+    COUNT_RAISED,
+    COUNT_LOWERED
+  } count_e;
+
   decision_e cov_decision;
   clear_e    cov_clear;
+  capture_e  cov_capture;
+  count_e    cov_count;
 
   // A value without a bin is not counted, so each sample fills one of the two points
   covergroup cg_track;
@@ -59,6 +79,8 @@ module cm_track_cov
       bins restart = {CLEAR_RESTART};
       bins loss = {CLEAR_LOSS};
     }
+    coverpoint cov_capture {bins kept = {CAPTURE_KEPT}; bins lost = {CAPTURE_LOST};}
+    coverpoint cov_count {bins same = {COUNT_SAME}; bins raised = {COUNT_RAISED}; bins lowered = {COUNT_LOWERED};}
   endgroup
 
   cg_track cg_track_inst = new();
@@ -79,6 +101,21 @@ module cm_track_cov
   task automatic sample_clear(clear_e kind);
     cov_decision = DECISION_NONE;
     cov_clear    = kind;
+    cov_capture  = CAPTURE_NONE;
+    cov_count    = COUNT_NONE;
+    cg_track_inst.sample();
+  endtask
+
+  // CAPTURE TEST
+  // A warm job's test at the selector's done, with its beam count against the stored count m. The result
+  // itself is checked by the unit and job chain benches.
+  task automatic sample_capture();
+    cov_decision = DECISION_NONE;
+    cov_clear    = CLEAR_NONE;
+    cov_capture  = sel_seq_loss ? CAPTURE_LOST : CAPTURE_KEPT;
+    if (TRK_COUNT_W'(seq_sel_n_beam) > seq_sel_count) cov_count = COUNT_RAISED;
+    else if (TRK_COUNT_W'(seq_sel_n_beam) < seq_sel_count) cov_count = COUNT_LOWERED;
+    else cov_count = COUNT_SAME;
     cg_track_inst.sample();
   endtask
 
@@ -98,8 +135,11 @@ module cm_track_cov
       if (decision) begin
         cov_decision = decision_reason();
         cov_clear    = CLEAR_NONE;
+        cov_capture  = CAPTURE_NONE;
+        cov_count    = COUNT_NONE;
         cg_track_inst.sample();
       end
+      if (sel_seq_done && seq_sel_warm) sample_capture();
       if (|(cov_seq_avg_clear & vvalid)) sample_clear(CLEAR_AVG);
       if (ctl_all_soft_reset && state_wback) sample_clear(CLEAR_WBACK_SOFT_RESET);
       if (tim_seq_restart && |vvalid) sample_clear(CLEAR_RESTART);
@@ -125,5 +165,10 @@ bind cm_job_seq cm_track_cov u_cm_track_cov (
     .cov_seq_avg_clear  (cov_seq_avg_clear),
     .tim_seq_restart    (tim_seq_restart),
     .state_wback        (state == SEQ_WBACK),
-    .seq_ctl_track_loss (seq_ctl_track_loss)
+    .seq_ctl_track_loss (seq_ctl_track_loss),
+    .sel_seq_done       (sel_seq_done),
+    .seq_sel_warm       (seq_sel_warm),
+    .sel_seq_loss       (sel_seq_loss),
+    .seq_sel_n_beam     (seq_sel_n_beam),
+    .seq_sel_count      (seq_sel_count)
 );

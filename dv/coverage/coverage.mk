@@ -227,7 +227,7 @@ $(call cov_run,mac_trx16,mac_trx16,,6)
 # them all. The top-level runs hit every bin of the test plan, the TRX16 build reaches every design file, and the
 # unit runs add the directed cases of the ingress, the job chain and the 64-antenna covariance store. The top level
 # runs only cold jobs, so the warm jobs of the tracking transform and the Jacobi arrays come from their unit runs,
-# and the job chain's tracking run gives every decision and clear event of cg_track. The control unit's run adds
+# and the job chain's tracking run gives every decision, clear event and capture bin of cg_track. The control unit's run adds
 # the registers that no top-level run writes, SHADOW2 among them.
 COV_RUNS := top_ul16_commit_gap_hazel top_ul16_commit_live_near_heath top_trx16_trx_dl_errors \
   top_ul16_full_load_stalls_cedar top_ul16_commit_late_heath top_ul16_full_load_random_ready_birch \
