@@ -431,7 +431,12 @@ module tb_job_chain;
           model_error($sformatf("subband %0d: sel_seq_loss %b, expected %b", s, sel_seq_loss, lost));
         loss_now = lost;
         if (lost) loss_cycle = cycle;
-        if (lost && report_pushed) report_queue[$].loss = 1'b1;
+        if (lost && report_pushed && report_queue.size() > 0) begin
+          job_record_t last;
+          last = report_queue[report_queue.size()-1];
+          last.loss = 1'b1;
+          report_queue[report_queue.size()-1] = last;
+        end
       end
       if (loss_now) model_job.loss = 1'b1;
 
@@ -629,6 +634,9 @@ module tb_job_chain;
       end
       @(negedge clk);
     end
+
+    // The record shows from the done, which the model takes on the next clock edge
+    @(negedge clk);
 
     // Tracking fields of the header against the model's record of the job
     if (report_queue.size() == 0) begin

@@ -330,7 +330,7 @@ module tb_subspace_sel;
     @(negedge clk);
     jac_sel_done = 1'b0;
     repeat (start_delay) begin
-      seq_sel_count = TRK_COUNT_W'($urandom);
+      seq_sel_count = TRK_COUNT_W'($urandom % (N_BEAM + 1));
       seq_sel_capture_thr = TRK_CAPTURE_W'($urandom);
       @(negedge clk);
     end
@@ -419,7 +419,7 @@ module tb_subspace_sel;
     end
     jobs_run++;
     trk_sel_energy = TRK_ENERGY_W'(random_energy());
-    seq_sel_count = TRK_COUNT_W'($urandom);
+    seq_sel_count = TRK_COUNT_W'($urandom % (N_BEAM + 1));
     seq_sel_capture_thr = TRK_CAPTURE_W'($urandom);
     if (write && !stalled && start_delay < SORT_STAGES && last_write_cycle - done_cycle != SELECT_CYCLES) begin
       $error("%s: last write %0d cycles after done, expected %0d", label,
