@@ -19,6 +19,7 @@ rtl/track/cm_track_chk.sv
 rtl/selector/cm_subspace_sel_chk.sv
 rtl/sequencer/cm_job_seq_model.sv
 rtl/sequencer/cm_job_seq_chk.sv
+dv/formal/cm_vvalid_sva.sv
 rtl/timing/cm_timing_chk.sv
 rtl/weights/cm_weight_store_chk.sv
 rtl/top/cm_top_chk.sv

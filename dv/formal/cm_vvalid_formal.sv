@@ -1,4 +1,4 @@
-// Proof harness for the V valid rule of the job sequencer against a model built from its ports.
+// Proof environment for the V valid rule of the job sequencer, checked by the bound cm_vvalid_sva.
 module cm_vvalid_formal
   import cm_pkg::*;
 #(
@@ -39,6 +39,8 @@ module cm_vvalid_formal
   assign rst_n = !init;
 
   // DESIGN UNDER PROOF
+  // The properties are those of cm_vvalid_sva, which the proof reads with the sequencer and binds into it. The
+  // engine is pdr, so a pass holds at every depth and the proof is unbounded.
   logic                 seq_cov_occ_take;
   logic                 seq_cov_avg_start;
   logic [SUBBAND_W-1:0] seq_cov_avg_subband;
@@ -144,89 +146,6 @@ module cm_vvalid_formal
         assume (cov_seq_occ_cfg.track_en == track_en_offered && cov_seq_occ_cfg.refresh == refresh_offered &&
                 cov_seq_occ_cold == cold_offered && cov_seq_occ_cfg.n_beam == n_beam_offered &&
                 cov_seq_occ_cfg.capture_thr == capture_thr_offered);
-      end
-    end
-  end
-
-  // TRACKING MODEL
-  logic                                      occ_cold;
-  logic [  SUBBAND_W-1:0]                    job_subband;
-  logic                                      load_open;
-  logic                                      decomp_open;
-  logic                                      bank_open;
-  logic                                      job_running;
-  logic                                      decision;
-  logic                                      wb_next;
-  logic                                      wb_end;
-  logic                                      loss_event;
-  logic [SUBBAND_MAX-1:0]                    clear_event;
-  logic                                      job_warm;
-  logic                                      job_loss;
-  logic                                      clear_pending;
-  logic [SUBBAND_MAX-1:0]                    model_vvalid;
-  logic [SUBBAND_MAX-1:0][TRK_REFRESH_W-1:0] model_count;
-  logic [SUBBAND_MAX-1:0][        N_ANT-1:0] model_mask;
-  logic [SUBBAND_MAX-1:0][  TRK_COUNT_W-1:0] model_mask_count;
-  logic [  TRK_CAPTURE_W-1:0]                occ_capture_thr;
-
-  cm_job_seq_model #(
-      .N_ANT(N_ANT)
-  ) u_model (
-      .*
-  );
-
-  // PREVIOUS CYCLE
-  logic                   decision_d1 = '0;
-  logic                   wb_next_d1 = '0;
-  logic                   loss_event_d1 = '0;
-  logic [SUBBAND_MAX-1:0] clear_event_d1 = '0;
-  logic [SUBBAND_MAX-1:0] marked_set_d1 = '0;  // a marked job's write-back that must set its flag
-
-  always_ff @(posedge clk) begin
-    decision_d1    <= decision;
-    wb_next_d1     <= wb_next;
-    loss_event_d1  <= loss_event;
-    clear_event_d1 <= clear_event;
-    marked_set_d1  <= (wb_end && occ_cold && !job_loss && !clear_pending) ?
-        (SUBBAND_MAX'(1) << job_subband) & ~clear_event : '0;
-  end
-
-  // PROPERTIES
-  // The decision is checked as an equality, so a sequencer that never goes warm fails as well as one that
-  // goes warm too often. The sequencer's flags and counts are compared with the model in every cycle. The
-  // engine is pdr, so a pass holds at every depth and the proof is unbounded.
-  always_comb begin
-    if (!init) begin
-      a_nrm_start_at_decision : assert (seq_nrm_start == decision_d1);
-      a_wb_start : assert (seq_trk_wb_start == wb_next_d1);
-      if (seq_sel_start) begin
-        a_sel_start_after_jacobi : assert (bank_open);
-      end
-      if (job_running) begin
-        a_subband_held : assert (seq_trk_subband == job_subband);
-      end
-
-      a_warm_decision : assert (seq_trk_warm == (job_warm && (load_open || decomp_open)));
-      if (seq_sel_start) begin
-        a_warm_report : assert (seq_sel_warm == job_warm);
-      end
-      a_count_model : assert (u_seq.count == model_count);
-      if ((load_open || decomp_open || seq_sel_start) && occ_cold) begin
-        a_marked_cold : assert (!seq_trk_warm && !seq_sel_warm);
-      end
-      a_marked_wb_sets : assert ((marked_set_d1 & ~u_seq.vvalid) == '0);
-
-      a_vvalid_model : assert (u_seq.vvalid == model_vvalid);
-      a_vvalid_clear : assert ((u_seq.vvalid & clear_event_d1) == '0);
-
-      a_loss_alarm : assert (seq_ctl_track_loss == loss_event_d1);
-
-      if (job_running) begin
-        a_trk_mask : assert (seq_trk_mask == model_mask[job_subband]);
-      end
-      if (seq_sel_start) begin
-        a_sel_count : assert (seq_sel_count == model_mask_count[job_subband] &&
-                              seq_sel_capture_thr == occ_capture_thr);
       end
     end
   end

@@ -28,6 +28,7 @@ rtl/normalizer/cm_normalizer_chk.sv
 rtl/sequencer/cm_job_seq.sv
 rtl/sequencer/cm_job_seq_model.sv
 rtl/sequencer/cm_job_seq_chk.sv
+dv/formal/cm_vvalid_sva.sv
 rtl/selector/cm_bitonic_sort.sv
 rtl/selector/cm_subspace_sel.sv
 rtl/selector/cm_subspace_sel_chk.sv
