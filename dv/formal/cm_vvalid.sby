@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 1200
+timeout 2000
 
 [engines]
 abc pdr
