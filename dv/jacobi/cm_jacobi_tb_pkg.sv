@@ -11,7 +11,7 @@ package cm_jacobi_tb_pkg;
   localparam int DoneOffset = 14;
   localparam int FirstStrobe = 1 + DiagLatency + 5;
   localparam int ReadLatency = 2;
-  localparam int CaptureReset = 224;  // capture threshold over 256
+  localparam int CaptureReset = int'(TRK_CAPTURE_RESET);  // capture threshold over 256
   // Longer than the checker's idle window after the last eigenvector step
   localparam int RowLoadGap = 80;
 
