@@ -462,7 +462,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        ends, so an event during the pass gives a cold job.
      - ``sound_track_restart_ul16`` and ``sound_track_loss_ul16`` (also UL64 and TRX64), each followed by jobs
        that must be cold, against the model. The proof ``cm_vvalid`` of the V valid rule, and ``a_vvalid_rise``
-       and ``a_vvalid_clear`` in the sequencer's checker.
+       and ``a_vvalid_clear`` of ``cm_vvalid_sva``, which the proof reads and every simulation binds.
    * - W4
      - Disabled at 64 antennas, set to 32 and enabled. The first job ran warm from the top-left 32 x 32 block of a
        64 x 64 ``V`` (singular values 0.06 to 1.0), which gave a principal angle of 69 degrees and eigenvalues 1.6
@@ -589,7 +589,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - medium
      - A clear event wins over the write-back in the same cycle, and a clear event in the decision cycle makes the
        job cold (tracking section, V valid).
-     - ``a_vvalid_clear`` in the sequencer's checker (V valid of s clear in the cycle after a clear event of s),
+     - ``a_vvalid_clear`` of ``cm_vvalid_sva`` (V valid of s clear in the cycle after a clear event of s),
        ``a_vvalid_rise`` and the proof ``cm_vvalid``. ``sound_track_reset_wback_ul16`` places a soft reset near
        the end of a write-back.
    * - W12
@@ -607,8 +607,8 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - The skip cases of ``covariance_ul64`` and ``covariance_ul16``, which check the mark on the occasion after
        the skip and on no other, one mark for two skips, its drop by a soft reset and its loss with a realigned
        occasion. ``job_chain_track_ul16``, whose occasion after a skip runs cold with V valid set and whose jobs
-       before it run warm. ``a_skip_mark`` in the store's checker, ``a_marked_cold`` and ``a_marked_wb_sets`` in
-       the sequencer's checker and the proof ``cm_vvalid``. Mutants M57 to M59. ``sound_track_no_bank_ul16``,
+       before it run warm. ``a_skip_mark`` in the store's checker, ``a_marked_cold`` and ``a_marked_wb_sets`` of
+       ``cm_vvalid_sva`` and the proof ``cm_vvalid``. Mutants M57 to M59. ``sound_track_no_bank_ul16``,
        whose occasions before the skip stay warm and whose occasion after it is cold, and
        ``sound_track_skip_mark_ul16``, whose marked occasion opens while the warm jobs of two earlier occasions
        are still to run and whose next occasion is warm again. On the design before the fix the skip made the

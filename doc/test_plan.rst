@@ -221,7 +221,8 @@ The cover points are covergroups of the environment, collected in Verilator, whi
    * - ``cg_track``
      - the cold or warm decision of every job: warm, or cold with ``TRACK_EN`` clear, in the first occasion after a
        skip, after an AVG restart, with V valid clear, or at the refresh count. Every V valid clear event that
-       clears a set flag: hardware reset, AVG valid clear, soft reset in a write-back, restart, tracking loss
+       clears a set flag: hardware reset, AVG valid clear, soft reset in a write-back, restart, tracking loss. The
+       capture test of every warm job, kept or lost, with its beam count equal to, above or below the stored count
 
 ``make coverage`` hits these bins with one UL16 top-level run for each error kind, for each commit phase
 (``commit_before``, ``commit_late``, ``commit_live_near``, ``commit_gap``) and for each ``full_load`` pattern of
@@ -1299,16 +1300,26 @@ expected values that never come from the design. The top-level tracking tests ar
   (``cm_track_model``) computes ``A0`` exactly as the tracking section gives it, and ``track_model`` compares it
   with ``Vt^H Rn Vt`` in real arithmetic, within half an LSB of ``A0`` plus the rounding of ``T`` summed over the
   column of ``V``.
-* The Jacobi benches run warm jobs from a ``V`` loaded by rows, bit-exact against the Jacobi model, and the
-  diagonal processor bench checks every trip.
+  ``tb_track`` also sums the model's ``A0`` diagonal over a random stored mask of up to 16 positions (none, and all
+  16 at full scale, among them) and compares it with ``trk_sel_energy`` from the cycle after each warm start. The
+  value must then hold through cold jobs and write-backs until the next warm job's first beat.
+* The Jacobi benches run warm jobs from a ``V`` loaded by rows, bit-exact against the Jacobi model. The core bench
+  applies the capture test at the reset ``CAPTURE_THR`` to the loaded ``A0`` and the model's final diagonal, with
+  the mask of the cold job's ``L`` dominant positions.
+* ``tb_subspace_sel`` (``dv/selector``) drives the selector alone. Its jobs take four kinds in turn: cold with an
+  ``E_prev`` that would flag, warm exactly at the threshold, warm one LSB below it, and warm with any ``E_prev``
+  and threshold. ``E_best`` is summed from the bench's own sort over a stored count that differs from the beam
+  count. The count and threshold are random before the selector's start, so a value taken early shows.
 * ``tb_job_chain`` (``dv/selector``) with ``+track`` runs the real covariance store, normalizer, sequencer and
   selector, with testbench arrays in place of the transform, the Jacobi array and the eigenvector array. The
   testbench keeps ``V`` at the identity, so a warm job loads the normalized matrix unchanged ``C_trk`` cycles after
-  the normalizer's start, and it raises ``jac_seq_loss`` from the Jacobi done of a chosen warm job until the next
-  start. A model of the sequencer's tracking rules, written from the tracking section, keeps the V valid flags, the
-  clear-pending bit and the counts from the sequencer's inputs and predicts every decision. It takes the skip mark
-  from the covariance section: a ``no_bank`` alarm marks the next occasion that the testbench sends, and a soft
-  reset before it drops the mark.
+  the normalizer's start, and its stand-in transform sums the loaded diagonal over ``seq_trk_mask``. Each subband's
+  diagonal is large on a set of ``N_BEAM + N_BEAM/4 + 1`` positions within 2% of each other, and a replaced
+  channel moves that set by ``N/2``. A model of the sequencer's tracking rules, written from the tracking section,
+  keeps the V valid flags, the clear-pending bit, the counts and the stored mask and count from the sequencer's
+  inputs and predicts every decision and every capture test. It takes the skip mark from the covariance section:
+  a ``no_bank`` alarm marks the next occasion that the testbench sends, and a soft reset before it drops the
+  mark.
 * ``tb_track_chain`` (``dv/track_chain``) runs the real normalizer, transform, Jacobi array, eigenvector array and
   selector through chains of cold and warm jobs. Every job's weights are compared bit for bit with the Jacobi job
   model, and a NumPy script checks each job against ``numpy.linalg.eigh`` of its average and every stored ``V``
@@ -1324,7 +1335,7 @@ expected values that never come from the design. The top-level tracking tests ar
      - random matrices and ``V``, UL64 and UL16
      - every ``A0`` beat (row, column group and value), exactly the beat count, one ``trk_jac_start`` with the warm
        sweep count and ``trk_jac_warm``, the ``N`` eigenvector load rows, the same cycle count for every matrix,
-       cold jobs passed through in the same cycle
+       cold jobs passed through in the same cycle, ``E_prev`` of every warm job and its hold
    * - ``track_ul64_directed``
      - identity, permutation and random unitary ``V``, full-scale and zero ``Rn``
      - as above
@@ -1350,17 +1361,21 @@ expected values that never come from the design. The top-level tracking tests ar
      - the V store properties of the transform (``dv/formal/cm_track_store_sva.sv``) bound into the run: one
        access a cycle, writes only in a write-back and reads only in a warm job, each to the rows of its own
        subband, and no write after a soft reset
-   * - ``jacobi_diag_*``
-     - pairs at the 3 dB gate and at the threshold, ``a = d``, ``b = 0``, small negative diagonals
-     - every trip against one computed in real arithmetic from the pair
+   * - ``selector_ul64``, ``selector_ul16``
+     - ties, random and extreme diagonals, no energy, no beams, a held report, soft resets
+     - ``sel_seq_loss`` and the header's ``track_loss`` against the exact compare, at and one LSB below the
+       threshold, and ``sel_seq_mask`` against the positions of beams 0 to ``L - 1``, with the done
    * - ``jacobi_warm_ul16``, ``jacobi_warm_ul64``
-     - a warm start from a ``V`` loaded by rows, every row read back
-     - the warm sweeps and the loss flag against the model
+     - a warm start from a ``V`` loaded by rows, every row read back, on the same average and on a replaced one
+     - the warm sweeps against the model, and the capture test at the reset threshold kept on the same average
+       and lost on the replaced one
    * - ``track_chain_sweep1_ul64``, ``track_chain_sweep3_ul64``, ``track_chain_ul16``
      - one cold job, then eight warm jobs at 64 antennas, at one sweep and 0.5 degrees a move on a flat floor or
        at three sweeps and 2 degrees on a sample floor, and 256 warm jobs at one sweep and 0.5 degrees on a sample
        floor at 16 antennas
-     - bit-exact weights, the accuracy targets, the unitarity bound and no tracking loss
+     - bit-exact weights, the accuracy targets, the unitarity bound, ``E_prev`` from the transform, the
+       selector's mask and loss against the test computed from the transform model's ``A0`` and the model's
+       sorted eigenvalues, and no tracking loss
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64``,
        ``track_chain_sweep3_sample_ul64``
      - the same over 256 warm jobs at 64 antennas and ``L = 16``, with a flat and a sample-covariance floor
@@ -1370,16 +1385,20 @@ expected values that never come from the design. The top-level tracking tests ar
      - the channel replaced by an unrelated one
      - loss flagged on the first warm job and the next job cold
    * - ``job_chain_track_ul16``, ``job_chain_track_ul64`` (regression only)
-     - 56 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
+     - 72 jobs through every decision and clear event: warm jobs, ``TRACK_EN`` clear, AVG restart, V valid clear,
        the refresh count and ``REFRESH`` lowered below it, restarts after the decision, in the decision cycle and in
-       the cycle of a write-back end, tracking loss, soft resets in an averaging pass, in a write-back and after a
-       loss, a skipped occasion with warm jobs of the occasions before it and a cold first occasion after it, a
-       hardware reset with V valid set and a warm job without energy
-     - ``seq_trk_warm``, ``seq_trk_subband`` and ``seq_trk_sweeps`` in every cycle from the first beat to the Jacobi
-       start, ``seq_jac_threshold``, ``seq_sel_warm``, ``seq_sel_loss`` and ``seq_sel_sweeps``, the header's
-       ``warm``, ``track_loss`` and ``sweeps``, one ``track_loss`` alarm for each loss, ``seq_trk_wb_start`` two
-       cycles after the last weight write of every job with energy and never otherwise, and at least one case of
-       every decision and clear kind
+       the cycle of a write-back end, replaced channels, soft resets in an averaging pass, in a write-back and in
+       the selection of a job on a replaced channel, a skipped occasion with warm jobs of the occasions before it
+       and a cold first occasion after it, a hardware reset with V valid set, a warm job without energy, the beam
+       count raised and lowered between warm jobs on a stationary channel and lowered with a replaced one, and a
+       replacement at ``CAPTURE_THR`` 0
+     - ``seq_trk_warm``, ``seq_trk_subband``, ``seq_trk_sweeps`` and ``seq_trk_mask`` in every cycle from the first
+       beat to the Jacobi start, ``seq_sel_warm`` and ``seq_sel_sweeps`` with the selector's start,
+       ``seq_sel_count`` and ``seq_sel_capture_thr`` from the start to the done, ``sel_seq_mask`` and
+       ``sel_seq_loss`` with the done, the header's ``warm``, ``track_loss`` and ``sweeps``, one ``track_loss``
+       alarm in the cycle after the done of each loss, ``seq_trk_wb_start`` two cycles after the last weight write
+       of every job with energy and never otherwise, and at least one case of every decision and clear kind and of
+       each beam count case
    * - ``track_study_sweep1_flat``, ``track_study_sweep1_sample``, ``track_study_sweep3_flat``,
        ``track_study_sweep3_sample``
      - the job model alone over 256 warm jobs (regression only)
@@ -1388,9 +1407,15 @@ expected values that never come from the design. The top-level tracking tests ar
      - as ``track_study_sweep3_sample`` on a floor of ``2N`` snapshots (regression only)
      - no tracking loss, which fails as a known failure (design review, W13)
 
+The sequencer's tracking rules are stated once, in ``dv/formal/cm_vvalid_sva.sv``. It holds the port model
+``cm_job_seq_model`` and checks the decision, the counts, the V valid flags, the alarm, the stored mask and count
+and the capture inputs of the selector in every cycle. ``rtl/cm_chk.f`` and the job chain bind it into every
+simulation that holds the sequencer, and the proof ``cm_vvalid`` reads the same file and binds it into the
+sequencer it proves.
+
 The covergroup ``cg_track`` (``dv/coverage/cm_track_cov.sv``) is bound into the sequencer and sampled at each
-decision and each clear event. A cold decision counts under the first reason that holds, in the order of the
-table.
+decision, each clear event and each warm job's selector done. A cold decision counts under the first reason that
+holds, in the order of the table.
 
 .. list-table::
    :header-rows: 1
@@ -1405,6 +1430,9 @@ table.
      - the clear event: hardware reset with a V valid flag set (``hw_reset``), AVG valid clear (``avg_clear``),
        soft reset in a write-back, which interrupts it (``wback_soft_reset``), restart (``restart``) and tracking
        loss (``loss``)
+   * - ``cg_track``
+     - the capture test of a warm job, kept (``kept``) or lost (``lost``), and its beam count against the stored
+       count: the same (``same``), raised (``raised``) or lowered (``lowered``)
 
 CI and the regression
 ---------------------
