@@ -244,10 +244,12 @@ unit's run ``control_trx64`` is in that set for ``SHADOW2``, alarm 16 and the re
 writes.
 
 ``job_chain_track_ul16`` is the one run of the coverage set that enables tracking. It runs ``tb_job_chain`` with
-``+track`` on the ``job_chain_ul16`` build and hits all eleven bins of ``cg_track`` by itself, in 1.2 CPU seconds in
-``make coverage``. The top-level tracking tests reach the same bins, but
-``make coverage-run-top_sound_ul16_sound_track_warm`` alone took 685 CPU seconds, so they run only in
-``make coverage-full``.
+``+track`` on the ``job_chain_ul16`` build and hits all sixteen bins of ``cg_track`` by itself. For the capture
+test we ran it alone by ``make coverage-run-job_chain_track_ul16``, where the run took 0.5 CPU seconds and the
+capture bins were hit 43 times kept, 4 times lost, and 36, 5 and 6 times with the same, a raised and a lowered
+beam count. ``make coverage`` was not run on this change. The top-level tracking tests reach the same decision and
+clear bins, but ``make coverage-run-top_sound_ul16_sound_track_warm`` alone took 685 CPU seconds, so they run only
+in ``make coverage-full``.
 
 Sounding tests
 --------------
