@@ -330,6 +330,8 @@ module tb_job_chain;
   int               beam_down_kept;
   int               beam_down_lost;
   int               zero_threshold_warm;
+  int               mask_checks;
+  bit               mask_window_closed;
 
   // Loaded diagonal in the selector's order: larger value first, lower position first among equals
   function automatic void diagonal_order(output int order[N_ANT]);
@@ -475,6 +477,7 @@ module tb_job_chain;
         model_job.energy = (cov_seq_trace != 0);
         model_job.sweeps = model_job.warm ? 4'(model_cfg.warm_sweeps) : model_cfg.sweeps;
         model_job.n_beam = model_cfg.n_beam;
+        mask_window_closed = 1'b0;
         select_open = 1'b0;
         job_cfg = model_cfg;
         job_running = 1'b1;
@@ -502,9 +505,15 @@ module tb_job_chain;
           model_error($sformatf("subband %0d: seq_trk warm %b subband %0d sweeps %0d, expected %b %0d %0d",
                                 model_job.subband, seq_trk_warm, seq_trk_subband, seq_trk_sweeps,
                                 model_job.warm, model_job.subband, job_cfg.warm_sweeps));
-        if (model_job.warm && seq_trk_mask !== model_mask[s])
-          model_error($sformatf("subband %0d: seq_trk_mask %h, expected %h", s, seq_trk_mask, model_mask[s]));
       end
+
+      // The stored mask of the job's subband holds for the whole job and its write-back. A job without energy
+      // ends with the selector's done, and the next one may start its averaging pass before its decision.
+      if (job_running && !mask_window_closed && seq_trk_mask !== model_mask[s]) begin
+        model_error($sformatf("subband %0d: seq_trk_mask %h, expected %h", s, seq_trk_mask, model_mask[s]));
+      end
+      if (job_running && !mask_window_closed) mask_checks++;
+      if (sel_seq_done && job_running && !model_job.energy) mask_window_closed = 1'b1;
       if (job_running && jac_start) jacobi_started = 1'b1;
 
       // Report fields with the selector start, and the capture inputs held until the done
@@ -1092,11 +1101,11 @@ module tb_job_chain;
              beam_up_kept, beam_down_kept, beam_down_lost);
     $display("warm jobs at a threshold of 0: %0d", zero_threshold_warm);
     $display("warm jobs between a skip and the occasion it marks %0d", warm_after_skip);
-    $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
-             header_checks, track_jobs);
+    $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs, %0d mask cycles", hold_checks,
+             wb_checks, header_checks, track_jobs, mask_checks);
     if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
         warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0 || capture_kept == 0 || capture_lost == 0 ||
-        beam_up_kept == 0 || beam_down_kept == 0 || beam_down_lost == 0 || zero_threshold_warm == 0 ||
+        beam_up_kept == 0 || beam_down_kept == 0 || beam_down_lost == 0 || zero_threshold_warm == 0 || mask_checks == 0 ||
         loss_alarms != capture_lost) begin
       $error("a planned case did not occur");
       errors++;
@@ -1127,6 +1136,8 @@ module tb_job_chain;
     beam_down_kept = 0;
     beam_down_lost = 0;
     zero_threshold_warm = 0;
+    mask_checks = 0;
+    mask_window_closed = 1'b1;
     for (int s = 0; s < N_SUB; s++) begin
       model_mask[s] = '0;
       model_m[s] = 0;

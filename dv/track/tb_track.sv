@@ -208,9 +208,10 @@ module tb_track;
   // ---------------------------------------------------------------------------
   // CAPTURED ENERGY
   // ---------------------------------------------------------------------------
-  // E_prev is taken ENERGY_LAG cycles after the start of a complete warm job and must hold through cold jobs
-  // and write-backs until the first load beat of the next warm job.
+  // E_prev is taken ENERGY_LAG cycles after the start of a complete warm job and must hold through cold jobs,
+  // write-backs and the Rn beats of the next warm job until the second cycle after that job's first A0 beat.
   bit                            energy_armed;
+  int                            energy_until;  // last cycle of the hold, once the next job's first A0 beat is seen
   bit                            energy_taken;
   int                            energy_wait;
   logic signed [TRK_ENERGY_W-1:0] energy_held;
@@ -219,7 +220,8 @@ module tb_track;
 
   always @(posedge clk) begin
     if (rst_n && !(reset_window && cycle > reset_cycle)) begin
-      if (seq_trk_warm && nrm_trk_load_valid) begin
+      if (energy_armed && energy_until < 0 && warm_mode && trk_jac_load_valid) energy_until = cycle + 1;
+      if (energy_armed && energy_until >= 0 && cycle > energy_until) begin
         energy_armed = 1'b0;
         energy_taken = 1'b0;
       end
@@ -241,6 +243,7 @@ module tb_track;
           energy_held  = trk_sel_energy;
           energy_armed = 1'b1;
           energy_taken = 1'b1;
+          energy_until = -1;
         end
       end
     end
