@@ -81,7 +81,7 @@ Register map
    * - 0x02C
      - ``SHADOW2``
      - RW, shadow
-     - tracking enable, restart request, warm sweeps, refresh period, capture threshold, reset 0xE001_0010
+     - tracking enable, restart request, warm sweeps, refresh period, capture threshold, reset 0xDA01_0010
    * - 0x030
      - ``POSITION``
      - RO
@@ -271,7 +271,7 @@ committed. The ``SHADOW2`` fields control warm-started tracking and are used in 
    * - ``SHADOW2``
      - [31:24]
      - ``CAPTURE_THR``
-     - 224
+     - 218
      - 0 to 255, tracking-loss threshold on the captured energy in units of 1/256 (tracking section, Tracking
        loss). The reset value is ``cm_pkg::TRK_CAPTURE_RESET``
 
