@@ -299,15 +299,19 @@ module tb_track_chain;
     bit expected_loss;
     logic [N_ANT-1:0] expected_mask;
 
-    // Expected results. The model's own angle test is not used, so its threshold is the largest.
-    if (warm) job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, 4095, store_re[s], store_im[s]);
+    // Expected results, with the capture test computed here as well as by the job model
+    if (warm) job.run_warm(acc_re, acc_im, 0, sweeps, Dominant, threshold, store_re[s], store_im[s]);
     else job.run(acc_re, acc_im, 0, ColdSweeps, Dominant);
     foreach (job.jacobi.errors[i]) fail($sformatf("%s: model: %s", name, job.jacobi.errors[i]));
+    foreach (job.errors[i]) fail($sformatf("%s: model: %s", name, job.errors[i]));
     if (warm) begin
       e_prev = capture_prev(job, s);
       e_best = capture_best(job, stored_count[s]);
     end
-    expected_loss = warm && (e_prev * 256 < e_best * threshold);
+    expected_loss = warm && !job.normalizer.no_energy && (e_prev * 256 < e_best * threshold);
+    if (warm && (job.e_prev != e_prev || job.e_best != e_best || job.loss != expected_loss))
+      fail($sformatf("%s: job model E_prev %0d, E_best %0d, loss %0d, bench %0d, %0d, %0d", name, job.e_prev,
+                     job.e_best, job.loss, e_prev, e_best, expected_loss));
     expected_mask = '0;
     for (int b = 0; b < Dominant; b++) expected_mask[job.selector.order[b]] = 1'b1;
 
