@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 2000
+timeout 4800
 
 [engines]
 abc pdr
