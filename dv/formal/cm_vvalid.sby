@@ -1,12 +1,12 @@
 [options]
 mode prove
-timeout 1200
+timeout 4800
 
 [engines]
 abc pdr
 
 [script]
-read_slang --top cm_vvalid_formal cm_pkg.sv cm_job_seq.sv cm_job_seq_model.sv cm_vvalid_formal.sv
+read_slang --top cm_vvalid_formal cm_pkg.sv cm_job_seq.sv cm_job_seq_model.sv cm_vvalid_sva.sv cm_vvalid_formal.sv
 prep -top cm_vvalid_formal
 flatten
 async2sync
@@ -16,4 +16,5 @@ opt_clean
 rtl/common/cm_pkg.sv
 rtl/sequencer/cm_job_seq.sv
 rtl/sequencer/cm_job_seq_model.sv
+dv/formal/cm_vvalid_sva.sv
 dv/formal/cm_vvalid_formal.sv
