@@ -109,7 +109,6 @@ module cm_job_seq
   logic signed   [           6:0] job_shift;
   logic                           soft_reset_s1;
   logic                           job_warm;
-  logic                           job_loss;
   logic                           unused_cfg;
 
   assign unused_cfg = ^{occ_cfg.n_subband, occ_cfg.out_shift};
@@ -290,25 +289,22 @@ module cm_job_seq
       count              <= '0;
       clear_pending      <= 1'b0;
       job_warm           <= 1'b0;
-      job_loss           <= 1'b0;
       seq_ctl_track_loss <= 1'b0;
     end else begin
       seq_ctl_track_loss <= loss_now;
 
       for (int s = 0; s < SUBBAND_MAX; s++) begin
         if (vvalid_clear[s]) vvalid[s] <= 1'b0;
-        else if (wb_end && (subband == SUBBAND_W'(s))) vvalid[s] <= !job_loss && !clear_pending;
+        else if (wb_end && (subband == SUBBAND_W'(s))) vvalid[s] <= !clear_pending;
       end
 
       // Clear pending covers the running job from its decision to the end of its write-back
       if (decision) begin
         job_warm      <= warm_now;
-        job_loss      <= 1'b0;
         clear_pending <= 1'b0;
         if (warm_now && (count[subband] != COUNT_MAX)) count[subband] <= count[subband] + 1'b1;
-      end else begin
-        if (loss_now) job_loss <= 1'b1;
-        if (vvalid_clear[subband]) clear_pending <= 1'b1;
+      end else if (vvalid_clear[subband]) begin
+        clear_pending <= 1'b1;
       end
 
       // Only a cold job that has written its V back restarts the count. A cold job with no energy or one
