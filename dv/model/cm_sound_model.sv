@@ -60,6 +60,7 @@ class cm_sound_model extends cm_sounding_sink;
   cm_sound_flag_write flag_writes[$];
   bit tracking_seen;  // an occasion with tracking enabled has run
   bit replaying;
+  longint unsigned start_pin[string];  // averaging starts seen by the bench, by occasion and subband
 
   function new(int n_build, cm_model_timing timing);
     super.new();
@@ -84,6 +85,7 @@ class cm_sound_model extends cm_sounding_sink;
     foreach (chain[s]) chain[s].average.valid = 1'b0;
     flag_writes.delete();
     foreach (warm_count[s]) warm_count[s] = 0;
+    start_pin.delete();
     occasions.delete();
     last_opened = null;
     run_lost();
@@ -147,6 +149,7 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   function void forget_slots();
+    start_pin.delete();
     opened_slot.delete();
     opened_cycle.delete();
     newest_valid = 1'b0;
@@ -437,12 +440,27 @@ class cm_sound_model extends cm_sounding_sink;
       cm_sound_job_result job = new();
       cm_sound_set waiting;
       int job_sweeps;
-      job.subband = s;
+      bit pinned = start_pin.exists(pin_key(occasion.abs_slot, s));
+      job.subband  = s;
       job.abs_slot = occasion.abs_slot;
-      job.start_early = early;
-      job.start_late = late;
-      job.decide_early = early + avg_cycles();
-      job.decide_late = late + avg_cycles();
+      if (pinned) begin
+        longint unsigned pin = start_pin[pin_key(occasion.abs_slot, s)];
+        if (pin < early || pin > late)
+          errors.push_back($sformatf(
+                           "occasion %0d subband %0d: the averaging start seen in cycle %0d is outside the window [%0d, %0d]",
+                           occasion.abs_slot,
+                           s,
+                           pin,
+                           early,
+                           late
+                           ));
+        early = pin;
+        late  = pin;
+      end
+      job.start_early  = early;
+      job.start_late   = late;
+      job.decide_early = pinned ? early + words() : early + avg_cycles();
+      job.decide_late  = late + avg_cycles();
       run_job(job, occasion);
       job_sweeps = job.warm ? int'(occasion.cfg.warm_sweeps) : sweeps;
       set.jobs.push_back(job);
@@ -490,6 +508,11 @@ class cm_sound_model extends cm_sounding_sink;
       end
       job.wback_early = early;
       job.wback_late  = late;
+      // and the next job starts after it
+      if (s + 1 < n_subband && start_pin.exists(pin_key(occasion.abs_slot, s + 1))) begin
+        longint unsigned next = start_pin[pin_key(occasion.abs_slot, s+1)];
+        if (job.wback_late >= next) job.wback_late = next - 1;
+      end
       write_back(job, set);
     end
     set.done_early = set.jobs[n_subband-1].done_early;
@@ -607,13 +630,13 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   // A job with energy writes its V back and sets the flag unless it lost
-  // track or a clear event fell inside it. A lost job clears the flag at
-  // jac done even without energy. Only a cold job that writes its V back
-  // restarts the warm count, so a cold job without energy leaves it.
+  // track or a clear event came after its decision. A lost job clears the
+  // flag at jac done even without energy. Only a cold job that writes its V
+  // back restarts the warm count, so a cold job without energy leaves it.
   function void write_back(cm_sound_job_result job, cm_sound_set set);
     int s = job.subband;
     bit unknown;
-    job.clear_pending = clear_inside(s, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+    job.clear_pending = clear_inside(s, job.decide_early, job.decide_late, job.wback_early, job.wback_late, unknown);
     if (job.loss) add_write(s, job.decide_early, job.wback_late, 1'b0, 1'b0, "tracking loss", set);
     if (job.no_energy) return;
     if (!job.warm) warm_count[s] = 0;
@@ -660,17 +683,18 @@ class cm_sound_model extends cm_sounding_sink;
     return value;
   endfunction
 
-  // A clear event between the job's start and its last V word sets its
-  // clear-pending bit
-  function bit clear_inside(int s, longint unsigned start_early, longint unsigned start_late,
+  // A clear event after the job's decision and up to its last V word sets
+  // its clear-pending bit. One in the decision cycle or before it has
+  // already made the job cold and leaves the bit clear.
+  function bit clear_inside(int s, longint unsigned decide_early, longint unsigned decide_late,
                             longint unsigned end_early, longint unsigned end_late, output bit unknown);
     bit landed = 1'b0;
     unknown = 1'b0;
     foreach (flag_writes[i]) begin
       cm_sound_flag_write write = flag_writes[i];
       if (write.owner != null || !write.mask[s]) continue;
-      if (write.early >= start_late && write.late <= end_early) landed = 1'b1;
-      else if (!(write.late < start_early || write.early > end_late)) unknown = 1'b1;
+      if (write.early > decide_late && write.late <= end_early) landed = 1'b1;
+      else if (!(write.late <= decide_early || write.early > end_late)) unknown = 1'b1;
     end
     return landed;
   endfunction
@@ -699,6 +723,16 @@ class cm_sound_model extends cm_sounding_sink;
   // two cycles after the access phase of its COMMIT write
   function void restart_disabled(longint unsigned access);
     add_clear(access + 2, access + 3, '1, "restart committed while disabled");
+  endfunction
+
+  // The averaging start of a job as the bench saw it. The model then times
+  // that job from the cycle, and the job before it ends ahead of it.
+  function void pin_start(int abs_slot, int subband, longint unsigned cycle);
+    start_pin[pin_key(abs_slot, subband)] = cycle;
+  endfunction
+
+  static function string pin_key(int abs_slot, int subband);
+    return $sformatf("%0d/%0d", abs_slot, subband);
   endfunction
 
   // The rule for a job of subband s whose averaging pass starts at `cycle`
@@ -789,7 +823,7 @@ class cm_sound_model extends cm_sounding_sink;
           cm_sound_job_result job = sets[i].jobs[j];
           bit unknown;
           job.clear_pending =
-              clear_inside(job.subband, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+              clear_inside(job.subband, job.decide_early, job.decide_late, job.wback_early, job.wback_late, unknown);
           foreach (flag_writes[w])
           if (flag_writes[w].owner == sets[i] && flag_writes[w].what == "write-back" &&
                 flag_writes[w].mask[job.subband]) begin
