@@ -1331,6 +1331,10 @@ TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 TRACK_UL16_ONLY_CASES := restart_disabled restart_settings skip_mark
 $(foreach c,$(TRACK_UL16_ONLY_CASES),$(eval $(call track_test,$(c),ul16,amber)))
 
+# A restart between the averaging start and the decision of a job. The rule does not depend on the antenna count,
+# and the case needs the cycle of the release of a held report port, which UL16 measures as well as UL64.
+$(eval $(call track_test,clear_window,ul16,amber))
+
 # An ANT64 change with a closed occasion not yet taken and an open one, on the 64-antenna builds only because UL16
 # ignores ANT64. A run takes about 130 CPU seconds on UL64 and on TRX64, well over the 90 that a new CI test may
 # cost, so both stay in make regress, and the TRX64 entry also in make test-trx-full.

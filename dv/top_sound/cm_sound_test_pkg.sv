@@ -17,6 +17,8 @@ package cm_sound_test_pkg;
   longint unsigned probe_weight_write[$];
   longint unsigned probe_wback_start[$];
   longint unsigned probe_wback_done[$];
+  longint unsigned probe_avg_done[$];
+  longint unsigned probe_restart[$];
 
   localparam int FULL_SCALE = 32767;
   localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
@@ -823,6 +825,7 @@ package cm_sound_test_pkg;
         "sound_track_warm": track_warm();
         "sound_track_refresh": track_refresh();
         "sound_track_restart": track_restart();
+        "sound_track_clear_window": track_clear_window();
         "sound_track_restart_disabled": track_restart_disabled(1'b0);
         "sound_track_restart_settings": track_restart_disabled(1'b1);
         "sound_track_loss": track_loss();
@@ -2122,6 +2125,137 @@ package cm_sound_test_pkg;
       if (set == null || !set.jobs[0].clear_pending)
         env.fail("the restart does not land inside the first job of occasion 1 in the model");
       env.check_sound_counters();
+    endtask
+
+    // D = 3. Occasion 0 is cold, and its report port is held from the middle
+    // of job 0 to a release after job 1 has decomposed, which gives the cycles
+    // from a release to the next averaging start. Occasion 2 is warm and held
+    // the same way, released so that the averaging pass of its job 2 starts 6
+    // cycles ahead of the boundary into slot 4, where a RESTART commit is
+    // taken. Jobs 0 and 1 wrote V back before the restart, so occasion 5 is
+    // cold in subbands 0 and 1. Job 2 is cold and its clear-pending bit stays
+    // clear, so its write-back sets V valid and occasion 5 is warm in
+    // subbands 2 and 3.
+    task track_clear_window();
+      localparam int RESTART_LEAD = 6;  // averaging start to the boundary
+      longint unsigned close_first;
+      longint unsigned close_second;
+      longint unsigned boundary;
+      longint unsigned release_first;
+      longint unsigned release_second;
+      longint unsigned seen;
+      longint unsigned lead;
+      int words = (n_ant_build * (n_ant_build + 1) + 31) / 32;
+      int first;
+      cm_model_epoch epoch;
+      cm_sound_set set;
+      track_on();
+      // a port always ready gives the same cycles after every release
+      env.axi.ready_percent = 100;
+      env.settings.cfg.d_delay = 3'd3;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.sounding_at(5, 3);
+      env.new_channel();
+      start_traffic();
+      close_first = env.model.timing.slot_start(1) + SOUND_CLOSE_GUARD;
+      close_second = env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD;
+      boundary = env.model.timing.slot_start(4);
+      release_first = close_first + 3 * longint'(env.sound.job_cycles(8));
+      env.sound.report_closed_until = release_first;
+      occasion(0, 3, 1);
+      occasion(2, 3, 1);
+      data_around(3);
+      data_around(5);
+
+      // release to averaging start
+      hold_reports(close_first + 1000, release_first);
+      wait_avg_start(0, seen);
+      lead = seen - release_first;
+      $display("clear_window: averaging start of job 2 in cycle %0d, %0d cycles after the release", seen, lead);
+      env.checks++;
+      if (seen < release_first || lead > 2000) begin
+        env.fail($sformatf(
+                 "the averaging pass of job 2 starts in cycle %0d, not after the release in %0d", seen, release_first));
+        return;
+      end
+
+      // restart in the averaging pass of job 2 of occasion 2
+      release_second = boundary - RESTART_LEAD - lead;
+      env.sound.report_closed_until = release_second;
+      env.wait_until(close_second + 1000);
+      env.axi.stalled = 1'b1;
+      env.settings.cfg.restart = 1'b1;
+      env.write_shadow();
+      env.request_commit();
+      epoch = env.settings_epoch();
+      first = env.model.commit(env.apb.last_access, epoch);
+      env.settings.cfg.restart = 1'b0;
+      env.checks++;
+      if (first != 4) env.fail($sformatf("the restart commit is taken at slot %0d, the test needs slot 4", first));
+      while (env.sys.cycle + 1 < release_second) @(posedge env.sys.clk);
+      env.axi.stalled = 1'b0;
+      wait_avg_start(0, seen);
+      env.sound.pin_start(2, 2, seen);
+      env.sound.restart_at(boundary);
+      $display("clear_window: restart at the boundary in cycle %0d, averaging start of job 2 in cycle %0d", boundary,
+               seen);
+      env.checks++;
+      if (seen + 2 >= boundary || seen + words <= boundary + 1)
+        env.fail($sformatf(
+                 "the restart in cycles [%0d, %0d] misses the averaging pass of job 2 from cycle %0d",
+                 boundary - 2,
+                 boundary + 1,
+                 seen
+                 ));
+
+      occasion(5, 3, 1);
+      data_around(8);
+      landing_of_restart(seen);
+      wait_done(9);
+      expect_live(0, 3);
+      expect_live(2, 5);
+      expect_live(5, 8);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwcc");
+      expect_jobs(5, "ccww");
+      set = set_of(2);
+      env.checks++;
+      if (set == null || set.jobs.size() != 4 || set.jobs[2].clear_pending || set.jobs[1].clear_pending)
+        env.fail("the model sets a clear-pending bit for a restart outside the window of jobs 1 and 2");
+      env.check_sound_counters();
+    endtask
+
+    // The restart pulse seen through the bench probes must lie after the
+    // averaging start and before the averaging done of the same pass
+    task landing_of_restart(longint unsigned start);
+      longint unsigned done = 0;
+      env.wait_until(start + 200);
+      foreach (probe_avg_done[i]) if (done == 0 && probe_avg_done[i] > start) done = probe_avg_done[i];
+      env.checks++;
+      if (probe_restart.size() != 1 || done == 0 || probe_restart[0] <= start || probe_restart[0] >= done)
+        env.fail($sformatf(
+                 "%0d restart pulses, the first in cycle %0d, around the averaging pass from %0d to %0d",
+                 probe_restart.size(),
+                 (probe_restart.size() > 0) ? probe_restart[0] : 0,
+                 start,
+                 done
+                 ));
+      else
+        $display(
+            "clear_window: restart pulse in cycle %0d, inside the averaging pass from %0d to its done in %0d",
+            probe_restart[0],
+            start,
+            done
+        );
+    endtask
+
+    // Report port held from `hold` up to the cycle before `open`
+    task hold_reports(longint unsigned hold, longint unsigned open);
+      env.wait_until(hold);
+      env.axi.stalled = 1'b1;
+      while (env.sys.cycle + 1 < open) @(posedge env.sys.clk);
+      env.axi.stalled = 1'b0;
     endtask
 
     // Occasion 0 is cold and sets V valid. The block is disabled and RESTART

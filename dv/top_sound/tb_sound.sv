@@ -23,14 +23,17 @@ module tb_sound #(
   // ---------------------------------------------------------------------------
   // JOB PROBES
   // ---------------------------------------------------------------------------
-  // Internal job boundaries for the cycle test and the write-back reset. No
-  // port shows them, and they are measured or used to place stimulus only.
+  // Internal job boundaries for the cycle test, the write-back reset and the
+  // restart in an averaging pass. No port shows them, and they are measured
+  // or used to place stimulus only.
   always @(posedge clk) begin
     if (sys.rst_n === 1'b1) begin
       if (dut.seq_cov_avg_start === 1'b1) probe_avg_start.push_back(sys.cycle);
       if (dut.sel_ws_wr_valid === 1'b1) probe_weight_write.push_back(sys.cycle);
       if (dut.seq_trk_wb_start === 1'b1) probe_wback_start.push_back(sys.cycle);
       if (dut.trk_seq_wb_done === 1'b1) probe_wback_done.push_back(sys.cycle);
+      if (dut.cov_seq_avg_done === 1'b1) probe_avg_done.push_back(sys.cycle);
+      if (dut.tim_seq_restart === 1'b1) probe_restart.push_back(sys.cycle);
     end
   end
 
