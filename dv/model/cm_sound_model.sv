@@ -412,6 +412,8 @@ class cm_sound_model extends cm_sounding_sink;
     cm_sound_set previous = pending_at(close_cycle);
 
     set.prior = snapshot();
+    if (!set.report_open_known) set.report_open = report_closed_until;
+    set.report_open_known = 1'b1;
     set.jobs.delete();
     set.skipped = 1'b0;
     set.occasion = occasion.abs_slot;
@@ -497,9 +499,13 @@ class cm_sound_model extends cm_sounding_sink;
       job.done_early = early;
       job.done_late = late;
 
-      // the record is offered in the cycle after the last weight write
-      report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
-      report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
+      // the record is offered in the cycle after the last weight write. A
+      // closed port holds its burst until it opens, but the address phase
+      // can begin before.
+      report_taken = ((early + 1 < set.report_open) ? set.report_open : early + 1) + 1;
+      report_taken_late = ((late + 1 < set.report_open) ? set.report_open : late + 1) + report_slack;
+      job.report_early = early;
+      job.report_late = (late + 1 < set.report_open) ? set.report_open + report_slack : late;
 
       // then the V of a job with energy goes back to the store
       if (!job.no_energy) begin

@@ -13,6 +13,8 @@ class cm_sound_job_result;
   logic [CPX_W-1:0] weights[][];  // [beam][antenna]
   longint unsigned done_early;  // last weight write, earliest and latest
   longint unsigned done_late;
+  longint unsigned report_early;  // report burst address, before the bench's lag
+  longint unsigned report_late;
   longint avg_re[];  // AVG after the pass, for the NumPy check
   longint avg_im[];
 
@@ -85,6 +87,8 @@ class cm_sound_set;
   logic [3:0] keep;
   cm_sound_job_result jobs[$];
   longint unsigned close_cycle;
+  bit report_open_known;
+  longint unsigned report_open;  // report port closed before this cycle, as it stood when the set was first run
   longint unsigned done_early;  // completion window
   longint unsigned done_late;
   int live_slot;  // first slot on the new set, -1 if it switches nothing

@@ -379,8 +379,9 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // CHECKS
     // -------------------------------------------------------------------------
-    // The report of a job leaves after its last weight write, so the address
-    // phase of a set's last report times the set completion at the port
+    // The report of a job leaves after its last weight write, or once a
+    // closed port opens, so the address phase of a set's last report times
+    // the set completion at the port
     function void check_set_timing();
       cm_sound_job_result jobs[$];
       cm_sound_set owners[$];
@@ -397,14 +398,14 @@ package cm_sound_test_pkg;
           if (set.abandoned) continue;
           checks++;
           $display("set of occasion %0d: last report address in cycle %0d, model window [%0d, %0d]", set.occasion,
-                   seen, set.done_early, set.done_late + REPORT_LAG);
-          if (seen < set.done_early || seen > set.done_late + REPORT_LAG)
+                   seen, jobs[i].report_early, jobs[i].report_late + REPORT_LAG);
+          if (seen < jobs[i].report_early || seen > jobs[i].report_late + REPORT_LAG)
             fail($sformatf(
                  "set of occasion %0d: last report address in cycle %0d, outside the model's window [%0d, %0d]",
                  set.occasion,
                  seen,
-                 set.done_early,
-                 set.done_late + REPORT_LAG
+                 jobs[i].report_early,
+                 jobs[i].report_late + REPORT_LAG
                  ));
         end
       end
@@ -435,7 +436,7 @@ package cm_sound_test_pkg;
       if (index == report_overdue) return;
       expected_reports(jobs, owners);
       if (index >= jobs.size() || owners[index].abandoned) return;
-      if (sys.cycle <= jobs[index].done_late + REPORT_LAG + REPORT_BEATS_LAG) return;
+      if (sys.cycle <= jobs[index].report_late + REPORT_LAG + REPORT_BEATS_LAG) return;
       report_overdue = index;
       watch_failures++;
       fail($sformatf(
@@ -444,8 +445,8 @@ package cm_sound_test_pkg;
            jobs[index].abs_slot,
            jobs[index].subband,
            sys.cycle,
-           jobs[index].done_early,
-           jobs[index].done_late + REPORT_LAG,
+           jobs[index].report_early,
+           jobs[index].report_late + REPORT_LAG,
            owners[index].describe()
            ));
     endfunction
@@ -504,7 +505,7 @@ package cm_sound_test_pkg;
       end
       if (owners[index].abandoned) return;
       checks++;
-      if (seen < jobs[index].done_early || seen > jobs[index].done_late + REPORT_LAG) begin
+      if (seen < jobs[index].report_early || seen > jobs[index].report_late + REPORT_LAG) begin
         watch_failures++;
         fail($sformatf(
              "report %0d (occasion %0d subband %0d): address in cycle %0d, outside the model's window [%0d, %0d]",
@@ -512,8 +513,8 @@ package cm_sound_test_pkg;
              jobs[index].abs_slot,
              jobs[index].subband,
              seen,
-             jobs[index].done_early,
-             jobs[index].done_late + REPORT_LAG
+             jobs[index].report_early,
+             jobs[index].report_late + REPORT_LAG
              ));
       end
     endfunction
@@ -748,8 +749,12 @@ package cm_sound_test_pkg;
     // Every set that the model has run must have completed and reported
     task wait_sets();
       longint unsigned last = 0;
-      foreach (sound.sets[i])
-        if (sound.sets[i].completes() && sound.sets[i].done_late > last) last = sound.sets[i].done_late;
+      foreach (sound.sets[i]) begin
+        if (!sound.sets[i].completes()) continue;
+        if (sound.sets[i].done_late > last) last = sound.sets[i].done_late;
+        foreach (sound.sets[i].jobs[j])
+        if (sound.sets[i].jobs[j].report_late > last) last = sound.sets[i].jobs[j].report_late;
+      end
       if (last != 0) wait_until(last + 1000);
     endtask
 
