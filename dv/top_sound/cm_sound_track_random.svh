@@ -229,6 +229,12 @@
         if (set.jobs[set.jobs.size()-1].wback_late + 1000 >= cycle) return 1'b0;
         pending = set.occasion;
       end
+      // and no report held by a closed port
+      foreach (env.sound.sets[i]) begin
+        cm_sound_set set = env.sound.sets[i];
+        if (set.skipped || set.abandoned) continue;
+        foreach (set.jobs[j]) if (set.jobs[j].report_late + REPORT_LAG + REPORT_BEATS_LAG + 1000 >= cycle) return 1'b0;
+      end
       if (env.sound.occasions.size() != 0) return 1'b0;
       return env.sound.sequencer_free_late + 1000 < cycle;
     endfunction
@@ -274,8 +280,8 @@
       if (track_stall_planned.exists(abs_slot)) begin
         env.wait_until(close - 200);
         if (env.sound.report_taken_late + 200 < close) begin
-          // the stall must end before the last job of the set offers its record, which the set timing checks
-          int longest = int'(env.settings.cfg.n_subband) * env.sound.job_cycles(1, 1'b1) - 300;
+          // a stall can hold the record of the last job, and watch_reports times every report from the port's opening
+          int longest = int'(env.settings.cfg.n_subband) * env.sound.job_cycles(int'(env.settings.cfg.sweeps)) + 2000;
           env.sound.report_closed_until = close + 16 + env.rng.range(500, longest);
           track_stalls++;
           env.wait_until(close + 16);
@@ -328,6 +334,9 @@
                env.settings.cfg.n_beam, shadow2_text(env.settings.cfg));
       env.new_channel();
       start_traffic();
+      fork
+        env.watch_reports();
+      join_none
       for (int f = 1; f <= slots / 20 + 1; f++)
         env.pulse_gen.schedule(env.model.timing.slot_start(20 * f) - env.settings.pulse_offset - PULSE_TO_FRAME);
 
