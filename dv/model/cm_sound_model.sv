@@ -205,6 +205,29 @@ class cm_sound_model extends cm_sounding_sink;
     end
   endfunction
 
+  // An early or late frame pulse seen in cycle `cycle` abandons the open
+  // occasion with its bank and its skip mark. Call it before the timing
+  // model moves, because the close of the occasion is that of the old slot.
+  function void realign(longint unsigned cycle);
+    foreach (occasions[i]) begin
+      cm_sound_occasion occasion = occasions[i];
+      longint unsigned  close = timing.slot_start(occasion.abs_slot + 1) + SOUND_CLOSE_GUARD;
+      if (occasion.open_cycle + SOUND_TAKE_SLACK >= cycle || close <= cycle) continue;
+      if (close <= cycle + SOUND_TAKE_SLACK)
+        errors.push_back($sformatf(
+                         "the close of occasion %0d in cycle %0d is too close to the realignment in cycle %0d",
+                         occasion.abs_slot,
+                         close,
+                         cycle
+                         ));
+      given_up[occasion.abs_slot] = 1'b1;
+      occasions.delete(i);
+      if (last_opened == occasion) last_opened = null;
+      $display("model: the realignment in cycle %0d abandons the open occasion %0d", cycle, occasion.abs_slot);
+      return;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // ACCUMULATION
   // ---------------------------------------------------------------------------
