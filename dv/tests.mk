@@ -581,6 +581,8 @@ TESTS += sound_accuracy_ul16 \
   sound_pulse_late_ul16 \
   sound_pulse_early_ul16 \
   sound_pulse_missing_ul16 \
+  sound_realign_open_early_ul16 \
+  sound_realign_open_late_ul16 \
   sound_ingress_errors_ul16 \
   sound_soft_reset_newest_ul16 \
   sound_late_drain_ul16 \
@@ -680,6 +682,14 @@ sound_pulse_missing_ul16_FILES := dv/top_sound/tb_sound.f
 sound_pulse_missing_ul16_TOP := tb_sound
 sound_pulse_missing_ul16_SEED := 1
 sound_pulse_missing_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_missing +SEED=amber
+sound_realign_open_early_ul16_FILES := dv/top_sound/tb_sound.f
+sound_realign_open_early_ul16_TOP := tb_sound
+sound_realign_open_early_ul16_SEED := 1
+sound_realign_open_early_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_realign_open_early +SEED=amber
+sound_realign_open_late_ul16_FILES := dv/top_sound/tb_sound.f
+sound_realign_open_late_ul16_TOP := tb_sound
+sound_realign_open_late_ul16_SEED := 1
+sound_realign_open_late_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_realign_open_late +SEED=amber
 sound_ingress_errors_ul16_FILES := dv/top_sound/tb_sound.f
 sound_ingress_errors_ul16_TOP := tb_sound
 sound_ingress_errors_ul16_SEED := 1

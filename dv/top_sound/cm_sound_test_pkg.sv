@@ -818,6 +818,8 @@ package cm_sound_test_pkg;
         "sound_pulse_late": pulse_case(0);
         "sound_pulse_early": pulse_case(1);
         "sound_pulse_missing": pulse_case(2);
+        "sound_realign_open_early": realign_open(1'b0);
+        "sound_realign_open_late": realign_open(1'b1);
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
         "sound_no_bank": no_bank();
@@ -1255,6 +1257,66 @@ package cm_sound_test_pkg;
     // D = 4: set 0 waits for slot 4 while occasion 1 sounds with zero samples
     // on every subband (k = 0, so every AVG is zero). That set keeps every
     // subband, switches nothing, and must not disturb set 0.
+    // D = 2. Occasion 16 goes live at slot 18. The occasion that follows is
+    // open when a frame pulse realigns the counters: occasion 18 before an
+    // early pulse in its own slot, or occasion 20 (symbol 1 of slot 0)
+    // before a late pulse in that slot. It must give no job, no report and
+    // no set, so the slot where it would have gone live still runs on the
+    // set of occasion 16. Occasion 22 is sounded after the realignment and
+    // must go live at slot 24, from the first beam of that slot.
+    task realign_open(bit late);
+      int cut = late ? 20 : 18;
+      int symbol = late ? 1 : 3;
+      longint unsigned start;
+      longint unsigned first_beat;
+      env.settings.cfg.d_delay = 3'd2;
+      // the symbol table is by slot in the frame, and slot 22 is slot 3 of the frame from the early pulse
+      env.sounding_at(16, 3);
+      env.sounding_at(cut % 20, symbol);
+      env.sounding_at(late ? 2 : 3, 3);
+      env.new_channel();
+      start_traffic();
+      env.wait_for_slot(15);
+      occasion(16, 3, 1);
+      data_around(18);
+      env.new_channel();
+      for (int y = symbol; y < symbol + 1; y++) env.plan_sound_symbol(cut, y);
+      env.start_activation(cut);
+
+      // the pulse after the drain of the sounding symbol
+      start = env.model.timing.slot_start(cut) + 60000;
+      env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+      env.checks++;
+      if (env.model.timing.pulse_is_late(start) != late)
+        env.fail($sformatf("the frame pulse for cycle %0d is not %s", start, late ? "late" : "early"));
+      env.wait_until(start);
+      first_beat = env.model.first_drain.exists(cut) ? env.model.first_drain[cut] : 0;
+      env.checks++;
+      if (first_beat == 0 || first_beat >= start)
+        env.fail($sformatf("occasion %0d has no drain beat before the realignment in cycle %0d", cut, start));
+      env.sound.realign(start);
+      env.model.timing.align(start, late ? cut : cut + 1);
+      env.model.realign(start);
+      if (late) env.model.events[EVENT_PULSE_LATE]++;
+      else env.model.events[EVENT_PULSE_EARLY]++;
+      env.realigned = 1'b1;
+      $display("realign_open: %s frame pulse, first drain beat of occasion %0d in cycle %0d, frame start in %0d",
+               late ? "late" : "early", cut, first_beat, start);
+
+      // the slot of the cut set on the old weights, then occasion 22
+      data_around(cut + 2);
+      env.new_channel();
+      occasion(22, 3, 1);
+      data_around(24);
+      wait_done(25);
+      expect_live(16, 18);
+      expect_live(22, 24);
+      env.checks++;
+      if (set_of(cut) != null || !env.sound.abandoned_slot(cut))
+        env.fail($sformatf("the model runs occasion %0d after the realignment", cut));
+      env.check_sound_counters();
+    endtask
+
     task keep_all();
       env.settings.cfg.d_delay = 3'd4;
       env.sounding_at(0, 5);
