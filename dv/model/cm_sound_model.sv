@@ -47,6 +47,8 @@ class cm_sound_model extends cm_sounding_sink;
   int late_beats;  // beats dropped for it
   int straddled;  // late runs with beats on both sides of the close
   longint unsigned late_first_beat;  // first beat of the last late run
+  bit drain_seen;
+  longint unsigned drain_last_beat;  // last beat of the previous run
   int dropped_runs;  // runs of an older slot, or of the newest slot with no occasion left
   int dropped_abandoned;  // of those, runs of a slot whose occasion a soft reset abandoned
 
@@ -254,6 +256,7 @@ class cm_sound_model extends cm_sounding_sink;
   // Soft reset, hardware reset or disable: the open run is abandoned
   virtual function void run_lost();
     run_vectors.delete();
+    drain_seen = 1'b0;
   endfunction
 
   // The run's accumulators are copied in cycle `copy`, and beat w is taken
@@ -268,6 +271,18 @@ class cm_sound_model extends cm_sounding_sink;
     int taken = words();
     if (run_vectors.size() == 0) return;
     if (abs_slot != run_slot) errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
+
+    // The store stalls the drain for a cycle after two beats of one parity
+    // back to back. The MAC array leaves idle cycles between two drains, so
+    // that never happens here and beat w is taken in cycle copy + 1 + w.
+    if (drain_seen && first_beat == drain_last_beat + 1 && (words() - 1) % 2 == 0)
+      errors.push_back($sformatf(
+                       "the drain of slot %0d from cycle %0d follows the previous one back to back with a beat of its parity",
+                       run_slot,
+                       first_beat
+                       ));
+    drain_seen = 1'b1;
+    drain_last_beat = first_beat + longint'(words()) - 1;
 
     // beats after the close
     if (first_beat > close) taken = 0;
