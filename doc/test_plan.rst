@@ -291,6 +291,13 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   the guard and opens an occasion of one word. The first late drain gives the model's cycles from the data vector
   to the first drain beat, which place the other two. Every report, beam and alarm counter is compared with the
   model, and the test fails unless the model sees exactly these four late drains.
+* ``sound_realign_open_early`` and ``sound_realign_open_late`` (UL16) leave an occasion open across a frame
+  realignment at ``D = 2``. Occasion 16 goes live at slot 18 first. The early case sounds in symbol 3 of slot 18
+  and forces a frame start 60,000 cycles into that slot, and the late case sounds in symbol 1 of slot 20 (slot 0
+  of the second frame) and restarts slot 0 60,000 cycles into it. The open occasion must give no job, report or
+  set, so every beam of the slot where its set would have gone live is compared against the set of occasion 16,
+  and a torn set shows as a mismatch. Occasion 22 is sounded after the realignment and must go live at slot 24
+  from its first beam. The test fails unless the model has a drain beat of the cut occasion before the pulse.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
@@ -298,7 +305,11 @@ occasion when the run's drain reaches the covariance store. It applies the store
 close guard and the soft reset, which abandons every occasion but keeps the newest slot. A tag error, an underrun,
 an overrun or a soft reset inside a sounding symbol therefore changes the model's covariance as it changes the
 design's. Beat ``w`` of a drain is taken ``w + 1`` cycles after the copy, and the model drops every beat after
-the close of its slot, whether or not the slot has an occasion. It fails the run when the first drain beat of an
+the close of its slot, whether or not the slot has an occasion. The store's one-cycle stall after two beats of one
+parity never applies, because the run-end rule of the MAC section leaves at least three idle cycles between two
+drains. The model fails the run if a drain would follow the one before it back to back with a beat of its parity.
+An early or late frame pulse abandons the open occasion with its bank and its skip mark, so the model drops it and
+later beats of its slot. It fails the run when the first drain beat of an
 occasion lies within 24 cycles of a soft reset, because it does not follow a soft reset through the drain
 registers of the MAC array to the cycle.
 
@@ -319,7 +330,8 @@ that the last job with energy wrote back. It takes the cold or warm decision at 
 runs a warm job through the reference model's warm run and expects the warm and loss bits of the report header, the
 ``track_loss`` counter at 0x0A0 and ``STATUS`` bit 16. Every write of a V valid flag is known to a window of
 cycles: a write-back, a tracking loss, or a clear event (restart pulse, AVG valid clear, soft reset in a
-write-back). A clear event inside a job sets that job's clear-pending bit. A restart or a soft reset can be known
+write-back). A clear event after a job's decision and up to its last V word sets that job's clear-pending bit. An event in the
+decision cycle or before it has already made the job cold and leaves the bit clear. A restart or a soft reset can be known
 only after the model has computed jobs that it changes, so the model then runs those occasions again from its
 state before the first of them. A run fails when a flag write falls inside the window of a decision that it would
 change.
@@ -367,6 +379,13 @@ Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep targe
      - at ``D = 4`` a restart is committed while the warm first job of occasion 1 waits for its weight bank.
        Its later jobs and the next job of subband 0 are cold, and ``SHADOW2.RESTART`` reads 0 once taken
      - UL64, TRX64
+   * - ``sound_track_clear_window``
+     - ``D = 3``. A held report port delays a warm job of subband 2 so that its averaging pass starts 6 cycles
+       ahead of the boundary that takes a ``RESTART`` commit. The job is cold, its write-back sets V valid, and the
+       next occasion is cold in subbands 0 and 1 and warm in 2 and 3. The cycles from a release of the port to
+       the next averaging start are measured on the occasion before, and the test fails unless the restart pulse
+       lies between the start and the done of that pass
+     - none
    * - ``sound_track_restart_disabled``
      - a cold occasion, then ``RESTART`` alone committed while the block is disabled. ``COMMIT.REQUEST`` and
        ``RESTART`` read 0 once the request has completed, the first job of every subband after the enable is cold
@@ -426,9 +445,11 @@ The DL side of the deadline with tracking is tested on TRX64 by ``trx_track_dead
 ``trx_track_deadline_advance8`` (TRX64 downlink, Tests), which place the worst warm mix of the table on each side
 of its largest ``DL_ADVANCE``.
 
-The cycle test and the write-back reset read four strobes inside the block through probes of the testbench
-(``seq_cov_avg_start``, ``sel_ws_wr_valid``, ``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or
-place stimulus, and never give an expected value.
+The cycle test, the write-back reset and ``sound_track_clear_window`` read six strobes inside the block through
+probes of the testbench (``seq_cov_avg_start``, ``cov_seq_avg_done``, ``tim_seq_restart``, ``sel_ws_wr_valid``,
+``seq_trk_wb_start`` and ``trk_seq_wb_done``). They are measured or place stimulus, and never give an expected
+value. ``sound_track_clear_window`` also hands the averaging start it reads to the model, which then times that
+job from it, because the model's window of a job start is some 400 cycles wide.
 
 On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
 in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
@@ -554,7 +575,7 @@ occasion with a chance of 70% when the slot before it has none. Per occasion it 
   replacement by an unrelated channel,
 * a silent subband (20%), which gives a no-energy job,
 * report port back-pressure, with ``awready`` and ``wready`` ready 40% to 100% of the cycles and (25%) a stall
-  that the model carries as the port's closed window,
+  that the model carries as the port's closed window. The stall can last past the last record of the set,
 * a soft reset inside a write-back (20%). The occasion must then have finished every job before the next
   occasion's slot, and data symbol 0 of the slot after it is left out so that no vector is in flight.
 
@@ -573,7 +594,9 @@ is disabled and a change of ``ANT64``. The run fails if the model skips an occas
 when its pulse would meet a job window that the model cannot resolve, that is the job's averaging start, its
 decision or its last V word.
 
-Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
+Every report is checked as it is written (``watch_reports``): its header against the model's next report and its
+address phase against the model's window, which runs to the opening of a closed port plus the time to write one
+report. Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
 set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs the
 test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the same
 subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or less.
