@@ -79,6 +79,8 @@ class cm_dl_chain;
   longint unsigned ul_end;  // end of the last UL operation noted, as the UL model has it
   int drain_wait_cycles;  // boundaries idled with a DL vector offered
   int drain_late;  // late vectors among those held by a drain wait
+  int drain_limit;  // vectors held by a drain wait and taken in the last cycle still on time
+  int drain_past;  // and in the cycle after it
 
   function new(cm_model_chain ul);
     this.ul = ul;
@@ -98,6 +100,8 @@ class cm_dl_chain;
     late = 0;
     drain_wait_cycles = 0;
     drain_late = 0;
+    drain_limit = 0;
+    drain_past = 0;
   endfunction
 
   // Hardware or soft reset: the next vector starts a new symbol, and the
@@ -319,6 +323,12 @@ class cm_dl_chain;
         if (vector.precode) begin
           vector.arrival = c + DL_MAC_LATENCY;
           vector.late = 16'(vector.arrival - vector.taken) > 16'(DL_LATENCY - DL_EGRESS_MIN);
+          if (vector.drain_held && 16'(vector.arrival - vector.taken) == 16'(DL_LATENCY - DL_EGRESS_MIN)) drain_limit++;
+          if (vector.drain_held && 16'(vector.arrival - vector.taken) == 16'(DL_LATENCY - DL_EGRESS_MIN + 1))
+            drain_past++;
+          if (vector.drain_held)
+            $display("DL model %0d: %s held by a drain wait and taken %0d cycles after its beat", c, vector.describe(),
+                     c - vector.taken);
           if (vector.late) begin
             late++;
             if (vector.drain_held) drain_late++;
