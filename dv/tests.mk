@@ -975,6 +975,17 @@ trx_dl_drain_wait_FILES := dv/top_trx/tb_trx.f
 trx_dl_drain_wait_TOP := tb_trx
 trx_dl_drain_wait_SEED := 1
 trx_dl_drain_wait_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_wait +SEED=rowan
+# A DL vector held by a drain wait and taken at its late limit, or one cycle after it. At 64 antennas a vector
+# held through a drain of 131 beats is always late, so these run on TRX16 only.
+TESTS += trx_dl_drain_limit_trx16 trx_dl_drain_past_trx16
+trx_dl_drain_limit_trx16_FILES := dv/top_trx/tb_trx.f
+trx_dl_drain_limit_trx16_TOP := tb_trx
+trx_dl_drain_limit_trx16_SEED := 1
+trx_dl_drain_limit_trx16_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_limit +SEED=rowan +define+CM_N_ANT=16
+trx_dl_drain_past_trx16_FILES := dv/top_trx/tb_trx.f
+trx_dl_drain_past_trx16_TOP := tb_trx
+trx_dl_drain_past_trx16_SEED := 1
+trx_dl_drain_past_trx16_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_past +SEED=rowan +define+CM_N_ANT=16
 TESTS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
 trx_long_disable_soft_reset_FILES := dv/top_trx/tb_trx.f
 trx_long_disable_soft_reset_TOP := tb_trx

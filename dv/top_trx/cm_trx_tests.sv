@@ -43,6 +43,8 @@ class cm_trx_test;
       "trx_realign_early_dl": realign_dl(1'b1);
       "trx_realign_late_dl": realign_dl(1'b0);
       "trx_dl_drain_wait": dl_drain_wait();
+      "trx_dl_drain_limit": dl_drain_limit(1'b0);
+      "trx_dl_drain_past": dl_drain_limit(1'b1);
       "trx_long_disable_soft_reset": long_disable(1'b1);
       "trx_long_disable_no_soft_reset": long_disable(1'b0);
       "trx_track_deadline_advance7": track_deadline_limit(7);
