@@ -985,6 +985,20 @@ Tests
        vectors are offered. Every DL vector and ``dl_egress_drop`` is compared with the model, and the test fails
        unless the model idles the array in that wait with a DL vector offered and a vector held by it is late. A
        model that takes DL during the wait predicts the two held vectors on time and fails against the design
+   * - ``trx_dl_drain_limit`` (TRX16)
+     - rowan
+     - the same realignment, with a sounding symbol in order whose subband tags give a run of 17 vectors of
+       subband 0 and then one vector each of subbands 1, 2 and 3, so the last two wait for the drain registers
+       right after a short dense stretch. A UL vector in the cut DL symbol costs the array a single cycle and
+       moves the DL takes by one against the UL ones. One held DL vector is taken by the array 114 cycles after
+       its beat, the last cycle still on time, and must be presented. The test fails unless the model has such a
+       vector. With the drain registers freed one cycle later in the model the design presents the vectors that
+       the model calls late, so the test tells the two apart
+   * - ``trx_dl_drain_past`` (TRX16)
+     - rowan
+     - as ``trx_dl_drain_limit`` with a run of 21 vectors, one wait and no UL vector in the DL symbol. Two held
+       vectors are taken 115 cycles after their beats, one cycle past the limit, and must be dropped and counted
+       with ``dl_egress_drop``. The test fails unless the model has such a vector
    * - ``trx_long_disable_soft_reset``
      - linden
      - design review S12: DL symbol 3 of slot 2 ends in a burst of 22 vectors, and ``CTRL.ENABLE`` is cleared for
@@ -1305,8 +1319,8 @@ where the simulator restarted other runs at a lower optimization level (above), 
 Limits
 ~~~~~~
 
-Only ``trx_realign_early_dl``, ``trx_realign_late_dl`` and ``trx_dl_drain_wait`` realign the frame with DL
-traffic. The array take of a DL vector is not visible at the ports, so the late drop rests on the model's replay of
+Only ``trx_realign_early_dl``, ``trx_realign_late_dl``, ``trx_dl_drain_wait`` and the two TRX16 tests of the
+late limit across a drain wait realign the frame with DL traffic. The array take of a DL vector is not visible at the ports, so the late drop rests on the model's replay of
 the scheduler, which takes the UL run-closing cycle and the drain stall from the uplink model. The output-buffer drop is
 predicted only in the tests that stall a port for long. The hold is checked as a window in which ``tready`` must be low, but a cycle
 of ``tready`` low outside it (a full DL ingress) is only counted and reported.
