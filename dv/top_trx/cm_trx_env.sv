@@ -415,6 +415,7 @@ class cm_trx_env extends cm_sound_env;
   // Both timelines realigned in cycle start, slot abs_slot starting there
   task realign_at(longint unsigned start, int abs_slot, bit early);
     wait_until(start);
+    sound.realign(start);
     model.timing.align(start, abs_slot);
     model.realign(start);
     dl.realign(start);
