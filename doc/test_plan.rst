@@ -575,7 +575,8 @@ occasion with a chance of 70% when the slot before it has none. Per occasion it 
   replacement by an unrelated channel,
 * a silent subband (20%), which gives a no-energy job,
 * report port back-pressure, with ``awready`` and ``wready`` ready 40% to 100% of the cycles and (25%) a stall
-  that the model carries as the port's closed window. The stall can last past the last record of the set,
+  that the model carries as the port's closed window. The stall can be as long as the jobs of the set, which then
+  wait for it, because the selector holds each record until the writer has taken it,
 * a soft reset inside a write-back (20%). The occasion must then have finished every job before the next
   occasion's slot, and data symbol 0 of the slot after it is left out so that no vector is in flight.
 

@@ -280,7 +280,7 @@
       if (track_stall_planned.exists(abs_slot)) begin
         env.wait_until(close - 200);
         if (env.sound.report_taken_late + 200 < close) begin
-          // a stall can hold the record of the last job, and watch_reports times every report from the port's opening
+          // the stall may outlast the jobs, which then wait for it, and watch_reports times every report from its end
           int longest = int'(env.settings.cfg.n_subband) * env.sound.job_cycles(int'(env.settings.cfg.sweeps)) + 2000;
           env.sound.report_closed_until = close + 16 + env.rng.range(500, longest);
           track_stalls++;
