@@ -563,6 +563,41 @@ and TRX64 entries of the other tracking cases were not run again.
      - pass
      - 136
 
+We ran the tests of the clear-pending window, the open occasion cut by a realignment, the report windows and the
+DL late limit across a drain wait on commit 1b90a71, each through its make target, at most two at a time. The CPU
+time is user plus system time from ``/usr/bin/time``. All passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+   * - ``sound_track_clear_window_ul16``
+     - 15
+   * - ``sound_realign_open_early_ul16``
+     - 23
+   * - ``sound_realign_open_late_ul16``
+     - 21
+   * - ``trx_dl_drain_limit_trx16``
+     - 15
+   * - ``trx_dl_drain_past_trx16``
+     - 14
+   * - ``sound_track_random_ul16_robin``
+     - 21
+   * - ``sound_track_random_ul16_kestrel``, ``plover``, ``dunlin``
+     - 47, 48, 45
+   * - ``sound_track_ant_pending_ul64``
+     - 107
+
+Each of the new tests tells the old model from the new one against the design. With the clear-pending bit set
+from the averaging start, the model runs occasion 5 of ``sound_track_clear_window_ul16`` as ``cccw`` where the
+design reports ``ccww``. Without the abandon on realignment, the model of ``sound_realign_open_early_ul16`` makes
+the cut set live and every beam of that slot mismatches. With the drain registers freed one cycle later,
+``trx_dl_drain_limit_trx16`` fails because the design presents the vectors that the model calls late. With the
+changed model the other UL16 tracking tests, ``sound_report_stall_ul16``, ``sound_pulse_early_ul16``,
+``sound_pulse_late_ul16``, ``sound_soak_ul16_short``, ``trx_dl_drain_wait_trx16``, ``trx_realign_early_dl`` and
+``trx_realign_late_dl`` passed as well. The UL64 and TRX64 entries of the other tracking cases were not run again.
+
 Random tracking
 ~~~~~~~~~~~~~~~
 
