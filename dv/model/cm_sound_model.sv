@@ -214,7 +214,14 @@ class cm_sound_model extends cm_sounding_sink;
     foreach (occasions[i]) begin
       cm_sound_occasion occasion = occasions[i];
       longint unsigned  close = timing.slot_start(occasion.abs_slot + 1) + SOUND_CLOSE_GUARD;
-      if (occasion.open_cycle + SOUND_TAKE_SLACK >= cycle || close <= cycle) continue;
+      if (occasion.open_cycle > cycle + SOUND_TAKE_SLACK || close <= cycle) continue;
+      if (occasion.open_cycle + SOUND_TAKE_SLACK >= cycle)
+        errors.push_back($sformatf(
+                         "the first drain beat of occasion %0d in cycle %0d is too close to the realignment in cycle %0d",
+                         occasion.abs_slot,
+                         occasion.open_cycle,
+                         cycle
+                         ));
       if (close <= cycle + SOUND_TAKE_SLACK)
         errors.push_back($sformatf(
                          "the close of occasion %0d in cycle %0d is too close to the realignment in cycle %0d",
