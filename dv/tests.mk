@@ -629,6 +629,8 @@ TESTS += sound_accuracy_ul16 \
   sound_pulse_late_ul16 \
   sound_pulse_early_ul16 \
   sound_pulse_missing_ul16 \
+  sound_realign_open_early_ul16 \
+  sound_realign_open_late_ul16 \
   sound_ingress_errors_ul16 \
   sound_soft_reset_newest_ul16 \
   sound_late_drain_ul16 \
@@ -728,6 +730,14 @@ sound_pulse_missing_ul16_FILES := dv/top_sound/tb_sound.f
 sound_pulse_missing_ul16_TOP := tb_sound
 sound_pulse_missing_ul16_SEED := 1
 sound_pulse_missing_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_pulse_missing +SEED=amber
+sound_realign_open_early_ul16_FILES := dv/top_sound/tb_sound.f
+sound_realign_open_early_ul16_TOP := tb_sound
+sound_realign_open_early_ul16_SEED := 1
+sound_realign_open_early_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_realign_open_early +SEED=amber
+sound_realign_open_late_ul16_FILES := dv/top_sound/tb_sound.f
+sound_realign_open_late_ul16_TOP := tb_sound
+sound_realign_open_late_ul16_SEED := 1
+sound_realign_open_late_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_realign_open_late +SEED=amber
 sound_ingress_errors_ul16_FILES := dv/top_sound/tb_sound.f
 sound_ingress_errors_ul16_TOP := tb_sound
 sound_ingress_errors_ul16_SEED := 1
@@ -1013,6 +1023,17 @@ trx_dl_drain_wait_FILES := dv/top_trx/tb_trx.f
 trx_dl_drain_wait_TOP := tb_trx
 trx_dl_drain_wait_SEED := 1
 trx_dl_drain_wait_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_wait +SEED=rowan
+# A DL vector held by a drain wait and taken at its late limit, or one cycle after it. At 64 antennas a vector
+# held through a drain of 131 beats is always late, so these run on TRX16 only.
+TESTS += trx_dl_drain_limit_trx16 trx_dl_drain_past_trx16
+trx_dl_drain_limit_trx16_FILES := dv/top_trx/tb_trx.f
+trx_dl_drain_limit_trx16_TOP := tb_trx
+trx_dl_drain_limit_trx16_SEED := 1
+trx_dl_drain_limit_trx16_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_limit +SEED=rowan +define+CM_N_ANT=16
+trx_dl_drain_past_trx16_FILES := dv/top_trx/tb_trx.f
+trx_dl_drain_past_trx16_TOP := tb_trx
+trx_dl_drain_past_trx16_SEED := 1
+trx_dl_drain_past_trx16_ARGS := --timescale 1ns/1ps +TEST=trx_dl_drain_past +SEED=rowan +define+CM_N_ANT=16
 TESTS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
 trx_long_disable_soft_reset_FILES := dv/top_trx/tb_trx.f
 trx_long_disable_soft_reset_TOP := tb_trx
@@ -1379,6 +1400,10 @@ TRX_FULL_TESTS += $(foreach c,$(TRACK_TRX64_CASES),sound_track_$(c)_trx64)
 # TRX64 runs of no_bank already take the skip mark at 64 antennas, so these run on UL16 only.
 TRACK_UL16_ONLY_CASES := restart_disabled restart_settings skip_mark
 $(foreach c,$(TRACK_UL16_ONLY_CASES),$(eval $(call track_test,$(c),ul16,amber)))
+
+# A restart between the averaging start and the decision of a job. The rule does not depend on the antenna count,
+# and the case needs the cycle of the release of a held report port, which UL16 measures as well as UL64.
+$(eval $(call track_test,clear_window,ul16,amber))
 
 # An ANT64 change with a closed occasion not yet taken and an open one, on the 64-antenna builds only because UL16
 # ignores ANT64. A run takes about 130 CPU seconds on UL64 and on TRX64, well over the 90 that a new CI test may

@@ -47,6 +47,8 @@ class cm_sound_model extends cm_sounding_sink;
   int late_beats;  // beats dropped for it
   int straddled;  // late runs with beats on both sides of the close
   longint unsigned late_first_beat;  // first beat of the last late run
+  bit drain_seen;
+  longint unsigned drain_last_beat;  // last beat of the previous run
   int dropped_runs;  // runs of an older slot, or of the newest slot with no occasion left
   int dropped_abandoned;  // of those, runs of a slot whose occasion a soft reset abandoned
 
@@ -60,6 +62,7 @@ class cm_sound_model extends cm_sounding_sink;
   cm_sound_flag_write flag_writes[$];
   bit tracking_seen;  // an occasion with tracking enabled has run
   bit replaying;
+  longint unsigned start_pin[string];  // averaging starts seen by the bench, by occasion and subband
 
   function new(int n_build, cm_model_timing timing);
     super.new();
@@ -87,6 +90,7 @@ class cm_sound_model extends cm_sounding_sink;
     end
     flag_writes.delete();
     foreach (warm_count[s]) warm_count[s] = 0;
+    start_pin.delete();
     occasions.delete();
     last_opened = null;
     run_lost();
@@ -150,6 +154,7 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   function void forget_slots();
+    start_pin.delete();
     opened_slot.delete();
     opened_cycle.delete();
     newest_valid = 1'b0;
@@ -205,6 +210,36 @@ class cm_sound_model extends cm_sounding_sink;
     end
   endfunction
 
+  // An early or late frame pulse seen in cycle `cycle` abandons the open
+  // occasion with its bank and its skip mark. Call it before the timing
+  // model moves, because the close of the occasion is that of the old slot.
+  function void realign(longint unsigned cycle);
+    foreach (occasions[i]) begin
+      cm_sound_occasion occasion = occasions[i];
+      longint unsigned  close = timing.slot_start(occasion.abs_slot + 1) + SOUND_CLOSE_GUARD;
+      if (occasion.open_cycle > cycle + SOUND_TAKE_SLACK || close <= cycle) continue;
+      if (occasion.open_cycle + SOUND_TAKE_SLACK >= cycle)
+        errors.push_back($sformatf(
+                         "the first drain beat of occasion %0d in cycle %0d is too close to the realignment in cycle %0d",
+                         occasion.abs_slot,
+                         occasion.open_cycle,
+                         cycle
+                         ));
+      if (close <= cycle + SOUND_TAKE_SLACK)
+        errors.push_back($sformatf(
+                         "the close of occasion %0d in cycle %0d is too close to the realignment in cycle %0d",
+                         occasion.abs_slot,
+                         close,
+                         cycle
+                         ));
+      given_up[occasion.abs_slot] = 1'b1;
+      occasions.delete(i);
+      if (last_opened == occasion) last_opened = null;
+      $display("model: the realignment in cycle %0d abandons the open occasion %0d", cycle, occasion.abs_slot);
+      return;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // ACCUMULATION
   // ---------------------------------------------------------------------------
@@ -231,6 +266,7 @@ class cm_sound_model extends cm_sounding_sink;
   // Soft reset, hardware reset or disable: the open run is abandoned
   virtual function void run_lost();
     run_vectors.delete();
+    drain_seen = 1'b0;
   endfunction
 
   // The run's accumulators are copied in cycle `copy`, and beat w is taken
@@ -245,6 +281,18 @@ class cm_sound_model extends cm_sounding_sink;
     int taken = words();
     if (run_vectors.size() == 0) return;
     if (abs_slot != run_slot) errors.push_back($sformatf("a run of slot %0d ends as slot %0d", run_slot, abs_slot));
+
+    // The store stalls the drain for a cycle after two beats of one parity
+    // back to back. The MAC array leaves idle cycles between two drains, so
+    // that never happens here and beat w is taken in cycle copy + 1 + w.
+    if (drain_seen && first_beat == drain_last_beat + 1 && (words() - 1) % 2 == 0)
+      errors.push_back($sformatf(
+                       "the drain of slot %0d from cycle %0d follows the previous one back to back with a beat of its parity",
+                       run_slot,
+                       first_beat
+                       ));
+    drain_seen = 1'b1;
+    drain_last_beat = first_beat + longint'(words()) - 1;
 
     // beats after the close
     if (first_beat > close) taken = 0;
@@ -412,6 +460,8 @@ class cm_sound_model extends cm_sounding_sink;
     cm_sound_set previous = pending_at(close_cycle);
 
     set.prior = snapshot();
+    if (!set.report_open_known) set.report_open = report_closed_until;
+    set.report_open_known = 1'b1;
     set.jobs.delete();
     set.skipped = 1'b0;
     set.occasion = occasion.abs_slot;
@@ -440,12 +490,27 @@ class cm_sound_model extends cm_sounding_sink;
       cm_sound_job_result job = new();
       cm_sound_set waiting;
       int job_sweeps;
-      job.subband = s;
+      bit pinned = start_pin.exists(pin_key(occasion.abs_slot, s));
+      job.subband  = s;
       job.abs_slot = occasion.abs_slot;
-      job.start_early = early;
-      job.start_late = late;
-      job.decide_early = early + avg_cycles();
-      job.decide_late = late + avg_cycles();
+      if (pinned) begin
+        longint unsigned pin = start_pin[pin_key(occasion.abs_slot, s)];
+        if (pin < early || pin > late)
+          errors.push_back($sformatf(
+                           "occasion %0d subband %0d: the averaging start seen in cycle %0d is outside the window [%0d, %0d]",
+                           occasion.abs_slot,
+                           s,
+                           pin,
+                           early,
+                           late
+                           ));
+        early = pin;
+        late  = pin;
+      end
+      job.start_early  = early;
+      job.start_late   = late;
+      job.decide_early = pinned ? early + words() : early + avg_cycles();
+      job.decide_late  = late + avg_cycles();
       run_job(job, occasion);
       job_sweeps = job.warm ? int'(occasion.cfg.warm_sweeps) : sweeps;
       set.jobs.push_back(job);
@@ -482,9 +547,13 @@ class cm_sound_model extends cm_sounding_sink;
       job.done_early = early;
       job.done_late = late;
 
-      // the record is offered in the cycle after the last weight write
-      report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
-      report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
+      // the record is offered in the cycle after the last weight write. A
+      // closed port holds its burst until it opens, but the address phase
+      // can begin before.
+      report_taken = ((early + 1 < set.report_open) ? set.report_open : early + 1) + 1;
+      report_taken_late = ((late + 1 < set.report_open) ? set.report_open : late + 1) + report_slack;
+      job.report_early = early;
+      job.report_late = (late + 1 < set.report_open) ? set.report_open + report_slack : late;
 
       // then the V of a job with energy goes back to the store
       if (!job.no_energy) begin
@@ -493,6 +562,11 @@ class cm_sound_model extends cm_sounding_sink;
       end
       job.wback_early = early;
       job.wback_late  = late;
+      // and the next job starts after it
+      if (s + 1 < n_subband && start_pin.exists(pin_key(occasion.abs_slot, s + 1))) begin
+        longint unsigned next = start_pin[pin_key(occasion.abs_slot, s+1)];
+        if (job.wback_late >= next) job.wback_late = next - 1;
+      end
       write_back(job, set);
     end
     set.done_early = set.jobs[n_subband-1].done_early;
@@ -616,13 +690,13 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   // A job with energy writes its V back and sets the flag unless it lost
-  // track or a clear event fell inside it. A lost job clears the flag at
-  // jac done even without energy. Only a cold job that writes its V back
-  // restarts the warm count, so a cold job without energy leaves it.
+  // track or a clear event came after its decision. A lost job clears the
+  // flag at jac done even without energy. Only a cold job that writes its V
+  // back restarts the warm count, so a cold job without energy leaves it.
   function void write_back(cm_sound_job_result job, cm_sound_set set);
     int s = job.subband;
     bit unknown;
-    job.clear_pending = clear_inside(s, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+    job.clear_pending = clear_inside(s, job.decide_early, job.decide_late, job.wback_early, job.wback_late, unknown);
     if (job.loss) add_write(s, job.decide_early, job.wback_late, 1'b0, 1'b0, "tracking loss", set);
     if (job.no_energy) return;
     if (!job.warm) warm_count[s] = 0;
@@ -669,17 +743,18 @@ class cm_sound_model extends cm_sounding_sink;
     return value;
   endfunction
 
-  // A clear event between the job's start and its last V word sets its
-  // clear-pending bit
-  function bit clear_inside(int s, longint unsigned start_early, longint unsigned start_late,
+  // A clear event after the job's decision and up to its last V word sets
+  // its clear-pending bit. One in the decision cycle or before it has
+  // already made the job cold and leaves the bit clear.
+  function bit clear_inside(int s, longint unsigned decide_early, longint unsigned decide_late,
                             longint unsigned end_early, longint unsigned end_late, output bit unknown);
     bit landed = 1'b0;
     unknown = 1'b0;
     foreach (flag_writes[i]) begin
       cm_sound_flag_write write = flag_writes[i];
       if (write.owner != null || !write.mask[s]) continue;
-      if (write.early >= start_late && write.late <= end_early) landed = 1'b1;
-      else if (!(write.late < start_early || write.early > end_late)) unknown = 1'b1;
+      if (write.early > decide_late && write.late <= end_early) landed = 1'b1;
+      else if (!(write.late <= decide_early || write.early > end_late)) unknown = 1'b1;
     end
     return landed;
   endfunction
@@ -708,6 +783,16 @@ class cm_sound_model extends cm_sounding_sink;
   // two cycles after the access phase of its COMMIT write
   function void restart_disabled(longint unsigned access);
     add_clear(access + 2, access + 3, '1, "restart committed while disabled");
+  endfunction
+
+  // The averaging start of a job as the bench saw it. The model then times
+  // that job from the cycle, and the job before it ends ahead of it.
+  function void pin_start(int abs_slot, int subband, longint unsigned cycle);
+    start_pin[pin_key(abs_slot, subband)] = cycle;
+  endfunction
+
+  static function string pin_key(int abs_slot, int subband);
+    return $sformatf("%0d/%0d", abs_slot, subband);
   endfunction
 
   // The rule for a job of subband s whose averaging pass starts at `cycle`
@@ -804,7 +889,7 @@ class cm_sound_model extends cm_sounding_sink;
           cm_sound_job_result job = sets[i].jobs[j];
           bit unknown;
           job.clear_pending =
-              clear_inside(job.subband, job.start_early, job.start_late, job.wback_early, job.wback_late, unknown);
+              clear_inside(job.subband, job.decide_early, job.decide_late, job.wback_early, job.wback_late, unknown);
           foreach (flag_writes[w])
           if (flag_writes[w].owner == sets[i] && flag_writes[w].what == "write-back" &&
                 flag_writes[w].mask[job.subband]) begin

@@ -17,6 +17,8 @@ package cm_sound_test_pkg;
   longint unsigned probe_weight_write[$];
   longint unsigned probe_wback_start[$];
   longint unsigned probe_wback_done[$];
+  longint unsigned probe_avg_done[$];
+  longint unsigned probe_restart[$];
 
   localparam int FULL_SCALE = 32767;
   localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
@@ -377,8 +379,9 @@ package cm_sound_test_pkg;
     // -------------------------------------------------------------------------
     // CHECKS
     // -------------------------------------------------------------------------
-    // The report of a job leaves after its last weight write, so the address
-    // phase of a set's last report times the set completion at the port
+    // The report of a job leaves after its last weight write, or once a
+    // closed port opens, so the address phase of a set's last report times
+    // the set completion at the port
     function void check_set_timing();
       cm_sound_job_result jobs[$];
       cm_sound_set owners[$];
@@ -395,14 +398,14 @@ package cm_sound_test_pkg;
           if (set.abandoned) continue;
           checks++;
           $display("set of occasion %0d: last report address in cycle %0d, model window [%0d, %0d]", set.occasion,
-                   seen, set.done_early, set.done_late + REPORT_LAG);
-          if (seen < set.done_early || seen > set.done_late + REPORT_LAG)
+                   seen, jobs[i].report_early, jobs[i].report_late + REPORT_LAG);
+          if (seen < jobs[i].report_early || seen > jobs[i].report_late + REPORT_LAG)
             fail($sformatf(
                  "set of occasion %0d: last report address in cycle %0d, outside the model's window [%0d, %0d]",
                  set.occasion,
                  seen,
-                 set.done_early,
-                 set.done_late + REPORT_LAG
+                 jobs[i].report_early,
+                 jobs[i].report_late + REPORT_LAG
                  ));
         end
       end
@@ -433,7 +436,7 @@ package cm_sound_test_pkg;
       if (index == report_overdue) return;
       expected_reports(jobs, owners);
       if (index >= jobs.size() || owners[index].abandoned) return;
-      if (sys.cycle <= jobs[index].done_late + REPORT_LAG + REPORT_BEATS_LAG) return;
+      if (sys.cycle <= jobs[index].report_late + REPORT_LAG + REPORT_BEATS_LAG) return;
       report_overdue = index;
       watch_failures++;
       fail($sformatf(
@@ -442,8 +445,8 @@ package cm_sound_test_pkg;
            jobs[index].abs_slot,
            jobs[index].subband,
            sys.cycle,
-           jobs[index].done_early,
-           jobs[index].done_late + REPORT_LAG,
+           jobs[index].report_early,
+           jobs[index].report_late + REPORT_LAG,
            owners[index].describe()
            ));
     endfunction
@@ -502,7 +505,7 @@ package cm_sound_test_pkg;
       end
       if (owners[index].abandoned) return;
       checks++;
-      if (seen < jobs[index].done_early || seen > jobs[index].done_late + REPORT_LAG) begin
+      if (seen < jobs[index].report_early || seen > jobs[index].report_late + REPORT_LAG) begin
         watch_failures++;
         fail($sformatf(
              "report %0d (occasion %0d subband %0d): address in cycle %0d, outside the model's window [%0d, %0d]",
@@ -510,8 +513,8 @@ package cm_sound_test_pkg;
              jobs[index].abs_slot,
              jobs[index].subband,
              seen,
-             jobs[index].done_early,
-             jobs[index].done_late + REPORT_LAG
+             jobs[index].report_early,
+             jobs[index].report_late + REPORT_LAG
              ));
       end
     endfunction
@@ -746,8 +749,12 @@ package cm_sound_test_pkg;
     // Every set that the model has run must have completed and reported
     task wait_sets();
       longint unsigned last = 0;
-      foreach (sound.sets[i])
-        if (sound.sets[i].completes() && sound.sets[i].done_late > last) last = sound.sets[i].done_late;
+      foreach (sound.sets[i]) begin
+        if (!sound.sets[i].completes()) continue;
+        if (sound.sets[i].done_late > last) last = sound.sets[i].done_late;
+        foreach (sound.sets[i].jobs[j])
+        if (sound.sets[i].jobs[j].report_late > last) last = sound.sets[i].jobs[j].report_late;
+      end
       if (last != 0) wait_until(last + 1000);
     endtask
 
@@ -811,6 +818,8 @@ package cm_sound_test_pkg;
         "sound_pulse_late": pulse_case(0);
         "sound_pulse_early": pulse_case(1);
         "sound_pulse_missing": pulse_case(2);
+        "sound_realign_open_early": realign_open(1'b0);
+        "sound_realign_open_late": realign_open(1'b1);
         "sound_ant_change": ant_change();
         "sound_keep_all": keep_all();
         "sound_no_bank": no_bank();
@@ -823,6 +832,7 @@ package cm_sound_test_pkg;
         "sound_track_warm": track_warm();
         "sound_track_refresh": track_refresh();
         "sound_track_restart": track_restart();
+        "sound_track_clear_window": track_clear_window();
         "sound_track_restart_disabled": track_restart_disabled(1'b0);
         "sound_track_restart_settings": track_restart_disabled(1'b1);
         "sound_track_loss": track_loss();
@@ -1235,6 +1245,7 @@ package cm_sound_test_pkg;
         env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
         env.wait_until(start);
         abs_slot = (kind == 0) ? 20 : env.model.timing.abs_slot_at(start) + 1;
+        env.sound.realign(start);
         env.model.timing.align(start, abs_slot);
         env.realigned = 1'b1;
         if (kind == 0) env.model.events[EVENT_PULSE_LATE]++;
@@ -1252,6 +1263,66 @@ package cm_sound_test_pkg;
     // D = 4: set 0 waits for slot 4 while occasion 1 sounds with zero samples
     // on every subband (k = 0, so every AVG is zero). That set keeps every
     // subband, switches nothing, and must not disturb set 0.
+    // D = 2. Occasion 16 goes live at slot 18. The occasion that follows is
+    // open when a frame pulse realigns the counters: occasion 18 before an
+    // early pulse in its own slot, or occasion 20 (symbol 1 of slot 0)
+    // before a late pulse in that slot. It must give no job, no report and
+    // no set, so the slot where it would have gone live still runs on the
+    // set of occasion 16. Occasion 22 is sounded after the realignment and
+    // must go live at slot 24, from the first beam of that slot.
+    task realign_open(bit late);
+      int cut = late ? 20 : 18;
+      int symbol = late ? 1 : 3;
+      longint unsigned start;
+      longint unsigned first_beat;
+      env.settings.cfg.d_delay = 3'd2;
+      // the symbol table is by slot in the frame, and slot 22 is slot 3 of the frame from the early pulse
+      env.sounding_at(16, 3);
+      env.sounding_at(cut % 20, symbol);
+      env.sounding_at(late ? 2 : 3, 3);
+      env.new_channel();
+      start_traffic();
+      env.wait_for_slot(15);
+      occasion(16, 3, 1);
+      data_around(18);
+      env.new_channel();
+      for (int y = symbol; y < symbol + 1; y++) env.plan_sound_symbol(cut, y);
+      env.start_activation(cut);
+
+      // the pulse after the drain of the sounding symbol
+      start = env.model.timing.slot_start(cut) + 60000;
+      env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+      env.checks++;
+      if (env.model.timing.pulse_is_late(start) != late)
+        env.fail($sformatf("the frame pulse for cycle %0d is not %s", start, late ? "late" : "early"));
+      env.wait_until(start);
+      first_beat = env.model.first_drain.exists(cut) ? env.model.first_drain[cut] : 0;
+      env.checks++;
+      if (first_beat == 0 || first_beat >= start)
+        env.fail($sformatf("occasion %0d has no drain beat before the realignment in cycle %0d", cut, start));
+      env.sound.realign(start);
+      env.model.timing.align(start, late ? cut : cut + 1);
+      env.model.realign(start);
+      if (late) env.model.events[EVENT_PULSE_LATE]++;
+      else env.model.events[EVENT_PULSE_EARLY]++;
+      env.realigned = 1'b1;
+      $display("realign_open: %s frame pulse, first drain beat of occasion %0d in cycle %0d, frame start in %0d",
+               late ? "late" : "early", cut, first_beat, start);
+
+      // the slot of the cut set on the old weights, then occasion 22
+      data_around(cut + 2);
+      env.new_channel();
+      occasion(22, 3, 1);
+      data_around(24);
+      wait_done(25);
+      expect_live(16, 18);
+      expect_live(22, 24);
+      env.checks++;
+      if (set_of(cut) != null || !env.sound.abandoned_slot(cut))
+        env.fail($sformatf("the model runs occasion %0d after the realignment", cut));
+      env.check_sound_counters();
+    endtask
+
     task keep_all();
       env.settings.cfg.d_delay = 3'd4;
       env.sounding_at(0, 5);
@@ -1730,6 +1801,7 @@ package cm_sound_test_pkg;
           env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
           if (env.model.timing.pulse_is_late(start)) env.fail("early pulse set up wrongly");
           env.wait_until(start);
+          env.sound.realign(start);
           env.model.timing.align(start, next);
           env.model.realign(start);
           env.model.events[EVENT_PULSE_EARLY]++;
@@ -1742,6 +1814,7 @@ package cm_sound_test_pkg;
           env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
           if (!env.model.timing.pulse_is_late(start)) env.fail("late pulse set up wrongly");
           env.wait_until(start);
+          env.sound.realign(start);
           env.model.timing.align(start, next);
           env.model.realign(start);
           env.model.events[EVENT_PULSE_LATE]++;
@@ -2122,6 +2195,137 @@ package cm_sound_test_pkg;
       if (set == null || !set.jobs[0].clear_pending)
         env.fail("the restart does not land inside the first job of occasion 1 in the model");
       env.check_sound_counters();
+    endtask
+
+    // D = 3. Occasion 0 is cold, and its report port is held from the middle
+    // of job 0 to a release after job 1 has decomposed, which gives the cycles
+    // from a release to the next averaging start. Occasion 2 is warm and held
+    // the same way, released so that the averaging pass of its job 2 starts 6
+    // cycles ahead of the boundary into slot 4, where a RESTART commit is
+    // taken. Jobs 0 and 1 wrote V back before the restart, so occasion 5 is
+    // cold in subbands 0 and 1. Job 2 is cold and its clear-pending bit stays
+    // clear, so its write-back sets V valid and occasion 5 is warm in
+    // subbands 2 and 3.
+    task track_clear_window();
+      localparam int RESTART_LEAD = 6;  // averaging start to the boundary
+      longint unsigned close_first;
+      longint unsigned close_second;
+      longint unsigned boundary;
+      longint unsigned release_first;
+      longint unsigned release_second;
+      longint unsigned seen;
+      longint unsigned lead;
+      int words = (n_ant_build * (n_ant_build + 1) + 31) / 32;
+      int first;
+      cm_model_epoch epoch;
+      cm_sound_set set;
+      track_on();
+      // a port always ready gives the same cycles after every release
+      env.axi.ready_percent = 100;
+      env.settings.cfg.d_delay = 3'd3;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.sounding_at(5, 3);
+      env.new_channel();
+      start_traffic();
+      close_first = env.model.timing.slot_start(1) + SOUND_CLOSE_GUARD;
+      close_second = env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD;
+      boundary = env.model.timing.slot_start(4);
+      release_first = close_first + 3 * longint'(env.sound.job_cycles(8));
+      env.sound.report_closed_until = release_first;
+      occasion(0, 3, 1);
+      occasion(2, 3, 1);
+      data_around(3);
+      data_around(5);
+
+      // release to averaging start
+      hold_reports(close_first + 1000, release_first);
+      wait_avg_start(0, seen);
+      lead = seen - release_first;
+      $display("clear_window: averaging start of job 2 in cycle %0d, %0d cycles after the release", seen, lead);
+      env.checks++;
+      if (seen < release_first || lead > 2000) begin
+        env.fail($sformatf(
+                 "the averaging pass of job 2 starts in cycle %0d, not after the release in %0d", seen, release_first));
+        return;
+      end
+
+      // restart in the averaging pass of job 2 of occasion 2
+      release_second = boundary - RESTART_LEAD - lead;
+      env.sound.report_closed_until = release_second;
+      env.wait_until(close_second + 1000);
+      env.axi.stalled = 1'b1;
+      env.settings.cfg.restart = 1'b1;
+      env.write_shadow();
+      env.request_commit();
+      epoch = env.settings_epoch();
+      first = env.model.commit(env.apb.last_access, epoch);
+      env.settings.cfg.restart = 1'b0;
+      env.checks++;
+      if (first != 4) env.fail($sformatf("the restart commit is taken at slot %0d, the test needs slot 4", first));
+      while (env.sys.cycle + 1 < release_second) @(posedge env.sys.clk);
+      env.axi.stalled = 1'b0;
+      wait_avg_start(0, seen);
+      env.sound.pin_start(2, 2, seen);
+      env.sound.restart_at(boundary);
+      $display("clear_window: restart at the boundary in cycle %0d, averaging start of job 2 in cycle %0d", boundary,
+               seen);
+      env.checks++;
+      if (seen + 2 >= boundary || seen + words <= boundary + 1)
+        env.fail($sformatf(
+                 "the restart in cycles [%0d, %0d] misses the averaging pass of job 2 from cycle %0d",
+                 boundary - 2,
+                 boundary + 1,
+                 seen
+                 ));
+
+      occasion(5, 3, 1);
+      data_around(8);
+      landing_of_restart(seen);
+      wait_done(9);
+      expect_live(0, 3);
+      expect_live(2, 5);
+      expect_live(5, 8);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwcc");
+      expect_jobs(5, "ccww");
+      set = set_of(2);
+      env.checks++;
+      if (set == null || set.jobs.size() != 4 || set.jobs[2].clear_pending || set.jobs[1].clear_pending)
+        env.fail("the model sets a clear-pending bit for a restart outside the window of jobs 1 and 2");
+      env.check_sound_counters();
+    endtask
+
+    // The restart pulse seen through the bench probes must lie after the
+    // averaging start and before the averaging done of the same pass
+    task landing_of_restart(longint unsigned start);
+      longint unsigned done = 0;
+      env.wait_until(start + 200);
+      foreach (probe_avg_done[i]) if (done == 0 && probe_avg_done[i] > start) done = probe_avg_done[i];
+      env.checks++;
+      if (probe_restart.size() != 1 || done == 0 || probe_restart[0] <= start || probe_restart[0] >= done)
+        env.fail($sformatf(
+                 "%0d restart pulses, the first in cycle %0d, around the averaging pass from %0d to %0d",
+                 probe_restart.size(),
+                 (probe_restart.size() > 0) ? probe_restart[0] : 0,
+                 start,
+                 done
+                 ));
+      else
+        $display(
+            "clear_window: restart pulse in cycle %0d, inside the averaging pass from %0d to its done in %0d",
+            probe_restart[0],
+            start,
+            done
+        );
+    endtask
+
+    // Report port held from `hold` up to the cycle before `open`
+    task hold_reports(longint unsigned hold, longint unsigned open);
+      env.wait_until(hold);
+      env.axi.stalled = 1'b1;
+      while (env.sys.cycle + 1 < open) @(posedge env.sys.clk);
+      env.axi.stalled = 1'b0;
     endtask
 
     // Occasion 0 is cold and sets V valid. The block is disabled and RESTART
