@@ -65,8 +65,8 @@ carrier. All ports are synchronous to its rising edge. ``rst_n`` is an asynchron
 assertion takes effect at once and its release is synchronized inside the block over two clock edges. Every
 output is at its reset value while the internal reset is asserted. No port accepts a transfer while the logic
 behind it is in reset: every ``tready`` is low and ``pready`` is low during reset (APB accesses wait). The soft
-reset in the control register is the other reset. It is described with the registers and keeps the register
-contents. Every ``s_ul_tready`` and ``s_dl_tready`` is low from the cycle after the access phase of the write that
+reset in the control register is the other reset, and clearing the enable bit starts one as well. Both are
+described with the registers and keep the register contents. Every ``s_ul_tready`` and ``s_dl_tready`` is low from the cycle after the access phase of the write that
 starts it until the first cycle after it ends.
 
 Top-level ports
@@ -209,8 +209,7 @@ Normal operation
 * A DL vector taken in cycle ``t`` is presented on every active ``m_dl`` port in cycle ``t + L_DL`` (modulo 2^16)
   when no port stalls. A vector that reaches DL egress too late for that cycle is dropped with ``dl_egress_drop``,
   so no DL vector leaves late unless a port stalled. ``L_DL``, the stall rule, the late rule and the stall that the
-  output buffer absorbs are given in the egress section (DL output), and the soft reset that software owes after a
-  disable of 2^16 cycles or more in the egress section (Due pointer).
+  output buffer absorbs are given in the egress section (DL output).
 * A 32-antenna run (``ANT64`` clear) uses ports 0 and 1. Ports 2 and 3 then present nothing. A beat already
   presented when ``ANT64`` changes is held until it is taken, and the egress section (DL output) gives the cycle
   from which the new setting applies.

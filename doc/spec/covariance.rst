@@ -160,6 +160,11 @@ the MAC array are missing from that occasion, as dropped vectors would be. While
 takes drain beats and discards them in the same way. ``cov_ctl_quiet`` is asserted from the cycle after
 the soft reset is seen until it ends.
 
+Clearing ``CTRL.ENABLE`` starts a soft reset (registers section, Enable and disable), so a disable abandons the
+open occasion, every closed occasion and a taken one with its remaining passes. The disable also clears the
+newest slot and the closed slots, so the first beat after the next enable opens an occasion whatever its slot
+number. No occasion is open, closed or taken while the block is disabled.
+
 Antenna count change
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -171,11 +176,11 @@ cycle. An occasion that the sequencer has already taken keeps its bank and its a
 the closed slots, the guards and the pending mark are kept, as are the occasions of a UL16 build, which ignores
 ``ant64``.
 
-The control accepts a change of ``ant64`` only while the block is disabled. An occasion that was open or closed
-at the disable therefore gives no job after the enable, and the first occasion opened after the enable is
-accumulated at the new antenna count. Together with the clear of AVG valid and of every V valid flag, no job is
-decomposed from an accumulation of the old count unless the sequencer took its occasion before the change
-(tracking section, 32 antennas on the 64-antenna build).
+The control accepts a change of ``ant64`` only while the block is disabled, and the disable has already
+abandoned every occasion, taken or not. The abandon at the change therefore finds nothing in normal operation,
+and it is kept so that the store never holds work of two antenna counts. The first occasion opened after the
+enable is accumulated at the new count, and with the clear of AVG valid and of every V valid flag no job is
+decomposed from an accumulation of the old count (tracking section, 32 antennas on the 64-antenna build).
 
 Ports
 ~~~~~

@@ -109,15 +109,14 @@ the beat written ahead of it. Under the contracts the due cycles rise in arrival
 beat.
 
 Egress sees only the 16-bit stamp, so a beat that reaches it ``2^16`` or more cycles after its port 0 beat is
-judged by its age modulo ``2^16``. Only a disable makes a path that slow. While ``CTRL.ENABLE`` is clear the MAC
-scheduler takes nothing, so up to 33 UL vectors wait in the ingress elastic buffer and 8 DL vectors in the DL
-ingress, and they reach egress when the block is enabled again. Software must therefore soft reset the block
-before it sets ``CTRL.ENABLE`` again after a disable of ``2^16`` cycles or more. Without the soft reset a stale
-vector is judged by its wrapped age, and no vector is presented before its due cycle and the order is kept. A
-stale UL beat is presented as on time or late by that age, and the beats behind it wait for it. A stale DL vector
-whose wrapped age lets it meet its due cycle (the DL playout buffer below) is presented in the cycle that age
-gives, without an alarm, and one whose wrapped age is too large is dropped as late with a ``dl_egress_drop``
-pulse.
+judged by its age modulo ``2^16``. No path in front of egress is that slow. A disable flushes the ingress
+units, the MAC array and the playout buffers as a soft reset does, and no beat is taken while the block is
+disabled (registers section, Enable and disable), so no vector waits across a disable however long it lasts.
+Should a stale beat still arrive, the pointer rule keeps the order and presents nothing before its due cycle. A
+stale UL beat is then presented as on time or late by its wrapped age, and the beats behind it wait for it. A
+stale DL vector whose wrapped age lets it meet its due cycle (the DL playout buffer below) is presented in the
+cycle that age gives, without an alarm, and one whose wrapped age is too large is dropped as late with a
+``dl_egress_drop`` pulse.
 
 Stall rule
 ~~~~~~~~~~
@@ -158,7 +157,8 @@ While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving beats ar
 that arrived in the cycle before the first soft reset cycle is judged in that cycle, so it is discarded in the same
 way, with no drop pulse even when it is late or finds the buffer full. A beat
 already presented stays on the port until it is taken. ``egr_ctl_quiet`` rises in the cycle after that and
-stays high until the soft reset ends. ``ctl_all_enable`` does not stop the playout.
+stays high until the soft reset ends. ``ctl_all_enable`` does not stop the playout, but clearing ``CTRL.ENABLE``
+starts a soft reset, which empties the buffer.
 
 DL output (TRX64)
 ~~~~~~~~~~~~~~~~~
@@ -232,8 +232,8 @@ therefore delays only the hand-off, and later vectors keep their due cycles. As 
 of any length, and the backlog leaves one vector a cycle from the first cycle in which every active port that
 holds a beat takes it.
 
-Due-ness is judged on arrival with the due pointer of the UL egress, with ``L_DL`` in place of ``L_UL``, and the
-rule for stale vectors after a disable applies as stated there. A DL vector
+Due-ness is judged on arrival with the due pointer of the UL egress, with ``L_DL`` in place of ``L_UL``, and a
+stale vector is handled as stated there. A DL vector
 that arrives from the array in cycle ``e`` with arrival stamp ``t`` (its take on ``s_dl``) is on time when
 ``(e - t) mod 2^16 <= L_DL - 4 = 124``, so that it can be presented in its due cycle. Otherwise it is late and is
 dropped, with one ``dl_egress_drop`` pulse in cycle ``e + 2``, and the vectors already held keep their place. The
@@ -318,7 +318,8 @@ While ``ctl_all_soft_reset`` is high the buffer is emptied and arriving vectors 
 in UL, this includes a vector that arrived in the cycle before the first soft reset cycle, late or not. A beat
 already presented stays on its port until that port takes it, and nothing else is presented.
 ``egr_ctl_dl_quiet`` rises in the second cycle of the soft reset or in the cycle after the last such beat is taken,
-whichever is later, and stays high until the soft reset ends. The enable bit does not stop the playout.
+whichever is later, and stays high until the soft reset ends. The enable bit does not stop the playout, but its
+clear starts a soft reset.
 
 The unit test ``tb_dl_egress`` (``make test-dl_egress_ant64``, ``test-dl_egress_ant32`` and
 ``test-dl_egress_random_state``) checks every port in every cycle against a model of these rules, with random

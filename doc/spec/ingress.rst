@@ -100,7 +100,10 @@ Port handshake
 ``s_ul_tready`` is a flop. It is high in every cycle that follows a cycle with ``ctl_all_enable`` high and
 ``ctl_all_soft_reset`` and ``ctl_ing_soft_request`` low, and it is low during and in the first cycle after a
 hardware reset. It is therefore low from the first cycle of a soft reset to the first cycle after it, and no
-beat is taken while the unit is in reset. The upstream is
+beat is taken while the unit is in reset. A ``CTRL`` write that clears ``CTRL.ENABLE`` starts a soft reset and
+raises ``ctl_ing_soft_request`` in its access phase, so ``s_ul_tready`` is low from the next cycle and stays low
+while the block is disabled. After an enable written in access phase cycle ``a`` it is high from cycle ``a + 2``,
+or from the second cycle after the soft reset ends if the flush of the disable is still running. The upstream is
 never stalled, so a source that sees ``tready`` low must treat the beat as lost. Every beat taken on every active
 port goes into that port's own deskew FIFO.
 
@@ -348,7 +351,8 @@ a flop. It is high in cycle ``c + 1`` exactly when, in cycle ``c``, the hardware
 ``ctl_all_enable`` was high, ``ctl_all_soft_reset``, ``ctl_ing_soft_request`` and ``tim_ing_dl_hold`` were low,
 and fewer than 8 places were taken at the end of that cycle. It is therefore low during hardware reset and in the
 first cycle after it, while the block is disabled, from the first cycle of a soft reset to the first cycle after
-it, and in every cycle that follows a cycle of the hold.
+it, and in every cycle that follows a cycle of the hold. A disable raises ``ctl_ing_soft_request`` in the access
+phase of its ``CTRL`` write, so ``s_dl_tready`` is low from the next cycle, as for ``s_ul_tready``.
 
 The hold window around a UL sounding symbol is given in the timing section. A DL vector that was taken before the
 hold reaches the array long before the first sounding vector, and the last sounding operation ends before DL input

@@ -141,21 +141,15 @@ Register map
      - ``ENABLE``
      - RW
      - 0
-     - block enabled (the egress section, Due pointer, gives the soft reset needed after a long disable)
+     - block enabled, and clearing it flushes the datapath (Enable and disable)
    * - [1]
      - ``SOFT_RESET``
      - W1S
      - 0
      - writing 1 starts a soft reset, reads 1 until it has completed, writing 0 has no effect
 
-While ``ENABLE`` is clear the datapath keeps the vectors and the covariance run that it holds, and the absolute
-slot number restarts from 0 at the next enable. Software must therefore soft reset the block before it sets
-``ENABLE`` again after a disable that caught UL sounding vectors or DL vectors in flight, and after every
-disable of ``2^16`` cycles or more (egress section, Due pointer). Without the soft reset a covariance run that
-the disable caught drains after the enable with a slot number of the old count. The covariance store can then
-open an occasion for that number and drop the sounding of every slot of the new count up to it, at most 2^15
-slots (covariance section, Occasions), and an occasion that was open at the disable can be closed and decomposed
-with only the vectors it holds. Nothing hangs, and every weight set that goes live comes from one occasion.
+A write of 0 to ``ENABLE`` while it reads 1 starts a soft reset, and ``SOFT_RESET`` reads 1 until it has
+completed (Enable and disable). The absolute slot number restarts from 0 at the next enable.
 
 ``STATIC0`` and ``STATIC1`` hold ``cm_static_cfg_t`` and the tolerance window. ``dl_advance`` is stored in every
 build and used only by TRX64. ``ant64`` is ignored by UL16.
@@ -369,8 +363,10 @@ Then:
   cleared.
 
 Software can therefore set ``RESTART`` with the other settings before the enable and commit them while the block
-is disabled. The restart pulse clears every V valid flag at once, so the next job of every subband is cold. When
-no job is left to run while the block is disabled, that is its first job after the enable.
+is disabled. The restart pulse clears every V valid flag at once, so the next job of every subband is cold. No job
+runs while the block is disabled, so that is its first job after the enable. A request that is pending when
+``ENABLE`` is cleared completes in cycle ``a + 2`` of the disable (Enable and disable), inside the flush, and its
+restart pulse finds the sequencer already idle.
 
 Soft reset
 ~~~~~~~~~~
@@ -382,7 +378,84 @@ so ``s_ul_tready`` and ``s_dl_tready`` are already low in cycle ``a + 1`` and no
 soft reset. ``ctl_all_soft_reset`` stays high for at least 4 cycles. It falls after the first
 cycle ``c >= a + 4`` for which every quiet input was high in cycle ``c - 1``, so the earliest it reads 0 again is in
 cycle ``a + 5``. The registers, the alarms, the counters and a pending commit request are kept, and APB accesses
-complete normally during a soft reset.
+complete normally during a soft reset. A ``CTRL`` write that clears ``ENABLE`` starts a soft reset in the same
+way (Enable and disable).
+
+Enable and disable
+~~~~~~~~~~~~~~~~~~
+
+Clearing ``ENABLE`` performs the soft reset's flush. A ``CTRL`` write in access phase cycle ``a`` that writes
+``ENABLE`` = 0 while it reads 1 is a disable, and it starts a soft reset exactly as a write of ``SOFT_RESET``
+does. Writing ``SOFT_RESET`` = 1 in the same write gives the same single soft reset. A ``CTRL`` write that leaves
+``ENABLE`` at 0 starts nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Disable in access phase cycle ``a``
+   * - ``a``
+     - ``ctl_ing_soft_request`` high. A beat that finds ``tready`` high in this cycle is taken and then flushed.
+   * - ``a + 1``
+     - ``ctl_all_enable`` low and ``ctl_all_soft_reset`` high. ``s_ul_tready`` and ``s_dl_tready`` are low from
+       this cycle. The running job stops and the sequencer is idle. A pending set that a boundary pulse in this
+       cycle makes live goes live, and every other pending set is abandoned (weights section, Soft reset).
+   * - ``a + 2``
+     - a commit request pending at the disable completes (``tim_ctl_commit_done``, with ``tim_seq_restart`` when
+       it carries ``RESTART``)
+   * - ``a + 5`` or later
+     - ``ctl_all_soft_reset`` falls after every unit is quiet, and ``SOFT_RESET`` reads 0
+
+The flush drops everything the soft reset drops, and nothing of it reaches a port after the disable:
+
+* every vector in the UL and DL ingress, in the MAC array and in the UL and DL playout buffers,
+* the open covariance run and every drain beat not yet offered to the store,
+* the open occasion and every closed or taken occasion, with both banks and the pending skip mark,
+* the running job and the jobs of a taken occasion not yet run, which give no report. A report record already
+  held by the selector is discarded unless its burst has started, and a started burst completes,
+* every pending weight set not made live in cycle ``a + 1``. The active weights stay live.
+
+A beat already presented on the beam port or on a DL antenna port stays there until it is taken, as in every soft
+reset, and the flush ends only after that. AVG valid and V valid follow the soft reset's rules (tracking section,
+V valid). A disable during the averaging pass of a subband clears its AVG valid and V valid, a disable while
+the sequencer is in ``SEQ_WBACK`` clears V valid of the subband written back, and every other flag and count is
+kept.
+
+While ``ENABLE`` is clear no job starts and no data port accepts a transfer. The sequencer takes no occasion and
+the covariance store opens none, the MAC scheduler takes no operation, ``s_ul_tready`` and ``s_dl_tready`` stay
+low, and the timing counters are held (timing section). The APB port stays open, during the flush as well, and a
+commit request completes at once (timing section, Configuration epochs).
+
+A disable whose access phase falls in a cycle of a soft reset starts no second one. That soft reset already holds
+every port and drops all work, and ``ctl_all_enable`` is low when it ends, so the result is the same.
+
+A ``CTRL`` write in access phase cycle ``a`` that sets ``ENABLE`` raises ``ctl_all_enable`` in cycle ``a + 1``.
+``s_ul_tready`` is high from cycle ``a + 2``, and so is ``s_dl_tready`` outside the DL hold. The timing unit then
+waits for the first frame pulse, and the absolute slot number starts from 0. The enable flushes nothing, because
+the disable has left nothing to flush. An enable written while the flush of a disable still runs is taken at once,
+but every port stays closed until the soft reset ends (ingress section, Port handshake).
+
+Software therefore owes no soft reset before an enable, however long the disable was and whatever it caught.
+Static registers can be written as soon as ``ENABLE`` reads 0, while the flush still runs. Moving the report ring
+waits until ``SOFT_RESET`` reads 0, because ring writes are refused while the report writer is busy.
+
+A change of ``ANT64`` in UL64 and TRX64 is a ``STATIC0`` write in access phase cycle ``a`` that changes the bit,
+which the control accepts only while ``ENABLE`` is clear. ``ctl_all_static.ant64`` shows the new value from cycle
+``a + 1``. In that cycle the covariance store clears AVG valid of every subband, which clears every V valid flag
+(covariance section, Antenna count change), and the control pulses ``ctl_ws_ant_change`` for one cycle. On that
+pulse the weight store retires the active weights of every subband, so the beams are zero until the first set of
+the new count goes live (weights section). The pulse can fall in any cycle of a disable, the flush included.
+UL16 ignores ``ANT64`` and never pulses it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ctl_ws_ant_change``
+     - 1
+     - ``ANT64`` changed in the previous cycle, high for one cycle (UL64 and TRX64 only)
 
 Calibration table
 ~~~~~~~~~~~~~~~~~
@@ -410,8 +483,9 @@ The manager writes the report into slot ``RING_WR_PTR`` when that is possible an
   undefined.
 * Writing ``RING_SIZE`` clears ``RING_WR_PTR`` and ``RING_RD_PTR``.
 
-A job that is running when ``CTRL.ENABLE`` is cleared still hands its record to the manager, so software that
-moves the ring must wait for the manager. Ring writes are refused while it is busy (see the ``PSLVERR`` list), so
+A disable abandons the running job, and the record that the selector holds is discarded unless its burst has
+started, so software that moves the ring waits for the flush to end. Ring writes are refused while the manager is
+busy (see the ``PSLVERR`` list), so
 a ring write never meets a burst or a write response, and every burst goes to the ring it was issued for. A
 record offered in the cycle after the access phase of an accepted ``RING_SIZE`` write waits one cycle and is then
 written into slot 0 of the new ring.

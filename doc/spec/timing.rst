@@ -232,7 +232,9 @@ Enable, soft reset and hardware reset
 
 While the enable bit is clear, the counters are held at slot 0, symbol 0, frame 0, absolute slot 0,
 ``tim_ing_ul_valid`` is low, frame pulses are ignored and the offset counter is idle. Setting the enable bit makes
-the unit wait for the first pulse. A soft reset does not touch the counters, the alignment, the epochs or a pending
-commit, and ``tim_ctl_quiet`` is always high because the unit holds no work in flight. A hardware reset clears the
+the unit wait for the first pulse. Clearing the enable bit also starts a soft reset in the control unit
+(registers section, Enable and disable), and a commit request pending at that write completes in the second
+cycle after its access phase, inside the flush. A soft reset does not touch the counters, the alignment, the
+epochs or a pending commit, and ``tim_ctl_quiet`` is always high because the unit holds no work in flight. A hardware reset clears the
 counters. The epochs then follow the shadow registers from the second cycle after reset, because the enable bit is
 clear.

@@ -243,7 +243,8 @@ seen:
      - ``jac_seq_loss`` at the Jacobi done of a warm job
      - the job's subband
 
-An occasion skipped for want of a bank clears no flag. The jobs of the occasions opened before the skip keep their
+A disable starts a soft reset (registers section, Enable and disable), so it clears the flags exactly as a soft
+reset in the same cycle would. An occasion skipped for want of a bank clears no flag. The jobs of the occasions opened before the skip keep their
 normal decision, and the mark of the next occasion makes its jobs cold (Cold or warm). A restart committed while
 the block is disabled clears the flags when the request completes, so software can commit it with the other
 settings before the enable (design review, W9).
@@ -302,12 +303,10 @@ of each subband after it is cold. The change also abandons the open occasion and
 sequencer has not taken (covariance section, Antenna count change), so no occasion accumulated at the old count is
 decomposed after it, and the first occasion opened after the change is accumulated afresh (design review, W8).
 
-Note that an occasion which the sequencer took before the change keeps running. The control accepts the change
-only while the block is disabled, and the jobs of a taken occasion go on through a disable. A job of that
-occasion decided after the change replaces AVG from the old accumulation, runs cold and sets ``vvalid`` with a
-``V`` of the old antenna count. Software must therefore change ``ANT64`` only after the reports of every sounding
-slot before the disable have been written. A soft reset does not cover this case, because it does not clear a
-flag that a finished write-back has set.
+The control accepts the change only while the block is disabled, and the disable abandons a taken occasion with
+its running job and the jobs not yet run (registers section, Enable and disable). No job of the old count can
+therefore finish after the change, and software may change ``ANT64`` at any time while the block is disabled
+(design review, X3).
 
 Reset
 ~~~~~
