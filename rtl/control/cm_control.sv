@@ -26,6 +26,7 @@ module cm_control
     output logic ctl_all_soft_reset,
     output logic ctl_ing_soft_request,
     output cm_static_cfg_t ctl_all_static,
+    output logic ctl_all_ant_change,
     input logic [N_QUIET-1:0] all_ctl_quiet,
     input cm_alarm_t [N_ALARM_SRC-1:0] all_ctl_alarm,
     output logic irq,
@@ -369,10 +370,13 @@ module cm_control
   // ---------------------------------------------------------------------------
   // CONTROL AND SOFT RESET
   // ---------------------------------------------------------------------------
+  logic disable_write;
   logic soft_reset_start;
   logic soft_reset_end;
 
-  assign soft_reset_start = wr_ctrl && clear_bits[1] && !soft_reset_q;
+  // Clearing ENABLE flushes the datapath like a soft reset, so no work of the old settings outlives the disable
+  assign disable_write = wr_ctrl && enable_q && !merged[0];
+  assign soft_reset_start = wr_ctrl && (clear_bits[1] || disable_write) && !soft_reset_q;
   assign soft_reset_end   = soft_reset_q && (soft_hold == '1) && quiet_all_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,6 +425,17 @@ module cm_control
       ant64_q      <= merged[12];
       scs30_q      <= merged[16];
       dl_advance_q <= merged[27:24];
+    end
+  end
+
+  // Antenna count change for the weight store, in the first cycle that shows the new value
+  logic ant_change_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ant_change_s1 <= 1'b0;
+    end else begin
+      ant_change_s1 <= (N_ANT == 64) && wr_static0 && (merged[12] != ant64_q);
     end
   end
 
@@ -661,6 +676,7 @@ module cm_control
           dl_advance: dl_advance_q,
           pulse_offset: pulse_offset_q
       };
+  assign ctl_all_ant_change = ant_change_s1;
   assign ctl_tim_pulse_window = pulse_window_q;
   assign ctl_tim_epoch_cfg = shadow_q;
   assign ctl_tim_commit_req = commit_req_q;

@@ -1,7 +1,9 @@
 // Assertions for cm_control, bound into every instance.
 module cm_control_chk
   import cm_pkg::*;
-(
+#(
+    parameter int unsigned N_ANT = 64
+) (
     input logic               clk,
     input logic               rst_n,
     input logic               apb_psel,
@@ -15,6 +17,9 @@ module cm_control_chk
     input logic [       31:0] apb_prdata,
     input logic               ctl_all_enable,
     input logic               ctl_all_soft_reset,
+    input logic               ctl_ing_soft_request,
+    input cm_static_cfg_t     ctl_all_static,
+    input logic               ctl_all_ant_change,
     input logic               ctl_tim_commit_req,
     input logic               tim_ctl_commit_done,
     input logic               wr_commit,
@@ -61,6 +66,58 @@ module cm_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ctl_all_soft_reset
   ) |-> ctl_all_soft_reset [* 4]);
+
+  // DISABLE FLUSH
+  // Reference decode of a CTRL write from the APB port. A write that clears ENABLE starts a soft reset
+  // unless one is running, and no beat is taken from the cycle after it.
+  localparam logic [11:0] CTRL_ADDRESS = 12'h008;
+
+  logic ctrl_written;
+  logic disable_written;
+  logic soft_written;
+
+  assign ctrl_written = apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == CTRL_ADDRESS;
+  assign disable_written = ctrl_written && apb_pstrb[0] && !apb_pwdata[0] && ctl_all_enable;
+  assign soft_written = ctrl_written && apb_pstrb[0] && apb_pwdata[1];
+
+  a_disable_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disable_written && !ctl_all_soft_reset |-> ctl_ing_soft_request)
+  else $error("disable without a soft reset request");
+
+  a_disable_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disable_written && !ctl_all_soft_reset |=> ctl_all_soft_reset && !ctl_all_enable);
+
+  a_request_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_ing_soft_request |-> (disable_written || soft_written) && !ctl_all_soft_reset);
+
+  a_disabled_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) disable_written |=> !ctl_all_enable);
+
+  c_disable_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) disable_written && !soft_written && !ctl_all_soft_reset);
+
+  c_disable_in_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) disable_written && ctl_all_soft_reset);
+
+  // ANTENNA COUNT CHANGE
+  logic ant64_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ant64_last <= 1'b1;
+    else ant64_last <= ctl_all_static.ant64;
+  end
+
+  a_ant_change_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_all_ant_change == ((N_ANT == 64) && (ctl_all_static.ant64 != ant64_last)))
+  else $error("antenna count change pulse %0b, ANT64 %0b after %0b", ctl_all_ant_change, ctl_all_static.ant64,
+              ant64_last);
+
+  a_ant_change_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_all_ant_change |-> !ctl_all_enable);
 
   // RESTART
   // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. Every completed
@@ -114,4 +171,4 @@ module cm_control_chk
 
 endmodule
 
-bind cm_control cm_control_chk u_cm_control_chk (.*);
+bind cm_control cm_control_chk #(.N_ANT(N_ANT)) u_cm_control_chk (.*);
