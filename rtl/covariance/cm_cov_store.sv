@@ -15,6 +15,7 @@ module cm_cov_store
     input logic           ctl_all_enable,
     input logic           ctl_all_soft_reset,
     input cm_static_cfg_t ctl_all_static,
+    input logic           ctl_all_ant_change,
 
     // timing
     input cm_epoch_t                  tim_all_ul_epoch_cur,
@@ -114,19 +115,21 @@ module cm_cov_store
   endfunction
 
   logic active;
+  logic abandon;
   logic soft_reset_s1;
   logic unused_static;
-  logic static_ant64_s1;
   logic ant64_change;
 
   assign unused_static = ^{ctl_all_static, tim_all_ul_epoch_cur.first_slot};
   logic phase;
 
   // UL16 has one antenna count whatever the setting, so it never sees a change
-  assign ant64_change = (N_ANT == 64) && (ctl_all_static.ant64 != static_ant64_s1);
+  assign ant64_change = (N_ANT == 64) && ctl_all_ant_change;
 
-  // The cycle of an antenna count change takes no beat into an occasion, like a soft reset
-  assign active = ctl_all_enable && !ctl_all_soft_reset && !ant64_change;
+  // A soft reset, the flush of a disable among them, and an antenna count change drop the occasions still
+  // accumulating. The cycle of either takes no beat and offers nothing.
+  assign abandon = ctl_all_soft_reset || ant64_change;
+  assign active = ctl_all_enable && !abandon;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,37 +185,30 @@ module cm_cov_store
   logic                           queue_room;
 
   assign beat_take = mac_cov_drain_valid && cov_mac_drain_ready;
-  assign beat_newer = !newest_valid || ($signed(mac_cov_drain_abs_slot - newest_slot) > $signed(ABS_SLOT_W'(0)));
   assign beat_same = newest_valid && (mac_cov_drain_abs_slot == newest_slot);
-  assign beat_late = shut_valid && ($signed(mac_cov_drain_abs_slot - shut_slot) < $signed(ABS_SLOT_W'(0)));
+  assign beat_newer = !newest_valid || (slot_reached(mac_cov_drain_abs_slot, newest_slot) && !beat_same);
+  assign beat_late = shut_valid && slot_before(mac_cov_drain_abs_slot, shut_slot);
   assign beat_open_new = beat_take && active && beat_newer && !beat_late;
   // An early frame pulse can start a slot inside the guard of the previous one, so two guards run side by side
   always_comb begin
     for (int unsigned g = 0; g < GUARDS; g++) begin
       guard_expire[g] = guard_active[g] && (guard_count[g] == '0);
-      guard_older[g]  = $signed(bank_slot[open_bank] - guard_slot[g]) < $signed(ABS_SLOT_W'(0));
+      guard_older[g]  = slot_before(bank_slot[open_bank], guard_slot[g]);
     end
     guard_pick = guard_active[0] && !guard_expire[0];
   end
 
   assign guard_close = open_valid && |(guard_expire & guard_older);
   // An occasion opened by a beat in the last cycle of its guard closes in the next cycle
-  assign shut_close = shut_valid && open_valid && ($signed(
-      bank_slot[open_bank] - shut_slot
-  ) < $signed(
-      ABS_SLOT_W'(0)
-  ));
+  assign shut_close = shut_valid && open_valid && slot_before(bank_slot[open_bank], shut_slot);
   assign close_open = open_valid && (beat_open_new || guard_close || shut_close) && active;
 
   // A bank that closes in this cycle still reads as open, so it is never retaken at once
   assign take_free = (bank_state[0] == BANK_FREE) || (bank_state[1] == BANK_FREE);
   assign take_bank = (bank_state[0] == BANK_FREE) ? 1'b0 : 1'b1;
 
-  assign beat_cfg = ($signed(
-      mac_cov_drain_abs_slot - tim_all_ul_epoch_next.first_slot
-  ) >= $signed(
-      ABS_SLOT_W'(0)
-  )) ? tim_all_ul_epoch_next.cfg : tim_all_ul_epoch_cur.cfg;
+  assign beat_cfg = slot_reached(mac_cov_drain_abs_slot, tim_all_ul_epoch_next.first_slot) ?
+      tim_all_ul_epoch_next.cfg : tim_all_ul_epoch_cur.cfg;
 
   assign beat_push = beat_take && active && !beat_late &&
       ((beat_newer && take_free) || (beat_same && open_valid && !tim_all_realign));
@@ -250,7 +246,7 @@ module cm_cov_store
           shut_valid      <= 1'b1;
           shut_slot       <= guard_slot[g];
           // A closed newest slot is forgotten, so that one from 2^15 slots ago never makes new slots look old
-          if ($signed(newest_slot - guard_slot[g]) < $signed(ABS_SLOT_W'(0))) newest_valid <= 1'b0;
+          if (slot_before(newest_slot, guard_slot[g])) newest_valid <= 1'b0;
         end else if (guard_active[g]) begin
           guard_count[g] <= guard_count[g] - 1'b1;
         end
@@ -320,10 +316,10 @@ module cm_cov_store
     end
     if ((bank_state[0] == BANK_CLOSED) && (bank_state[1] == BANK_CLOSED)) begin
       cov_seq_occ_bank  = closed_first;
-      cov_seq_occ_valid = bank_offerable[closed_first] && !ctl_all_soft_reset && !ant64_change;
+      cov_seq_occ_valid = bank_offerable[closed_first] && !abandon;
     end else begin
       cov_seq_occ_bank  = (bank_state[0] == BANK_CLOSED) ? 1'b0 : 1'b1;
-      cov_seq_occ_valid = (bank_offerable[0] || bank_offerable[1]) && !ctl_all_soft_reset && !ant64_change;
+      cov_seq_occ_valid = (bank_offerable[0] || bank_offerable[1]) && !abandon;
     end
   end
 
@@ -334,7 +330,7 @@ module cm_cov_store
   // A taken bank holds no drain beat, so killing every bank on an antenna count change spares its passes
   always_comb begin
     bank_kill = '0;
-    if (ctl_all_soft_reset || ant64_change) bank_kill = '1;
+    if (abandon) bank_kill = '1;
     else if (tim_all_realign && open_valid) bank_kill[open_bank] = 1'b1;
   end
 
@@ -549,12 +545,10 @@ module cm_cov_store
       pass_release_flag   <= 1'b0;
       pass_pending        <= 1'b0;
       avg_valid           <= '0;
-      static_ant64_s1     <= 1'b1;  // reset value of STATIC0.ANT64, so a reset alone is no change
       cov_seq_avg_done    <= 1'b0;
       cov_seq_avg_restart <= 1'b0;
       cov_seq_trace       <= '0;
     end else begin
-      static_ant64_s1  <= ctl_all_static.ant64;
       cov_seq_avg_done <= 1'b0;
 
       if (ctl_all_soft_reset) begin

@@ -52,15 +52,12 @@ module cm_cov_store_chk
 
     input logic                   ctl_all_soft_reset,
     input cm_static_cfg_t         ctl_all_static,
+    input logic                   ctl_all_ant_change,
     input logic [  SUBBAND_W-1:0] seq_cov_avg_subband,
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear
 );
 
   localparam int unsigned WATCH_W = $clog2(CLOSE_GUARD + 2);
-
-  function automatic logic slot_before(logic [ABS_SLOT_W-1:0] a, logic [ABS_SLOT_W-1:0] b);
-    return $signed(a - b) < $signed(ABS_SLOT_W'(0));
-  endfunction
 
   // Own guard count for each slot start. An early frame pulse can start a slot inside the guard of the one
   // before, so two watch entries run side by side and neither restarts the other.
@@ -251,6 +248,11 @@ module cm_cov_store_chk
   else $error("averaging pass started while another is open");
 
   // ANTENNA COUNT CHANGE
+  // The control's pulse marks exactly the cycles in which ANT64 shows a new value
+  a_ant64_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (N_ANT == 64) |-> ctl_all_ant_change == ant64_moved)
+  else $error("antenna count change pulse %0b where ANT64 moved %0b", ctl_all_ant_change, ant64_moved);
+
   // The open occasion and the closed ones not yet taken are gone in the next cycle with every beat of theirs,
   // and no drain write or offer happens in the cycle of the change. A taken bank stays taken.
   a_ant64_abandon :
@@ -270,6 +272,17 @@ module cm_cov_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ant64_moved && !ctl_all_soft_reset && !pass_issue |=> (bank_busy & $past(bank_busy)) == $past(bank_busy))
   else $error("taken occasion dropped by an ANT64 change");
+
+  // SOFT RESET AND DISABLE
+  // A soft reset, the flush of a disable included, leaves no occasion, taken or not, and no beat in flight
+  a_soft_reset_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_all_soft_reset |=> bank_busy == '0 && bank_accumulating == '0 && !open_valid && !queue_valid[0] &&
+        !drain_valid_s3 && !pass_issue)
+  else $error("occasion, pass or drain beat left after a soft reset");
+
+  a_disabled_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_all_enable |-> !beat_push);
 
   // SKIP MARK
   // An occasion opens when the open bank or its slot changes. The mark that a skip leaves goes to the next
@@ -336,7 +349,7 @@ module cm_cov_store_chk
   a_newest_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_all_enable && $past(ctl_all_enable) && $past(newest_valid) && newest_valid
-      |-> !slot_before(newest_slot, $past(newest_slot)));
+      |-> slot_reached(newest_slot, $past(newest_slot)));
 
   // The newest slot is forgotten while enabled only once it is closed
   a_newest_dropped_closed :
