@@ -9,6 +9,7 @@ module cm_ingress_chk
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
+    input logic                                     ctl_all_enable,
     input logic                                     ctl_all_soft_reset,
     input logic                                     ctl_ing_soft_request,
     input logic                                     soft_reset_s1,
@@ -32,6 +33,9 @@ module cm_ingress_chk
 
   a_tready_low_from_soft_request :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_ing_soft_request |=> s_ul_tready == '0);
+
+  a_tready_low_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_all_enable |=> s_ul_tready == '0);
 
   // DESKEW
   // The carried age of every head equals its age from the stamp
