@@ -1207,6 +1207,37 @@ module tb_cov_store;
     check_avg(1);
     if (N_ANT == 64) expect_no_offer();
     else run_jobs(25, 2, 4);
+
+    // A disable flushes like a soft reset in the same cycle. In mid-pass it abandons the taken occasion, the
+    // closed one behind it and the pass. Nothing is accumulated or offered while disabled, an antenna count
+    // change then finds nothing left, and after the enable a slot numbered below the newest one before the
+    // disable opens an occasion.
+    $display("case disable_flush");
+    clear_slot(30);
+    clear_slot(31);
+    sounding(30, 1, 2, 1'b1);
+    sounding(31, 1, 2, 1'b1);
+    slot_start(32);
+    wait_guard();
+    take_occasion(30, bank, cfg);
+    start_pass(bank, 0, cfg.k_forget, 1'b0);
+    repeat (WORDS / 2) @(negedge clk);
+    ctl_all_enable = 1'b0;
+    soft_reset_for(4);
+    avg_valid_model[0] = 1'b0;
+    sounding(33, 1, 1, 1'b0);
+    ctl_all_static.ant64 = 1'b0;
+    @(negedge clk);
+    if (N_ANT == 64) for (int s = 0; s < N_SUB; s++) avg_valid_model[s] = 1'b0;
+    expect_no_offer();
+    ctl_all_enable = 1'b1;
+    @(negedge clk);
+    clear_slot(0);
+    sounding(0, 1, 2, 1'b1);
+    slot_start(1);
+    wait_guard_checked();
+    run_jobs(0, 2, 4);
+
     checks++;
     if (marked_offers != 2) begin
       $error("%0d occasions taken with a skip mark, expected 2", marked_offers);
@@ -1225,7 +1256,7 @@ module tb_cov_store;
     $display("AVG valid clears: %0d of every subband, %0d of one, %0d antenna count changes", clears_all,
              clears_single, ant64_changes);
     checks++;
-    if (ant64_changes != 4 || clears_all != ((N_ANT == 64) ? 4 : 0) || clears_single == 0) begin
+    if (ant64_changes != 5 || clears_all != ((N_ANT == 64) ? 5 : 0) || clears_single == 0) begin
       $error("AVG valid clears not all seen");
       errors++;
     end
