@@ -11,6 +11,8 @@ FORMAL_PROOFS := \
   cm_weight_store:trx \
   cm_weight_store:trx_bounds
 FORMAL_PROOFS += cm_track_store:unit cm_track_store:jobs cm_track_store:reach
+# The V valid harness again, with the control's rule that the enable falls only with a soft reset
+FORMAL_PROOFS += cm_vvalid_flush:
 
 # The same commit properties with the real slot counters in place of free boundaries. The cut tasks already
 # let a boundary fall in any cycle, so these add little and take longer; FORMAL_FULL=1 adds them.
