@@ -339,6 +339,88 @@ module tb_ingress_cases;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DISABLE FLUSH
+  // ---------------------------------------------------------------------------
+  // The control raises the soft request in the access phase of a CTRL write that clears the enable, then holds
+  // the soft reset with the enable low. Vectors waiting in front of a stopped array are lost, tready is low from
+  // the cycle after the access phase until the cycle after the first enabled one, and a symbol after the enable
+  // passes.
+  task automatic drive_vector(int unsigned subcarrier);
+    cm_tag_t tag;
+    tag = '{slot: '0, symbol: '0, subband: '0, subcarrier: SUBCARRIER_W'(subcarrier)};
+    for (int port = 0; port < N_PORT; port++) begin
+      s_ul_tvalid[port] = 1'b1;
+      s_ul_tuser[port] = tag;
+      for (int word = 0; word < BEAT_W / 32; word++) s_ul_tdata[port][word*32+:32] = $urandom();
+      if (!s_ul_tready[port]) fail($sformatf("disable_flush: port %0d not ready", port));
+    end
+  endtask
+
+  task automatic expect_tready(bit expected, string when);
+    if (s_ul_tready !== {N_PORT{expected}}) fail($sformatf("disable_flush: tready %b %s", s_ul_tready, when));
+  endtask
+
+  task automatic disable_case();
+    int unsigned want_out[$];
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    seen_out.delete();
+    seen_tag_error = 0;
+    seen_underrun  = 0;
+    seen_overrun   = 0;
+    repeat (2) @(negedge clk);
+
+    // vectors held in the elastic buffer, the last one taken in the access phase
+    mac_ing_vec_ready = 1'b0;
+    for (int unsigned subcarrier = 0; subcarrier < 6; subcarrier++) begin
+      drive_vector(subcarrier);
+      @(negedge clk);
+    end
+    s_ul_tvalid = '0;
+    repeat (4) @(negedge clk);
+    drive_vector(6);
+    ctl_ing_soft_request = 1'b1;
+    @(negedge clk);
+    s_ul_tvalid = '0;
+    ctl_ing_soft_request = 1'b0;
+    ctl_all_enable = 1'b0;
+    ctl_all_soft_reset = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      expect_tready(1'b0, "in the flush");
+      @(negedge clk);
+    end
+    ctl_all_soft_reset = 1'b0;
+    mac_ing_vec_ready  = 1'b1;
+    for (int step = 0; step < 40; step++) begin
+      expect_tready(1'b0, "while disabled");
+      @(negedge clk);
+    end
+    if (seen_out.size() != 0) fail($sformatf("disable_flush: %0d vectors offered from the flush", seen_out.size()));
+
+    // enable, and one symbol from subcarrier 0
+    ctl_all_enable = 1'b1;
+    expect_tready(1'b0, "in the first enabled cycle");
+    @(negedge clk);
+    expect_tready(1'b1, "after the enable");
+    for (int unsigned subcarrier = 0; subcarrier < 6; subcarrier++) begin
+      drive_vector(subcarrier);
+      want_out.push_back(subcarrier);
+      @(negedge clk);
+    end
+    s_ul_tvalid = '0;
+    repeat (SETTLE) @(negedge clk);
+
+    if (seen_out != want_out) fail($sformatf("disable_flush: offered %p, expected %p", seen_out, want_out));
+    if (seen_tag_error != 0 || seen_underrun != 0 || seen_overrun != 0) begin
+      fail($sformatf("disable_flush: alarms tag_error %0d, underrun %0d, overrun %0d", seen_tag_error,
+                     seen_underrun, seen_overrun));
+    end
+    checks += want_out.size() + 3;
+    $display("case disable_flush: %0d vectors after the enable, none from before the disable", seen_out.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ALARM STRETCHER UNDER A FLOOD
   // ---------------------------------------------------------------------------
   // A stretcher as in the 64-antenna build, where up to 127 events of one kind
@@ -435,6 +517,7 @@ module tb_ingress_cases;
 
     build_cases();
     foreach (cases[index]) run_case(cases[index]);
+    disable_case();
     flood_case(5, 60);
     flood_case(2, 200);
 
