@@ -259,7 +259,8 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        presented before its due cycle and the order is kept in every case. This takes a 7-bit tail register and a
        comparator, and it changes nothing under the contracts. Stale vectors cannot be recognized from a 16-bit
        stamp, so the egress section (Due pointer) requires a soft reset before the block is enabled again after
-       a disable of 2^16 cycles or more, and says what happens without it.
+       a disable of 2^16 cycles or more, and says what happens without it. Release 1.2 withdraws that rule,
+       because a disable now flushes every vector in front of egress (X3).
      - ``egress_stale`` (the two beats above and a fresh on-time beat behind them that is due 9 cycles before the
        stale one, each presented in the cycle the stall rule gives), and the playout
        buffer checker, which models each due cycle as the later of the vector's own and the cycle after that of
@@ -379,7 +380,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        it: occasions of the new count can be dropped for up to 2^15 slots and an open occasion can be decomposed
        with part of its vectors, with no hang and no torn weight set. Making a disable act as a soft reset for
        the covariance work of the MAC array, the elastic buffer and the store is the better fix and is left open
-       (README, Known issues).
+       (README, Known issues). Release 1.2 makes that fix and withdraws the rule (X3).
      - Not covered by a test.
    * - S19
      - In the design as first changed for S15 the guard kept counting while the block was disabled, although the
@@ -538,7 +539,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        software rule of a soft reset before the enable is withdrawn. An occasion that the sequencer took before
        the change still runs its remaining jobs from the old accumulation and sets V valid, so software changes
        ``ANT64`` only after the reports of the slots before the disable (tracking section, 32 antennas on the
-       64-antenna build).
+       64-antenna build). Release 1.2 abandons a taken occasion at the disable and withdraws the rule (X3).
      - The antenna change cases of ``covariance_ul64``. A change right after the last drain beats abandons a
        closed and an open occasion with beats still in the pipeline, and a change between the passes of a taken
        occasion lets it finish and abandons the closed one behind it. ``covariance_ul16`` runs the same cases and
@@ -626,3 +627,26 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - ``track_study_sweep3_sample_2n``, a known failure. To stay clear of it the top-level tracking tests run
        with ``k = 3`` and on the full band of 273 PRBs at 64 antennas. The loss and no-energy tests need AVG
        replaced, so they run with ``k = 0`` on the full band in every build.
+   * - X3
+     - UL64 with tracking on. The block is disabled 5,000 cycles after an occasion closed and ``ANT64`` is changed
+       at 20,000. The running job and the three not yet started run to the end while the block is disabled, on the
+       accumulation of the old antenna count, set AVG valid and V valid and complete a set, which goes live. A
+       flush at the enable would find nothing left to abandon.
+     - high
+     - Clearing ``CTRL.ENABLE`` starts the soft reset (registers section, Enable and disable). The disable
+       abandons the running job and the jobs not yet run, every occasion, every pending set and every vector in
+       front of egress, and V valid follows the soft reset's rules. No job starts and no data port takes a beat
+       while the block is disabled. A change of ``ANT64`` pulses ``ctl_all_ant_change`` for one cycle, on which
+       the covariance store clears AVG valid and so every V valid flag, and the weight store retires the active
+       weights, so the beams are zero until the first set of the new count is live. The software rules of S12,
+       S18 and W8 are withdrawn.
+     - ``control_ul64``, ``control_trx64`` and ``control_ul16``, with directed disables (alone, with
+       ``SOFT_RESET``, inside a soft reset held by slow units, an enable during the flush, ``ANT64`` both ways)
+       and ``a_disable_request``, ``a_disable_flush`` and ``a_ant_change_pulse`` in the control's checker. The
+       case ``disable_flush`` of ``covariance_ul64`` and ``covariance_ul16``, a disable in mid-pass with a taken
+       and a closed occasion, an ``ANT64`` change while disabled and an occasion of slot 0 after the enable, with
+       ``a_soft_reset_abandon`` and ``a_ant64_pulse`` in the store's checker. The case ``disable_flush`` of
+       ``ingress_cases``. The proof ``cm_vvalid_flush`` (unbounded), in which no job starts and no V valid flag
+       or count moves while the block is disabled. The top-level tests that the review asks for (a disable in
+       mid-job with an antenna count change in warm mode, and the cases of S12 and S18 without a soft reset) are
+       not written yet, and the retire of the active weights is not covered.
