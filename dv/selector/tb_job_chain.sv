@@ -675,6 +675,8 @@ module tb_job_chain;
     ACT_RESET_WBACK,  // soft reset in the first write-back
     ACT_RESET_AVG,  // soft reset in the averaging pass of subband 1
     ACT_RESET_AFTER_DONE,  // soft reset between the first Jacobi done and its write-back
+    ACT_DISABLE_WBACK,  // disable in the first write-back
+    ACT_DISABLE_AVG,  // disable in the averaging pass of subband 1
     ACT_HW_RESET  // hardware reset before the occasion
   } action_e;
 
@@ -704,6 +706,7 @@ module tb_job_chain;
   longint           acc_held         [3][N_SUB][ENTRIES][2];
   held_t            held             [3];
   int               track_jobs;
+  int               disables;
 
   function automatic void add_step(bit track_en, int refresh, int sweeps, int threshold, int subbands,
                                    logic [3:0] energy, logic [3:0] lose = 4'b0000, logic [3:0] check = 4'b1111,
@@ -754,6 +757,12 @@ module tb_job_chain;
     add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_RESET_AVG));
     add_step(1'b1, 4, 2, 715, 2, 4'b0011);
 
+    // The same places for a disable, which flushes as a soft reset does and then holds the block idle
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_WBACK));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_AVG));
+    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+
     // Hardware reset with V valid set, then a warm job of a subband without energy
     add_step(1'b1, 4, 2, 715, 3, 4'b0111, .action(ACT_HW_RESET));
     add_step(1'b1, 4, 2, 715, 3, 4'b0011);
@@ -789,6 +798,20 @@ module tb_job_chain;
     end
   endtask
 
+  // The enable fell in the first cycle of the soft reset. While the block stays disabled no job may start.
+  task automatic stay_disabled();
+    repeat (400) begin
+      if (u_seq.state != u_seq.SEQ_IDLE || seq_cov_occ_take || seq_cov_avg_start || seq_nrm_start ||
+          seq_sel_start || seq_trk_wb_start) begin
+        $error("job work while disabled");
+        errors++;
+      end
+      @(negedge clk);
+    end
+    ctl_all_enable = 1'b1;
+    disables++;
+  endtask
+
   // A commit with RESTART set, whose epoch carries the bit until the next commit
   task automatic commit_restart();
     restart_pulse = 1'b1;
@@ -820,11 +843,11 @@ module tb_job_chain;
           @(negedge clk);
           restart_at_wb_done = 1'b0;
         end
-        ACT_RESET_WBACK, ACT_RESET_AVG, ACT_RESET_AFTER_DONE: begin
-          if (armed == ACT_RESET_WBACK) begin
+        ACT_RESET_WBACK, ACT_RESET_AVG, ACT_RESET_AFTER_DONE, ACT_DISABLE_WBACK, ACT_DISABLE_AVG: begin
+          if (armed == ACT_RESET_WBACK || armed == ACT_DISABLE_WBACK) begin
             @(posedge clk iff seq_trk_wb_start);
             repeat (N_ANT / 2) @(negedge clk);
-          end else if (armed == ACT_RESET_AVG) begin
+          end else if (armed == ACT_RESET_AVG || armed == ACT_DISABLE_AVG) begin
             @(posedge clk iff (seq_cov_avg_start && seq_cov_avg_subband == SUBBAND_W'(1)));
             repeat (3) @(negedge clk);
             avg_valid[1] = 1'b0;
@@ -832,7 +855,9 @@ module tb_job_chain;
             @(posedge clk iff jac_sel_done);
             repeat (20) @(negedge clk);
           end
+          if (armed == ACT_DISABLE_WBACK || armed == ACT_DISABLE_AVG) ctl_all_enable = 1'b0;
           soft_reset_pulse();
+          if (!ctl_all_enable) stay_disabled();
         end
         default: ;
       endcase
@@ -956,8 +981,9 @@ module tb_job_chain;
     $display("warm jobs between a skip and the occasion it marks %0d", warm_after_skip);
     $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
              header_checks, track_jobs);
+    $display("disables in a job %0d", disables);
     if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
-        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0) begin
+        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0 || disables != 2) begin
       $error("a planned case did not occur");
       errors++;
     end
@@ -981,6 +1007,7 @@ module tb_job_chain;
     job_open = 1'b0;
     in_wback = 1'b0;
     track_jobs = 0;
+    disables = 0;
     lowered_refresh = 0;
     decision_cycle_clears = 0;
     wb_end_clears = 0;
