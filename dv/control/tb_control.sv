@@ -31,7 +31,6 @@ module tb_control;
   logic enable, soft_reset;
   logic soft_request;
   cm_static_cfg_t static_cfg;
-  logic ant_change;
   logic [N_QUIET-1:0] quiet;
   cm_alarm_t [N_ALARM_SRC-1:0] alarm;
   logic irq;
@@ -76,7 +75,6 @@ module tb_control;
       .ctl_all_soft_reset  (soft_reset),
       .ctl_ing_soft_request(soft_request),
       .ctl_all_static      (static_cfg),
-      .ctl_all_ant_change  (ant_change),
       .all_ctl_quiet       (quiet),
       .all_ctl_alarm       (alarm),
       .irq                 (irq),
@@ -159,8 +157,6 @@ module tb_control;
   int            soft_requests;
   int            disable_flushes;  // disables that started a soft reset
   int            disables_in_soft;  // disables during a soft reset, which start none
-  int            ant_changes;
-  bit            m_ant_change;
   int            busy_refusals;
   int            restart_clears;
   int            restart_kept;
@@ -174,7 +170,6 @@ module tb_control;
     m_enable      = 0;
     m_soft        = 0;
     m_soft_start  = 0;
-    m_ant_change  = 0;
     m_quiet_prior = 0;
     m_n_prb       = 273;
     m_ant64       = 1;
@@ -328,8 +323,6 @@ module tb_control;
       if (enable !== m_enable) fail("enable");
       if (soft_reset !== m_soft)
         fail($sformatf("soft_reset %0b, expected %0b", soft_reset, m_soft));
-      if (ant_change !== m_ant_change)
-        fail($sformatf("antenna count change %0b, expected %0b", ant_change, m_ant_change));
       if (irq !== m_irq) fail($sformatf("irq %0b, expected %0b", irq, m_irq));
       if (static_cfg.n_prb !== 9'(m_n_prb) || static_cfg.ant64 !== m_ant64 ||
           static_cfg.scs30 !== m_scs30 || static_cfg.dl_advance !== 4'(m_dl_advance) ||
@@ -375,7 +368,6 @@ module tb_control;
       restart_written = 0;
       restart_set = 0;
       soft_request_expected = 0;
-      m_ant_change = 0;
       if (psel && penable) begin
         accesses++;
         offset  = int'(paddr);
@@ -408,8 +400,6 @@ module tb_control;
               end
             end
             'h00C: begin
-              m_ant_change = (N_ANT == 64) && (merged[12] != m_ant64);
-              if (m_ant_change) ant_changes++;
               m_n_prb = merged[8:0];
               m_ant64 = merged[12];
               m_scs30 = merged[16];
@@ -667,7 +657,6 @@ module tb_control;
     soft_requests = 0;
     disable_flushes = 0;
     disables_in_soft = 0;
-    ant_changes = 0;
     busy_refusals = 0;
     psel        = 1'b0;
     penable     = 1'b0;
@@ -1020,10 +1009,6 @@ module tb_control;
     expect_read('h008, 32'h1, "enabled after the flush");
     apb_write('h008, 32'h0);
     idle(8);
-    // ANT64 both ways while disabled, and a write that keeps it
-    apb_write('h00C, 32'h0001_0111);
-    apb_write('h00C, 32'h0001_0111);
-    apb_write('h00C, 32'h0001_1111);
 
     // -------------------------------------------------------------------------
     // Position registers, calibration and symbol table
@@ -1109,15 +1094,13 @@ module tb_control;
     if (disable_flushes < 3 || disables_in_soft == 0) begin
       fail($sformatf("disables: %0d flushes and %0d inside a soft reset", disable_flushes, disables_in_soft));
     end
-    if ((N_ANT == 64) != (ant_changes > 0)) fail($sformatf("%0d antenna count changes", ant_changes));
     if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
     if (restart_clears < 5 || restart_kept < 2) begin
       fail($sformatf("restart clears %0d and keeps %0d exercised", restart_clears, restart_kept));
     end
     $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
              N_ANT, TRX_EN, accesses, slverrs, races, errors);
-    $display("disables: %0d flushes, %0d inside a soft reset, %0d antenna count changes", disable_flushes,
-             disables_in_soft, ant_changes);
+    $display("disables: %0d flushes, %0d inside a soft reset", disable_flushes, disables_in_soft);
     if (errors != 0 || accesses == 0) begin
       $display("TEST FAILED tb_control errors=%0d", errors);
       $error("tb_control FAILED");

@@ -21,7 +21,6 @@ module tb_cov_store;
   logic                                        ctl_all_enable;
   logic                                        ctl_all_soft_reset;
   cm_static_cfg_t                              ctl_all_static;
-  logic                                        ctl_all_ant_change;
   cm_epoch_t                                   tim_all_ul_epoch_cur;
   cm_epoch_t                                   tim_all_ul_epoch_next;
   logic                                        tim_ws_ul_slot_start;
@@ -54,16 +53,6 @@ module tb_cov_store;
   logic           [   2*LANES-1:0][LANE_W-1:0] cov_nrm_rd_data;
   cm_alarm_t                                   cov_ctl_alarm;
   logic                                        cov_ctl_quiet;
-
-  // Antenna count change pulse as the control gives it, in the first cycle of every new ANT64 value
-  logic ant64_seen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ant64_seen <= 1'b1;
-    else ant64_seen <= ctl_all_static.ant64;
-  end
-
-  assign ctl_all_ant_change = (N_ANT == 64) && (ctl_all_static.ant64 != ant64_seen);
 
   cm_cov_store #(
       .N_ANT      (N_ANT),

@@ -27,7 +27,6 @@ module tb_job_chain;
   logic ctl_all_enable;
   logic ctl_all_soft_reset;
   cm_static_cfg_t ctl_all_static;
-  logic ctl_all_ant_change;
   cm_epoch_t tim_all_ul_epoch_cur;
   cm_epoch_t tim_all_ul_epoch_next;
   logic tim_ws_ul_slot_start;
@@ -119,16 +118,6 @@ module tb_job_chain;
   cm_report_header_t sel_ctl_rpt_header;
   logic [N_ANT-1:0][JAC_A_W-1:0] sel_ctl_rpt_eigen;
   logic sel_ctl_quiet;
-
-  // Antenna count change pulse as the control gives it, in the first cycle of every new ANT64 value
-  logic ant64_seen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ant64_seen <= 1'b1;
-    else ant64_seen <= ctl_all_static.ant64;
-  end
-
-  assign ctl_all_ant_change = (N_ANT == 64) && (ctl_all_static.ant64 != ant64_seen);
 
   cm_cov_store #(
       .N_ANT      (N_ANT),

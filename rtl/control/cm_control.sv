@@ -26,7 +26,6 @@ module cm_control
     output logic ctl_all_soft_reset,
     output logic ctl_ing_soft_request,
     output cm_static_cfg_t ctl_all_static,
-    output logic ctl_all_ant_change,
     input logic [N_QUIET-1:0] all_ctl_quiet,
     input cm_alarm_t [N_ALARM_SRC-1:0] all_ctl_alarm,
     output logic irq,
@@ -428,17 +427,6 @@ module cm_control
     end
   end
 
-  // Antenna count change for the weight store, in the first cycle that shows the new value
-  logic ant_change_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ant_change_s1 <= 1'b0;
-    end else begin
-      ant_change_s1 <= (N_ANT == 64) && wr_static0 && (merged[12] != ant64_q);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_offset_q <= '0;
@@ -676,7 +664,6 @@ module cm_control
           dl_advance: dl_advance_q,
           pulse_offset: pulse_offset_q
       };
-  assign ctl_all_ant_change = ant_change_s1;
   assign ctl_tim_pulse_window = pulse_window_q;
   assign ctl_tim_epoch_cfg = shadow_q;
   assign ctl_tim_commit_req = commit_req_q;

@@ -1,9 +1,7 @@
 // Assertions for cm_control, bound into every instance.
 module cm_control_chk
   import cm_pkg::*;
-#(
-    parameter int unsigned N_ANT = 64
-) (
+(
     input logic               clk,
     input logic               rst_n,
     input logic               apb_psel,
@@ -18,8 +16,6 @@ module cm_control_chk
     input logic               ctl_all_enable,
     input logic               ctl_all_soft_reset,
     input logic               ctl_ing_soft_request,
-    input cm_static_cfg_t     ctl_all_static,
-    input logic               ctl_all_ant_change,
     input logic               ctl_tim_commit_req,
     input logic               tim_ctl_commit_done,
     input logic               wr_commit,
@@ -102,23 +98,6 @@ module cm_control_chk
   c_disable_in_soft_reset :
   cover property (@(posedge clk) disable iff (!rst_n) disable_written && ctl_all_soft_reset);
 
-  // ANTENNA COUNT CHANGE
-  logic ant64_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ant64_last <= 1'b1;
-    else ant64_last <= ctl_all_static.ant64;
-  end
-
-  a_ant_change_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctl_all_ant_change == ((N_ANT == 64) && (ctl_all_static.ant64 != ant64_last)))
-  else $error("antenna count change pulse %0b, ANT64 %0b after %0b", ctl_all_ant_change, ctl_all_static.ant64,
-              ant64_last);
-
-  a_ant_change_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_all_ant_change |-> !ctl_all_enable);
-
   // RESTART
   // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. Every completed
   // commit, enabled or not, clears the bit in its done cycle unless a 1 was written then or one cycle
@@ -171,4 +150,4 @@ module cm_control_chk
 
 endmodule
 
-bind cm_control cm_control_chk #(.N_ANT(N_ANT)) u_cm_control_chk (.*);
+bind cm_control cm_control_chk u_cm_control_chk (.*);

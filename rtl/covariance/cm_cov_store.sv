@@ -15,7 +15,6 @@ module cm_cov_store
     input logic           ctl_all_enable,
     input logic           ctl_all_soft_reset,
     input cm_static_cfg_t ctl_all_static,
-    input logic           ctl_all_ant_change,
 
     // timing
     input cm_epoch_t                  tim_all_ul_epoch_cur,
@@ -118,13 +117,14 @@ module cm_cov_store
   logic abandon;
   logic soft_reset_s1;
   logic unused_static;
+  logic static_ant64_s1;
   logic ant64_change;
 
   assign unused_static = ^{ctl_all_static, tim_all_ul_epoch_cur.first_slot};
   logic phase;
 
   // UL16 has one antenna count whatever the setting, so it never sees a change
-  assign ant64_change = (N_ANT == 64) && ctl_all_ant_change;
+  assign ant64_change = (N_ANT == 64) && (ctl_all_static.ant64 != static_ant64_s1);
 
   // A soft reset, the flush of a disable among them, and an antenna count change drop the occasions still
   // accumulating. The cycle of either takes no beat and offers nothing.
@@ -545,10 +545,12 @@ module cm_cov_store
       pass_release_flag   <= 1'b0;
       pass_pending        <= 1'b0;
       avg_valid           <= '0;
+      static_ant64_s1     <= 1'b1;  // reset value of STATIC0.ANT64, so a reset alone is no change
       cov_seq_avg_done    <= 1'b0;
       cov_seq_avg_restart <= 1'b0;
       cov_seq_trace       <= '0;
     end else begin
+      static_ant64_s1  <= ctl_all_static.ant64;
       cov_seq_avg_done <= 1'b0;
 
       if (ctl_all_soft_reset) begin

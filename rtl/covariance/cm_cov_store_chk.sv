@@ -52,7 +52,6 @@ module cm_cov_store_chk
 
     input logic                   ctl_all_soft_reset,
     input cm_static_cfg_t         ctl_all_static,
-    input logic                   ctl_all_ant_change,
     input logic [  SUBBAND_W-1:0] seq_cov_avg_subband,
     input logic [SUBBAND_MAX-1:0] cov_seq_avg_clear
 );
@@ -248,11 +247,6 @@ module cm_cov_store_chk
   else $error("averaging pass started while another is open");
 
   // ANTENNA COUNT CHANGE
-  // The control's pulse marks exactly the cycles in which ANT64 shows a new value
-  a_ant64_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) (N_ANT == 64) |-> ctl_all_ant_change == ant64_moved)
-  else $error("antenna count change pulse %0b where ANT64 moved %0b", ctl_all_ant_change, ant64_moved);
-
   // The open occasion and the closed ones not yet taken are gone in the next cycle with every beat of theirs,
   // and no drain write or offer happens in the cycle of the change. A taken bank stays taken.
   a_ant64_abandon :

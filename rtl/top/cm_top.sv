@@ -129,7 +129,6 @@ module cm_top
   logic ctl_all_soft_reset;
   logic ctl_ing_soft_request;
   cm_static_cfg_t ctl_all_static;
-  logic ctl_all_ant_change;
   logic [11:0] ctl_tim_pulse_window;
   cm_epoch_cfg_t ctl_tim_epoch_cfg;
   logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] ctl_tim_sym_table;
@@ -336,7 +335,6 @@ module cm_top
       .ctl_all_soft_reset  (ctl_all_soft_reset),
       .ctl_ing_soft_request(ctl_ing_soft_request),
       .ctl_all_static      (ctl_all_static),
-      .ctl_all_ant_change  (ctl_all_ant_change),
       .all_ctl_quiet       (all_ctl_quiet),
       .all_ctl_alarm       (all_ctl_alarm),
       .irq                 (irq),
@@ -579,7 +577,6 @@ module cm_top
       .ctl_all_enable          (ctl_all_enable),
       .ctl_all_soft_reset      (ctl_all_soft_reset),
       .ctl_all_static          (ctl_all_static),
-      .ctl_all_ant_change      (ctl_all_ant_change),
       .tim_all_ul_epoch_cur    (tim_all_ul_epoch_cur),
       .tim_all_ul_epoch_next   (tim_all_ul_epoch_next),
       .tim_ws_ul_slot_start    (tim_ws_ul_slot_start),
