@@ -636,17 +636,19 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - Clearing ``CTRL.ENABLE`` starts the soft reset (registers section, Enable and disable). The disable
        abandons the running job and the jobs not yet run, every occasion, every pending set and every vector in
        front of egress, and V valid follows the soft reset's rules. No job starts and no data port takes a beat
-       while the block is disabled. A change of ``ANT64`` pulses ``ctl_all_ant_change`` for one cycle, on which
-       the covariance store clears AVG valid and so every V valid flag, and the weight store retires the active
-       weights, so the beams are zero until the first set of the new count is live. The software rules of S12,
-       S18 and W8 are withdrawn.
+       while the block is disabled. In the first cycle that shows a changed ``ANT64`` the covariance store clears
+       AVG valid and so every V valid flag, and the control pulses ``ctl_ws_ant_change``, on which the weight
+       store retires the active weights, so the beams are zero until the first set of the new count is live. The
+       software rules of S12, S18 and W8 are withdrawn.
      - ``control_ul64``, ``control_trx64`` and ``control_ul16``, with directed disables (alone, with
-       ``SOFT_RESET``, inside a soft reset held by slow units, an enable during the flush, ``ANT64`` both ways)
-       and ``a_disable_request``, ``a_disable_flush`` and ``a_ant_change_pulse`` in the control's checker. The
-       case ``disable_flush`` of ``covariance_ul64`` and ``covariance_ul16``, a disable in mid-pass with a taken
-       and a closed occasion, an ``ANT64`` change while disabled and an occasion of slot 0 after the enable, with
-       ``a_soft_reset_abandon`` and ``a_ant64_pulse`` in the store's checker. The case ``disable_flush`` of
-       ``ingress_cases``. The proof ``cm_vvalid_flush`` (unbounded), in which no job starts and no V valid flag
-       or count moves while the block is disabled. The top-level tests that the review asks for (a disable in
-       mid-job with an antenna count change in warm mode, and the cases of S12 and S18 without a soft reset) are
-       not written yet, and the retire of the active weights is not covered.
+       ``SOFT_RESET``, inside a soft reset held by slow units, an enable during the flush), and
+       ``a_disable_request``, ``a_disable_flush`` and ``a_request_cause`` in the control's checker. The case
+       ``disable_flush`` of ``covariance_ul64`` and ``covariance_ul16``, a disable in mid-pass with a taken and a
+       closed occasion, an ``ANT64`` change while disabled and an occasion of slot 0 after the enable, with
+       ``a_soft_reset_abandon`` in the store's checker. The case ``disable_flush`` of ``ingress_cases``. Two
+       disables in ``job_chain_track_ul16`` and ``job_chain_track_ul64``, one in a write-back and one in an
+       averaging pass, each followed by 400 idle cycles and the jobs that the bench's V valid model predicts.
+       The proof ``cm_vvalid_flush`` (unbounded), in which no job starts and no V valid flag or count moves while
+       the block is disabled. The top-level tests that the review asks for (a disable in mid-job with an antenna
+       count change in warm mode, and the cases of S12 and S18 without a soft reset) are not written on this
+       design, and the retire of the active weights is not covered here.

@@ -139,7 +139,7 @@ in the cycle of the cause:
 
 * the bit of the running pass is high in the first cycle of a soft reset that comes after the cycle of the pass
   start and before ``cov_seq_avg_done``,
-* every bit is high in each cycle of ``ctl_all_ant_change``, the first cycle with a new ``ant64`` (UL64 and
+* every bit is high in each cycle in which ``ant64`` differs from its value in the previous cycle (UL64 and
   TRX64 only).
 
 The clear at the start of each pass is not announced. The sequencer treats the stored eigenvectors of a subband
@@ -168,10 +168,10 @@ number. No occasion is open, closed or taken while the block is disabled.
 Antenna count change
 ~~~~~~~~~~~~~~~~~~~~
 
-In UL64 and TRX64 the cycle of the control's ``ctl_all_ant_change`` pulse, the first cycle in which ``ant64``
-shows a new value (registers section, Enable and disable), abandons the open occasion and every closed occasion
-that the sequencer has not taken, as a soft reset does. Their queued and in-flight drain beats are dropped, no RAM
-write of theirs happens from that cycle on, and their banks are free in the next cycle. A drain beat taken in the cycle of the change is discarded, and no occasion is offered in that
+In UL64 and TRX64 a cycle in which ``ant64`` differs from its value in the previous cycle abandons the open
+occasion and every closed occasion that the sequencer has not taken, as a soft reset does. Their queued and
+in-flight drain beats are dropped, no RAM write of theirs happens from that cycle on, and their banks are free in
+the next cycle. A drain beat taken in the cycle of the change is discarded, and no occasion is offered in that
 cycle. An occasion that the sequencer has already taken keeps its bank and its averaging passes. The newest slot,
 the closed slots, the guards and the pending mark are kept, as are the occasions of a UL16 build, which ignores
 ``ant64``.
@@ -216,10 +216,6 @@ Ports
      - in
      - ``cm_epoch_t``
      - current and next UL epoch
-   * - ``ctl_all_ant_change``
-     - in
-     - 1
-     - ``ant64`` changed, high in the first cycle of the new value (UL64 and TRX64)
    * - ``cov_seq_occ_valid``, ``seq_cov_occ_take``
      - out, in
      - 1
