@@ -929,6 +929,11 @@ module tb_job_chain;
     end
     repeat (50) @(negedge clk);
     close_job();
+    $display("disables in a job %0d", disables);
+    if (disables != 2) begin
+      $error("%0d disables in a job, expected 2", disables);
+      errors++;
+    end
   endtask
 
   function automatic void finish_test();
@@ -970,9 +975,8 @@ module tb_job_chain;
     $display("warm jobs between a skip and the occasion it marks %0d", warm_after_skip);
     $display("checks: %0d hold cycles, %0d write-backs, %0d headers, %0d jobs", hold_checks, wb_checks,
              header_checks, track_jobs);
-    $display("disables in a job %0d", disables);
     if (lowered_refresh == 0 || decision_cycle_clears == 0 || wb_end_clears == 0 || pending_clears == 0 ||
-        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0 || disables != 2) begin
+        warm_no_energy == 0 || loss_alarms == 0 || warm_after_skip == 0) begin
       $error("a planned case did not occur");
       errors++;
     end
