@@ -444,8 +444,8 @@ which the control accepts only while ``ENABLE`` is clear. ``ctl_all_static.ant64
 ``a + 1``. In that cycle the covariance store, which compares ``ant64`` with its value in the cycle before,
 clears AVG valid of every subband and with it every V valid flag (covariance section, Antenna count change), and
 the control pulses ``ctl_ws_ant_change`` for one cycle. On that pulse the weight store retires the active weights
-of every subband, so the beams are zero until the first set of the new count goes live (weights section). The pulse can fall in any cycle of a disable, the flush included.
-UL16 ignores ``ANT64`` and never pulses it.
+of every subband, so the beams are zero until the first set of the new count goes live (weights section). The
+pulse can fall in any cycle of a disable, the flush included. UL16 ignores ``ANT64`` and never pulses it.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,7 @@ UL16 ignores ``ANT64`` and never pulses it.
      - Meaning
    * - ``ctl_ws_ant_change``
      - 1
-     - ``ANT64`` changed in the previous cycle, high for one cycle (UL64 and TRX64 only)
+     - high for one cycle, the first in which ``ctl_all_static.ant64`` shows a new value (UL64 and TRX64 only)
 
 Calibration table
 ~~~~~~~~~~~~~~~~~
