@@ -155,6 +155,8 @@ module tb_control;
   int            slverrs;
   int            races;
   int            soft_requests;
+  int            disable_flushes;  // disables that started a soft reset
+  int            disables_in_soft;  // disables during a soft reset, which start none
   int            busy_refusals;
   int            restart_clears;
   int            restart_kept;
@@ -313,6 +315,7 @@ module tb_control;
     bit        next_soft;
     bit        next_irq;
     bit        soft_request_expected;
+    bit        disable_write;
 
     if (checking && rst_n) begin
       // OUTPUTS OF THIS CYCLE
@@ -384,12 +387,16 @@ module tb_control;
           merged = (expected_data & ~strobe_mask(pstrb)) | (pwdata & strobe_mask(pstrb));
           data_masked = pwdata & strobe_mask(pstrb);
           case (offset)
+            // Clearing ENABLE flushes like a soft reset, and neither starts one while one runs
             'h008: begin
+              disable_write = m_enable && !merged[0];
               m_enable = merged[0];
-              if (data_masked[1] && !m_soft) begin
+              if (disable_write && m_soft) disables_in_soft++;
+              if ((data_masked[1] || disable_write) && !m_soft) begin
                 next_soft = 1;
                 m_soft_start = cycle;
                 soft_request_expected = 1;
+                if (disable_write) disable_flushes++;
               end
             end
             'h00C: begin
@@ -648,6 +655,8 @@ module tb_control;
     slverrs     = 0;
     races       = 0;
     soft_requests = 0;
+    disable_flushes = 0;
+    disables_in_soft = 0;
     busy_refusals = 0;
     psel        = 1'b0;
     penable     = 1'b0;
@@ -970,6 +979,42 @@ module tb_control;
     end
 
     // -------------------------------------------------------------------------
+    // Disable flush
+    // -------------------------------------------------------------------------
+    // a disable starts the soft reset, which reads 1 until every unit is quiet
+    apb_write('h008, 32'h1);
+    apb_write('h008, 32'h0);
+    expect_read('h008, 32'h2, "flush of a disable in progress");
+    idle(6);
+    expect_read('h008, 32'h0, "flush of a disable done");
+    // a disable with SOFT_RESET set gives one soft reset, and one with ENABLE already clear gives none
+    apb_write('h008, 32'h1);
+    apb_write('h008, 32'h2);
+    idle(8);
+    apb_write('h008, 32'h0);
+    expect_read('h008, 32'h0, "no flush while disabled");
+    // a disable while slow units hold the soft reset starts no second one
+    apb_write('h008, 32'h1);
+    quiet = '0;
+    apb_write('h008, 32'h3);
+    apb_write('h008, 32'h0);
+    expect_read('h008, 32'h2, "disable inside a soft reset");
+    quiet = '1;
+    idle(8);
+    expect_read('h008, 32'h0, "soft reset of the disable done");
+    // an enable during the flush is taken at once
+    apb_write('h008, 32'h1);
+    quiet = '0;
+    apb_write('h008, 32'h0);
+    apb_write('h008, 32'h1);
+    expect_read('h008, 32'h3, "enable during the flush");
+    quiet = '1;
+    idle(8);
+    expect_read('h008, 32'h1, "enabled after the flush");
+    apb_write('h008, 32'h0);
+    idle(8);
+
+    // -------------------------------------------------------------------------
     // Position registers, calibration and symbol table
     // -------------------------------------------------------------------------
     repeat (20) begin
@@ -1050,12 +1095,16 @@ module tb_control;
     idle(4);
     if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
     if (soft_requests < 2) fail($sformatf("only %0d soft reset requests seen", soft_requests));
+    if (disable_flushes < 3 || disables_in_soft == 0) begin
+      fail($sformatf("disables: %0d flushes and %0d inside a soft reset", disable_flushes, disables_in_soft));
+    end
     if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
     if (restart_clears < 5 || restart_kept < 2) begin
       fail($sformatf("restart clears %0d and keeps %0d exercised", restart_clears, restart_kept));
     end
     $display("tb_control N_ANT=%0d TRX_EN=%0d: %0d accesses, %0d PSLVERR, %0d races, %0d errors",
              N_ANT, TRX_EN, accesses, slverrs, races, errors);
+    $display("disables: %0d flushes, %0d inside a soft reset", disable_flushes, disables_in_soft);
     if (errors != 0 || accesses == 0) begin
       $display("TEST FAILED tb_control errors=%0d", errors);
       $error("tb_control FAILED");

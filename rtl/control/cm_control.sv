@@ -368,10 +368,13 @@ module cm_control
   // ---------------------------------------------------------------------------
   // CONTROL AND SOFT RESET
   // ---------------------------------------------------------------------------
+  logic disable_write;
   logic soft_reset_start;
   logic soft_reset_end;
 
-  assign soft_reset_start = wr_ctrl && clear_bits[1] && !soft_reset_q;
+  // Clearing ENABLE flushes the datapath like a soft reset, so no work of the old settings outlives the disable
+  assign disable_write = wr_ctrl && enable_q && !merged[0];
+  assign soft_reset_start = wr_ctrl && (clear_bits[1] || disable_write) && !soft_reset_q;
   assign soft_reset_end   = soft_reset_q && (soft_hold == '1) && quiet_all_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin

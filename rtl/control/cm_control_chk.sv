@@ -15,6 +15,7 @@ module cm_control_chk
     input logic [       31:0] apb_prdata,
     input logic               ctl_all_enable,
     input logic               ctl_all_soft_reset,
+    input logic               ctl_ing_soft_request,
     input logic               ctl_tim_commit_req,
     input logic               tim_ctl_commit_done,
     input logic               wr_commit,
@@ -61,6 +62,41 @@ module cm_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ctl_all_soft_reset
   ) |-> ctl_all_soft_reset [* 4]);
+
+  // DISABLE FLUSH
+  // Reference decode of a CTRL write from the APB port. A write that clears ENABLE starts a soft reset
+  // unless one is running, and no beat is taken from the cycle after it.
+  localparam logic [11:0] CTRL_ADDRESS = 12'h008;
+
+  logic ctrl_written;
+  logic disable_written;
+  logic soft_written;
+
+  assign ctrl_written = apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == CTRL_ADDRESS;
+  assign disable_written = ctrl_written && apb_pstrb[0] && !apb_pwdata[0] && ctl_all_enable;
+  assign soft_written = ctrl_written && apb_pstrb[0] && apb_pwdata[1];
+
+  a_disable_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disable_written && !ctl_all_soft_reset |-> ctl_ing_soft_request)
+  else $error("disable without a soft reset request");
+
+  a_disable_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disable_written && !ctl_all_soft_reset |=> ctl_all_soft_reset && !ctl_all_enable);
+
+  a_request_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_ing_soft_request |-> (disable_written || soft_written) && !ctl_all_soft_reset);
+
+  a_disabled_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) disable_written |=> !ctl_all_enable);
+
+  c_disable_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) disable_written && !soft_written && !ctl_all_soft_reset);
+
+  c_disable_in_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) disable_written && ctl_all_soft_reset);
 
   // RESTART
   // Reference copy of SHADOW2.RESTART from the APB port and the commit handshake. Every completed

@@ -58,10 +58,6 @@ module cm_cov_store_chk
 
   localparam int unsigned WATCH_W = $clog2(CLOSE_GUARD + 2);
 
-  function automatic logic slot_before(logic [ABS_SLOT_W-1:0] a, logic [ABS_SLOT_W-1:0] b);
-    return $signed(a - b) < $signed(ABS_SLOT_W'(0));
-  endfunction
-
   // Own guard count for each slot start. An early frame pulse can start a slot inside the guard of the one
   // before, so two watch entries run side by side and neither restarts the other.
   localparam int unsigned WATCHES = 2;
@@ -271,6 +267,17 @@ module cm_cov_store_chk
     ant64_moved && !ctl_all_soft_reset && !pass_issue |=> (bank_busy & $past(bank_busy)) == $past(bank_busy))
   else $error("taken occasion dropped by an ANT64 change");
 
+  // SOFT RESET AND DISABLE
+  // A soft reset, the flush of a disable included, leaves no occasion, taken or not, and no beat in flight
+  a_soft_reset_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_all_soft_reset |=> bank_busy == '0 && bank_accumulating == '0 && !open_valid && !queue_valid[0] &&
+        !drain_valid_s3 && !pass_issue)
+  else $error("occasion, pass or drain beat left after a soft reset");
+
+  a_disabled_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_all_enable |-> !beat_push);
+
   // SKIP MARK
   // An occasion opens when the open bank or its slot changes. The mark that a skip leaves goes to the next
   // occasion that opens, and a soft reset drops it. The alarm and the open of one beat never meet in a cycle.
@@ -336,7 +343,7 @@ module cm_cov_store_chk
   a_newest_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_all_enable && $past(ctl_all_enable) && $past(newest_valid) && newest_valid
-      |-> !slot_before(newest_slot, $past(newest_slot)));
+      |-> slot_reached(newest_slot, $past(newest_slot)));
 
   // The newest slot is forgotten while enabled only once it is closed
   a_newest_dropped_closed :
