@@ -887,10 +887,10 @@ module tb_job_chain;
     add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // The same places for a disable, which flushes as a soft reset does and then holds the block idle
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_WBACK));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_AVG));
-    add_step(1'b1, 4, 2, 715, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_WBACK));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011, .check(4'b0001), .gives_set(1'b0), .action(ACT_DISABLE_AVG));
+    add_step(1'b1, 4, 2, 224, 2, 4'b0011);
 
     // Hardware reset with V valid set, then a warm job of a subband without energy
     add_step(1'b1, 4, 2, 224, 3, 4'b0111, .action(ACT_HW_RESET));
