@@ -241,7 +241,9 @@ Weights and calibration in DL
 
 DL has its own active bank pointer per subband. A set goes live for DL at the DL boundary of slot ``n + D`` and
 for UL at the UL boundary of the same slot, ``DL_ADVANCE`` symbols later, each applied in band by the absolute slot
-stamp of the vectors. The deadline alarm is judged at the DL boundary. The weights section gives the rules.
+stamp of the vectors. The deadline alarm is judged at the DL boundary, and a set that misses it is late in both
+directions. A late set still pending when the next occasion's first job needs a bank is superseded and never goes
+live (``SUPERSEDED``). The weights section gives the rules.
 
 The calibration table is shadowed like ``SHADOW0``, ``SHADOW1`` and ``SYMTAB``. A commit copies the whole table
 into the new epoch, and each DL vector uses the table of its own epoch, so no DL vector sees half a table. While

@@ -27,6 +27,7 @@
 #define CM_RING_SIZE        0x094u
 #define CM_RING_WR_PTR      0x098u
 #define CM_RING_RD_PTR      0x09Cu
+#define CM_SUPERSEDED       0x0A4u
 #define CM_SYMTAB(slot)     (0x100u + 4u * (uint32_t)(slot))
 
 #define CM_ID_VALUE         0x434D0101u
@@ -110,6 +111,7 @@
 #define CM_ALARM_BIT(alarm)     (1u << (alarm))
 #define CM_ALARM_ALL            0x0001FFFFu
 #define CM_ALARM_COUNT_MASK     0x0000FFFFu
+#define CM_SUPERSEDED_MASK      0x0000FFFFu
 
 /* POSITION */
 #define CM_POSITION_SLOT_MASK       0x0000001Fu

@@ -122,6 +122,10 @@ Register map
      - ``ALARM_COUNT[16]``
      - RO, clear on write
      - [15:0] saturating count of alarm 16, reset 0
+   * - 0x0A4
+     - ``SUPERSEDED``
+     - RO, clear on write
+     - [15:0] saturating count of superseded weight sets, reset 0
    * - 0x100 + 4s
      - ``SYMTAB[s]``
      - RW, shadow
@@ -327,6 +331,13 @@ bit ``i`` of ``cm_alarm_t``. The counters of alarms 0 to 15 are at 0x040 + 4i, a
 Bits 12 to 15 are the DL alarms of TRX64 and never set in the UL builds. Bit 16 is raised in every build by a
 warm job that loses track (tracking section, Tracking loss). The unit sections give the condition behind each
 alarm.
+
+``SUPERSEDED`` counts the late weight sets that the weight store abandoned for a job that needed their bank
+(weights section, Superseding a late set). Each of them also pulses ``deadline`` twice, once when it misses its
+go-live slot and once when it is superseded, so ``ALARM_COUNT[6]`` less ``SUPERSEDED`` is the number of late sets
+that went live. The counter follows the alarm counters: a ``ws_ctl_superseded`` pulse in cycle ``t`` is visible
+from cycle ``t + 1``, it saturates at 0xFFFF, any write clears it, and a write in the cycle of a new pulse leaves
+it at 1. It has no ``STATUS`` bit and no interrupt of its own.
 
 An alarm pulse at the control unit's input in cycle ``t`` sets its ``STATUS`` bit and adds one to its counter, both
 visible from cycle ``t + 1``. Counters saturate at 0xFFFF. ``irq`` is the OR of ``IRQ_STATUS`` delayed by one

@@ -181,7 +181,8 @@ every state.
      - ``jac_seq_done``
    * - ``SEQ_BANK``
      - waits while ``ws_seq_bank_free`` of the subband is low, because a bank that is active or pending must never
-       be written. A no-energy job writes nothing and does not wait. Then starts the selector
+       be written, and shows the wait on ``seq_ws_bank_wait`` so that a late pending set can be superseded. A
+       no-energy job writes nothing and does not wait. Then starts the selector
      - the selector start
    * - ``SEQ_SELECT``
      - the selector's beam schedule and report
@@ -220,6 +221,10 @@ The sequencer has these ports besides those of the covariance store, normalizer 
      - in
      - 4, 4
      - per subband, a bank may be written and which one
+   * - ``seq_ws_bank_wait``
+     - out
+     - 1
+     - high in every cycle of ``SEQ_BANK`` of a job with energy
    * - ``seq_ws_set_valid``, ``seq_ws_set_abs_slot``, ``seq_ws_set_d_delay``, ``seq_ws_set_mask``,
        ``seq_ws_set_keep``
      - out
@@ -303,13 +308,15 @@ that.
      - 1
      - 5,982
 
-Outside the table the set completes after the DL boundary into slot ``n + 2``. It raises ``deadline``, goes live
-for UL at ``n + 2`` and for DL at ``n + 3`` (weights section). With sounding every other slot every set does the
-same. With sounding in every slot the next set's first job waits for that DL activation before it writes its bank.
-Depending on the combination, the later sets then go live for DL one slot late, or one slot late in both
-directions, or later from set to set (for example 10 sweeps with ``DL_ADVANCE`` 5 to 9), each with a ``deadline``
-pulse. Software must therefore keep the sweep count and ``DL_ADVANCE`` inside the table when it sounds in every
-slot, and may go outside it only with sounding every other slot or less often, accepting the DL delay.
+Outside the table the set completes after the DL boundary into slot ``n + 2``. It raises ``deadline`` and is
+late in both directions, even when it completes before the UL boundary (weights section, Deadline alarm). With
+sounding every other slot it goes live in both directions at ``n + 3``, and every set does the same. With sounding
+in every slot the first job of the next occasion normally reaches its bank wait before the DL boundary into
+``n + 3`` and supersedes the late set, and the next set is then late in the same way. Such a run supersedes one
+set after another, with two ``deadline`` pulses each, and the weights stay on the last set that went live.
+Software must therefore keep the sweep count and ``DL_ADVANCE`` inside the table when it sounds in every slot,
+and may go outside it only with sounding every other slot or less often, accepting the delay of one slot in both
+directions.
 
 Deadline with tracking
 ~~~~~~~~~~~~~~~~~~~~~~

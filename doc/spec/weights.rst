@@ -90,10 +90,22 @@ Ports
      - in
      - 4, 4
      - subbands that had a job, and those of them that keep their previous weights
+   * - ``seq_ws_bank_wait``
+     - in
+     - 1
+     - a job with energy is at its bank wait (sequencer in ``SEQ_BANK``)
+   * - ``ctl_ws_ant_change``
+     - in
+     - 1
+     - ``ANT64`` changed, one cycle (UL64 and TRX64)
    * - ``ws_ctl_alarm``
      - out
      - ``cm_alarm_t``
-     - ``deadline`` pulses once for a late set
+     - ``deadline`` pulses once for a late set and once more if it is superseded
+   * - ``ws_ctl_superseded``
+     - out
+     - 1
+     - a late set was superseded, one cycle, counted in ``SUPERSEDED``
    * - ``ws_ctl_quiet``
      - out
      - 1
@@ -101,7 +113,8 @@ Ports
 
 The store also has ``clk``, ``rst_n`` and ``ctl_all_soft_reset``. The parameter ``TRX_EN`` builds the DL pointers
 and the calibration tables. In the UL builds the DL inputs, the calibration writes, the epoch pulses and the enable
-bit are unused, and every read gets the UL pointers.
+bit are unused, and every read gets the UL pointers. The control never pulses ``ctl_ws_ant_change`` in UL16, which
+ignores ``ANT64``.
 
 Reset state and writes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -151,8 +164,13 @@ at each slot boundary of a direction, in the cycle of its pulse with the new slo
 yet live in that direction goes live there if ``s - (occasion + D)`` is non-negative as a 16-bit signed number.
 Going live flips the pointer of every switched subband of that direction and records the switch slot ``L = s`` and
 the switched subbands. A set that completes in the cycle of a boundary pulse is seen at the next boundary of each
-direction. In TRX64 a set on time therefore goes live at the DL boundary of slot ``occasion + D`` and at the UL
-boundary of the same slot, ``dl_advance`` symbols later.
+direction.
+
+In TRX64 the UL direction takes a set only after DL has taken it, at an earlier DL boundary or at a DL boundary
+pulse in the same cycle. A set on time therefore goes live at the DL boundary of slot ``occasion + D`` and at the
+UL boundary of the same slot, ``dl_advance`` symbols later, and no set is ever live for UL and not for DL. The
+pointers differ only between the DL and the UL boundary of one slot, which is less than a slot apart. A late set
+follows the same order (Deadline alarm).
 
 The switch is applied in band. A read request of direction ``d`` for subband ``sb`` and absolute slot ``n`` gets
 the bank
@@ -187,8 +205,8 @@ every direction. ``ws_seq_bank_free`` is high for subband ``sb`` when no complet
 bank that no pointer names. Both are decoded from flops and change in the cycle after a set completion, a switch or
 a release.
 
-Because a complete set blocks every later job until it is live everywhere, sets go live in occasion order whatever
-``D`` was programmed. With ``D = 4`` and an occasion every two slots, occasion ``n+2`` waits for set ``n`` to go live
+Because a complete set blocks every later job until it is live everywhere or superseded, sets go live in occasion
+order whatever ``D`` was programmed. With ``D = 4`` and an occasion every two slots, occasion ``n+2`` waits for set ``n`` to go live
 at the UL boundary of slot ``n+4`` before it writes. With ``D`` lowered between occasions, the newer set waits
 behind the older one.
 
@@ -196,11 +214,80 @@ Deadline alarm
 ~~~~~~~~~~~~~~
 
 The deadline is judged at the go-live boundary of the leading direction, DL in TRX64 and UL otherwise. A set that
-is not complete there pulses ``deadline`` once, in the cycle after that boundary's pulse. If the set's first job
-starts after its go-live slot has begun on the leading timeline, the alarm pulses in the cycle after that job start
-instead. A late set goes live in each direction at the first boundary of that direction after it completes. A set
-that completes between the DL and the UL boundary of its go-live slot is therefore late for DL, goes live for UL
-on time and for DL one slot later.
+is not complete there is late and pulses ``deadline`` once, in the cycle after that boundary's pulse. If the set's
+first job starts after its go-live slot has begun on the leading timeline, the alarm pulses in the cycle after that
+job start instead. The store keeps a late flag with the set.
+
+A late set goes live at the first leading boundary after it completes, and in TRX64 at the UL boundary of the same
+slot. A set that completes between the DL and the UL boundary of its go-live slot ``n + D`` is late for DL only.
+It is late like any other: it does not go live for UL at ``n + D``, although it is complete by then, and it goes
+live in both directions in slot ``n + D + 1``, unless it is superseded before the DL boundary of that slot. The
+UL vectors of slot ``n + D`` therefore still use the previous set. This keeps the two directions in order, which
+the argument below needs.
+
+Superseding a late set
+~~~~~~~~~~~~~~~~~~~~~~
+
+A job that has finished its decomposition waits in ``SEQ_BANK`` until ``ws_seq_bank_free`` is high for its
+subband, and the sequencer shows this wait on ``seq_ws_bank_wait`` (a job with no energy writes no bank and does
+not raise it). Because a complete set blocks the writes of every subband until it is live everywhere, a waiting
+job needs a bank that the pending set holds whichever subbands that set switches.
+
+The store supersedes the pending set in a cycle ``t`` in which all of these hold:
+
+* ``seq_ws_bank_wait`` is high,
+* a complete set is pending, is live in no direction and carries the late flag,
+* no boundary pulse of ``t`` makes that set live in any direction,
+* ``ctl_all_soft_reset`` and ``ctl_ws_ant_change`` are low.
+
+The whole set is abandoned at the end of cycle ``t``, every subband of it, and no pointer moves. In cycle
+``t + 1`` the store pulses ``deadline`` once more and ``ws_ctl_superseded`` once, and the control counts the
+second in ``SUPERSEDED`` (registers section). A superseded set has therefore given two ``deadline`` pulses, one
+when it was late and one when it was abandoned. ``ws_seq_bank_free`` rises in cycle ``t + 1`` when the old banks
+of the previous switch are released in every direction, otherwise at their release, and ``ws_seq_bank`` then names
+the bank that the abandoned set had written, so the job overwrites it. The supersede pulse never falls in the same
+cycle as another ``deadline`` pulse, because the building set's job start is not late in the cycle of a bank wait
+and a leading boundary that would judge it makes the pending set live instead.
+
+A set that is live in one direction is never superseded, so no set is ever torn across the directions. In TRX64
+this can only be a set live for DL between the DL and the UL boundary of one slot, and the job then waits for that
+UL boundary. A set that is not late is never superseded either, and the job waits for it to go live, as before.
+Subbands that the next set keeps (no sounding energy) keep the weights of the last set that went live, not those
+of the superseded one.
+
+Sounding every slot cannot lock into lateness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take sounding in every slot at ``D`` = 2, with a configuration inside the deadline table of the selector section,
+so that a set whose jobs start when its occasion closes and never wait is complete before the leading boundary of
+its go-live slot. Let ``T`` be the cycles from the close of an occasion to the end of the last write-back of its
+jobs when they neither start late nor wait. The set is complete ``C_wb`` cycles before that end, so inside the
+table ``T`` is less than a slot minus 2,048 cycles plus ``C_wb`` in the UL builds, and the same minus
+``DL_ADVANCE`` symbols in TRX64.
+
+Lateness can pass from set ``k`` to set ``k + 1`` only through a bank wait of a job of ``k + 1`` or through the
+sequencer, which starts the jobs of ``k + 1`` only after the last write-back of ``k``. The first job of occasion
+``k + 1`` starts after its occasion closes, which is after the UL boundary of slot ``k + 2``, so set ``k`` has by
+then either gone live everywhere or missed its go-live slot. The bank waits are therefore short:
+
+* a set live everywhere leaves only the release of its old banks, which the first read of the new slot or an idle
+  array gives within the ingress latency,
+* a late set live nowhere is superseded in the first cycle of the wait,
+* in TRX64 a set live for DL only is live for UL at the next UL boundary, at most ``DL_ADVANCE`` symbols later.
+  Without the order rule a set late for DL only would be live for UL and not for DL, the job would wait for the
+  next DL boundary, its own set would then be late for DL in turn, and so on in every slot.
+
+Only the first job of an occasion can wait, because the set it waits for is live everywhere or gone by the end
+of the wait. Let ``E`` be the cycles by which the jobs of an occasion start later than they would without a
+backlog. The next occasion closes one slot later, so its ``E`` is at most ``E + T`` plus the wait, less a slot, or
+zero. With the bounds above ``E`` falls in every slot by at least 2,048 cycles less ``C_wb`` and the release, in
+the UL builds and in TRX64, until it is zero, however large a disturbance (an early frame pulse, a long report
+stall) made it. From then on every set is complete on time and goes live in its go-live slot in both
+directions. Each set in between is on time, late or superseded, and a superseded set costs
+no wait. Neither direction can therefore lock into lateness, and the deadline alarm stops once the backlog is
+gone. With sounding every other slot or less often the next occasion closes a slot later still, and the argument
+holds with more margin. Outside the table it does not hold, and the selector section (Activation deadline) gives
+the outcome.
 
 Soft reset
 ~~~~~~~~~~
@@ -217,7 +304,23 @@ A set due at the DL boundary pulse that falls in the first cycle of a soft reset
 that cycle, as it would have done had the pulse come one cycle earlier. Vectors of a caught-up direction that are
 stamped with an older slot and arrive after the soft reset use the new set. From the second cycle of the soft reset
 no set is pending, so a later boundary pulse switches nothing. Pointers, bank contents and the loaded state of every
-bank are kept. The store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen.
+bank are kept. The store raises ``ws_ctl_quiet`` in the cycle after soft reset is seen. Clearing ``CTRL.ENABLE``
+starts a soft reset (registers section, Enable and disable), so a disable abandons sets in the same way.
+
+Antenna count change
+~~~~~~~~~~~~~~~~~~~~
+
+A change of ``ANT64`` retires the active weights. The control pulses ``ctl_ws_ant_change`` for one cycle ``c``, the
+first cycle that shows the new value, and only while the block is disabled (registers section, Enable and
+disable). At the end of cycle ``c`` the store marks every bank of every subband as not loaded, so a read requested
+in cycle ``c + 1`` or later gets zero weights, and it handles its sets as in the first cycle of a soft reset. The
+flush of the disable has normally abandoned them already. Pointers, the switch records and the calibration tables
+are kept.
+
+A bank is loaded again by its first write, so a subband stays at zero until a set that switches it goes live,
+and only vectors stamped with that set's slot or later use it. In UL64 the beams are zero, and in TRX64 also the
+DL antenna outputs, until the first set of the new count is live. A subband that this set keeps for want of
+sounding energy stays at zero until a later set switches it.
 
 Calibration table
 ~~~~~~~~~~~~~~~~~
