@@ -56,6 +56,7 @@ module cm_job_seq_env
     output logic [            2:0] seq_ws_job_d_delay,
     input  logic [SUBBAND_MAX-1:0] ws_seq_bank_free,
     input  logic [SUBBAND_MAX-1:0] ws_seq_bank,
+    output logic                   seq_ws_bank_wait,
     output logic                   seq_ws_set_valid,
     output logic [ ABS_SLOT_W-1:0] seq_ws_set_abs_slot,
     output logic [            2:0] seq_ws_set_d_delay,

@@ -57,6 +57,7 @@ module cm_job_seq
     output logic [            2:0] seq_ws_job_d_delay,
     input  logic [SUBBAND_MAX-1:0] ws_seq_bank_free,
     input  logic [SUBBAND_MAX-1:0] ws_seq_bank,
+    output logic                   seq_ws_bank_wait,
     output logic                   seq_ws_set_valid,
     output logic [ ABS_SLOT_W-1:0] seq_ws_set_abs_slot,
     output logic [            2:0] seq_ws_set_d_delay,
@@ -325,6 +326,7 @@ module cm_job_seq
   assign seq_ws_job_d_delay  = occ_cfg.d_delay;
   assign seq_ws_set_abs_slot = occ_slot;
   assign seq_ws_set_d_delay  = occ_cfg.d_delay;
+  assign seq_ws_bank_wait    = (state == SEQ_BANK) && !job_no_energy;
   assign seq_sel_subband     = subband;
   assign seq_sel_n_beam      = occ_cfg.n_beam;
   assign seq_sel_abs_slot    = occ_slot;

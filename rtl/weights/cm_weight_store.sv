@@ -54,20 +54,16 @@ module cm_weight_store
     input  logic      [            2:0]                       seq_ws_set_d_delay,
     input  logic      [SUBBAND_MAX-1:0]                       seq_ws_set_mask,
     input  logic      [SUBBAND_MAX-1:0]                       seq_ws_set_keep,
+    input  logic                                              seq_ws_bank_wait,
     // CONTROL
+    input  logic                                              ctl_ws_ant_change,
     output cm_alarm_t                                         ws_ctl_alarm,
+    output logic                                              ws_ctl_superseded,
     output logic                                              ws_ctl_quiet
 );
 
   localparam int unsigned LEAD = N_DIR - 1;  // DL leads in TRX
   localparam logic [CPX_W-1:0] CAL_ONE = CPX_W'(32'h0000_4000);  // 1.0 + j0 in Q2.14
-
-  // Non-negative 16-bit modular distance, so slot comparisons survive the wrap.
-  function automatic logic slot_reached(logic [ABS_SLOT_W-1:0] slot, logic [ABS_SLOT_W-1:0] target);
-    logic [ABS_SLOT_W-1:0] distance;
-    distance = slot - target;
-    return !distance[ABS_SLOT_W-1];
-  endfunction
 
   // BANK STORAGE
   // Packed flops with one write enable per beam row, so that no tool takes the banks for a RAM.
@@ -102,8 +98,11 @@ module cm_weight_store
     end
   end
 
+  // An antenna count change retires every bank, so each reads zero until its next write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loaded <= '0;
+    end else if (ctl_ws_ant_change) begin
       loaded <= '0;
     end else if (sel_ws_wr_valid) begin
       loaded[sel_ws_wr_subband][sel_ws_wr_bank] <= 1'b1;
@@ -169,8 +168,12 @@ module cm_weight_store
   logic pend_valid;
   logic [ABS_SLOT_W-1:0] pend_go_live;
   logic [SUBBAND_MAX-1:0] pend_mask;
+  logic pend_late;  // pending set missed its go-live slot
   logic [N_DIR-1:0] pend_live;  // pending set already live in that direction
 
+  logic set_flush;
+  logic supersede;
+  logic [N_DIR-1:0] due;
   logic [N_DIR-1:0] go_live;
   logic [N_DIR-1:0] catch_up;
   logic [N_DIR-1:0] read_new;
@@ -182,16 +185,27 @@ module cm_weight_store
   logic job_late;
   cm_dir_e read_dir;
 
-  assign read_dir = TRX_EN ? mac_ws_rd_dir : DIR_UL;
+  assign read_dir  = TRX_EN ? mac_ws_rd_dir : DIR_UL;
+  assign set_flush = ctl_all_soft_reset || ctl_ws_ant_change;
 
-  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_decide
-    assign go_live[dir] = boundary[dir] && pend_valid && !pend_live[dir] && slot_reached(
+  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_due
+    assign due[dir] = boundary[dir] && pend_valid && !pend_live[dir] && slot_reached(
         boundary_slot[dir], pend_go_live
     );
+  end
 
+  // UL takes a set only once DL has it. A set late for DL alone would otherwise hold the UL bank
+  // while the next job waits for the DL boundary, and every later set would miss DL in turn.
+  assign go_live[LEAD] = due[LEAD];
+
+  if (TRX_EN) begin : g_trail
+    assign go_live[0] = due[0] && (pend_live[LEAD] || due[LEAD]);
+  end
+
+  for (genvar dir = 0; dir < N_DIR; dir++) begin : g_decide
     // A soft reset takes the activation of a boundary in its first cycle before it looks at the
     // set, so a set that is then live in one direction only is made live in the other.
-    assign catch_up[dir] = ctl_all_soft_reset && pend_valid && !pend_live[dir] && !go_live[dir]
+    assign catch_up[dir] = set_flush && pend_valid && !pend_live[dir] && !go_live[dir]
         && (pend_live | go_live) != '0;
 
     assign read_new[dir] = mac_ws_rd_valid && read_dir == cm_dir_e'(dir) && slot_reached(
@@ -213,6 +227,12 @@ module cm_weight_store
   assign job_late_between = slot_reached(last_slot[LEAD], job_go_live);
   assign job_late = seq_ws_job_valid && !build_valid
       && (boundary[LEAD] ? job_late_at_boundary : job_late_between);
+
+  // SUPERSEDE
+  // A late set that is live nowhere gives way to a job waiting for a bank. A set live in one
+  // direction is never abandoned, so the directions never hold different sets for long.
+  assign supersede = seq_ws_bank_wait && pend_valid && pend_late && pend_live == '0 && go_live == '0
+      && !set_flush;
 
   // A set that keeps every subband switches nothing, so it never waits. Its jobs did not wait for a
   // bank either, so it may complete while an older set is still pending.
@@ -241,7 +261,7 @@ module cm_weight_store
       end else if (boundary[dir]) begin
         switch_valid[dir] <= 1'b0;
         released[dir]     <= 1'b1;
-      end else if (ctl_all_soft_reset || read_new[dir] || idle[dir]) begin
+      end else if (set_flush || read_new[dir] || idle[dir]) begin
         released[dir] <= 1'b1;
       end
     end
@@ -252,7 +272,7 @@ module cm_weight_store
       build_valid   <= 1'b0;
       build_go_live <= '0;
       build_alarmed <= 1'b0;
-    end else if (ctl_all_soft_reset || seq_ws_set_valid) begin
+    end else if (set_flush || seq_ws_set_valid) begin
       build_valid   <= 1'b0;
       build_alarmed <= 1'b0;
     end else if (seq_ws_job_valid && !build_valid) begin
@@ -268,7 +288,7 @@ module cm_weight_store
     if (!rst_n) begin
       pend_valid <= 1'b0;
       pend_live  <= '0;
-    end else if (ctl_all_soft_reset || live_everywhere) begin
+    end else if (set_flush || live_everywhere || supersede) begin
       pend_valid <= 1'b0;
       pend_live  <= '0;
     end else if (seq_ws_set_valid && set_switch != '0) begin
@@ -285,9 +305,11 @@ module cm_weight_store
     if (!rst_n) begin
       pend_go_live <= '0;
       pend_mask    <= '0;
-    end else if (seq_ws_set_valid && set_switch != '0 && !ctl_all_soft_reset) begin
+      pend_late    <= 1'b0;
+    end else if (seq_ws_set_valid && set_switch != '0 && !set_flush) begin
       pend_go_live <= seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
       pend_mask    <= set_switch;
+      pend_late    <= build_alarmed || boundary_late;
     end
   end
 
@@ -480,11 +502,13 @@ module cm_weight_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deadline_pulse <= 1'b0;
-      ws_ctl_quiet   <= 1'b0;
+      deadline_pulse    <= 1'b0;
+      ws_ctl_superseded <= 1'b0;
+      ws_ctl_quiet      <= 1'b0;
     end else begin
-      deadline_pulse <= !ctl_all_soft_reset && (boundary_late || job_late);
-      ws_ctl_quiet   <= ctl_all_soft_reset;
+      deadline_pulse    <= !set_flush && (boundary_late || job_late || supersede);
+      ws_ctl_superseded <= supersede;
+      ws_ctl_quiet      <= ctl_all_soft_reset;
     end
   end
 
