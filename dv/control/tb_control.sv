@@ -51,6 +51,8 @@ module tb_control;
   logic [15:0] ring_size, rd_ptr, wr_ptr;
   logic ring_clear;
   logic rpt_busy;
+  logic ant_change;
+  logic ws_superseded;
 
   cm_control #(
       .N_ANT      (N_ANT),
@@ -98,7 +100,9 @@ module tb_control;
       .ctl_rpt_rd_ptr      (rd_ptr),
       .ctl_rpt_ring_clear  (ring_clear),
       .rpt_ctl_wr_ptr      (wr_ptr),
-      .rpt_ctl_busy        (rpt_busy)
+      .rpt_ctl_busy        (rpt_busy),
+      .ctl_ws_ant_change   (ant_change),
+      .ws_ctl_superseded   (ws_superseded)
   );
 
   initial clk = 1'b0;
@@ -135,6 +139,8 @@ module tb_control;
   bit     [ALARMS-1:0] m_irq_enable;
   bit            m_irq;
   int            m_count                                                     [ALARMS];
+  int            m_superseded;
+  bit            m_ant_change;
   int            m_cal_antenna;
   int            m_cal_subband;
   bit     [31:0] m_ring_base;
@@ -158,6 +164,8 @@ module tb_control;
   int            busy_refusals;
   int            restart_clears;
   int            restart_kept;
+  int            ant_changes;
+  int            superseded_pulses;
 
   task automatic fail(string what);
     errors++;
@@ -171,6 +179,8 @@ module tb_control;
     m_quiet_prior = 0;
     m_n_prb       = 273;
     m_ant64       = 1;
+    m_ant_change  = 0;
+    m_superseded  = 0;
     m_scs30       = 1;
     m_dl_advance  = 0;
     m_offset      = 0;
@@ -247,6 +257,7 @@ module tb_control;
       'h094: value = 32'(m_ring_size);
       'h098: value = 32'(wr_ptr);
       'h09C: value = 32'(m_rd_ptr);
+      'h0A4: value = 32'(m_superseded);
       default: begin
         if (count_alarm(offset) >= 0) value = 32'(m_count[count_alarm(offset)]);
         else if (offset >= 'h100 && offset < 'h150) value = 32'(m_symtab[(offset-'h100)/4]);
@@ -309,6 +320,8 @@ module tb_control;
     bit        restart_written;
     bit        restart_set;
     bit        clear_counter [ALARMS];
+    bit        clear_superseded;
+    bit        next_ant_change;
     int        offset;
     bit        next_soft;
     bit        next_irq;
@@ -350,6 +363,8 @@ module tb_control;
         fail("ring outputs");
       end
       if (cal_valid !== m_cal_valid) fail("calibration write strobe");
+      if (ant_change !== m_ant_change) fail($sformatf("ant_change %0b, expected %0b", ant_change, m_ant_change));
+      if (ant_change === 1'b1) ant_changes++;
       if (m_cal_valid && (cal_antenna !== 6'(m_cal_antenna_out) ||
                           cal_subband !== 2'(m_cal_subband_out) || cal_data !== m_cal_data_out)) begin
         fail("calibration write");
@@ -360,6 +375,8 @@ module tb_control;
       m_cal_valid = 0;
       m_ring_clear = 0;
       for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
+      clear_superseded = 0;
+      next_ant_change = 0;
       next_status = m_status;
       next_soft   = m_soft;
       restart_written = 0;
@@ -393,6 +410,7 @@ module tb_control;
               end
             end
             'h00C: begin
+              next_ant_change = (N_ANT == 64) && (merged[12] != m_ant64);
               m_n_prb = merged[8:0];
               m_ant64 = merged[12];
               m_scs30 = merged[16];
@@ -442,6 +460,7 @@ module tb_control;
               m_ring_clear = 1;
             end
             'h09C: m_rd_ptr = merged[15:0];
+            'h0A4: clear_superseded = 1;
             default: begin
               if (count_alarm(offset) >= 0) clear_counter[count_alarm(offset)] = 1;
               if (offset >= 'h100 && offset < 'h150) m_symtab[(offset-'h100)/4] = merged[27:0];
@@ -483,6 +502,15 @@ module tb_control;
           m_count[index] = 0;
         end
       end
+      if (ws_superseded) begin
+        superseded_pulses++;
+        if (clear_superseded) races++;
+        if (clear_superseded) m_superseded = 1;
+        else if (m_superseded < COUNT_MAX) m_superseded++;
+      end else if (clear_superseded) begin
+        m_superseded = 0;
+      end
+      m_ant_change = next_ant_change;
       if ((alarm_any & ~next_status & m_status) != 0) races++;
       m_irq = next_irq;
       m_status = next_status | alarm_any;
@@ -591,7 +619,8 @@ module tb_control;
           'h090,
           'h094,
           'h098,
-          'h09C
+          'h09C,
+          'h0A4
       };
       return known[$urandom_range(0, known.size()-1)];
     end
@@ -667,6 +696,7 @@ module tb_control;
     tim_dl_abs  = '0;
     wr_ptr      = '0;
     rpt_busy    = 1'b0;
+    ws_superseded = 1'b0;
     model_reset();
 
     // -------------------------------------------------------------------------
@@ -818,6 +848,43 @@ module tb_control;
     idle(2);
     if (irq !== 1'b0) fail("irq after track_loss cleared");
     apb_write('h024, 32'h0);
+
+    // -------------------------------------------------------------------------
+    // Superseded sets: a counter with no alarm bit
+    // -------------------------------------------------------------------------
+    apb_write('h0A4, 32'h0);
+    repeat (3) begin
+      @(negedge clk);
+      ws_superseded = 1'b1;
+    end
+    @(negedge clk);
+    ws_superseded = 1'b0;
+    expect_read('h0A4, 32'h0000_0003, "SUPERSEDED counts every pulse");
+    expect_read('h020, 32'h0, "SUPERSEDED sets no alarm");
+    if (irq !== 1'b0) fail("irq for a superseded set");
+    fork
+      apb_write('h0A4, 32'h0);
+      begin
+        @(negedge clk);
+        ws_superseded = 1'b1;
+        @(negedge clk);
+        ws_superseded = 1'b0;
+      end
+    join
+    expect_read('h0A4, 32'h0000_0001, "SUPERSEDED written in the cycle of a pulse");
+    apb_write('h0A4, 32'hFFFF_FFFF);
+    expect_read('h0A4, 32'h0000_0000, "SUPERSEDED cleared");
+
+    // -------------------------------------------------------------------------
+    // ANT64 changes pulse the weight store while disabled
+    // -------------------------------------------------------------------------
+    apb_write('h008, 32'h0);
+    apb_write('h00C, 32'h0001_0111);
+    apb_write('h00C, 32'h0001_0111);
+    apb_write('h00C, 32'h0001_1111);
+    apb_write('h00C, 32'h0001_1111, 4'b0010);
+    apb_write('h008, 32'h1);
+    apb_write('h00C, 32'h0001_0111);
 
     // -------------------------------------------------------------------------
     // Tracking shadow register: read back and range errors
@@ -995,8 +1062,10 @@ module tb_control;
       if ($urandom_range(0, 7) == 0) begin
         @(negedge clk);
         alarm[$urandom_range(0, N_ALARM_SRC-1)] = ALARMS'(1 << $urandom_range(0, ALARMS - 1));
+        ws_superseded = $urandom_range(0, 3) == 0;
         @(negedge clk);
         alarm = '0;
+        ws_superseded = 1'b0;
       end
       if ($urandom_range(0, 7) == 0) begin
         automatic int lead = $urandom_range(0, 3);
@@ -1047,6 +1116,8 @@ module tb_control;
     if (races < 20) fail($sformatf("only %0d same-cycle races exercised", races));
     if (soft_requests < 2) fail($sformatf("only %0d soft reset requests seen", soft_requests));
     if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
+    if (superseded_pulses < 20) fail($sformatf("only %0d superseded pulses", superseded_pulses));
+    if (N_ANT == 64 && ant_changes < 5) fail($sformatf("only %0d antenna count changes", ant_changes));
     if (restart_clears < 5 || restart_kept < 2) begin
       fail($sformatf("restart clears %0d and keeps %0d exercised", restart_clears, restart_kept));
     end

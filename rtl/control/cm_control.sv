@@ -52,7 +52,10 @@ module cm_control
     output logic [15:0] ctl_rpt_rd_ptr,
     output logic ctl_rpt_ring_clear,
     input logic [15:0] rpt_ctl_wr_ptr,
-    input logic rpt_ctl_busy
+    input logic rpt_ctl_busy,
+
+    output logic ctl_ws_ant_change,
+    input  logic ws_ctl_superseded
 );
 
   // ---------------------------------------------------------------------------
@@ -80,6 +83,7 @@ module cm_control
   localparam logic [9:0] ADDR_RING_WR_PTR = 10'h026;
   localparam logic [9:0] ADDR_RING_RD_PTR = 10'h027;
   localparam logic [9:0] ADDR_COUNT_HIGH = 10'h028;  // counters of alarms 16 and up
+  localparam logic [9:0] ADDR_SUPERSEDED = 10'h029;
   localparam logic [9:0] ADDR_SYMTAB_BASE = 10'h040;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_0101;
@@ -160,6 +164,8 @@ module cm_control
   logic          [            ALARM_N-1:0]               irq_enable_q;
   logic                                                  irq_q;
   logic          [            ALARM_N-1:0][ COUNT_W-1:0] count_q;
+  logic          [            COUNT_W-1:0]               superseded_q;
+  logic                                                  ant_change_q;
   logic          [                    5:0]               cal_antenna_q;
   logic          [          SUBBAND_W-1:0]               cal_subband_q;
   logic          [                   31:9]               ring_base_q;
@@ -230,6 +236,7 @@ module cm_control
       ADDR_RING_SIZE: register_image = 32'(ring_size_q);
       ADDR_RING_WR_PTR: register_image = 32'(rpt_ctl_wr_ptr);
       ADDR_RING_RD_PTR: register_image = 32'(ring_rd_ptr_q);
+      ADDR_SUPERSEDED: register_image = 32'(superseded_q);
       default: begin
         for (int alarm = 0; alarm < ALARM_N; alarm++) begin
           if (count_select[alarm]) begin
@@ -306,7 +313,7 @@ module cm_control
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATIC0, ADDR_STATIC1, ADDR_SHADOW0, ADDR_SHADOW1,
       ADDR_SHADOW2, ADDR_COMMIT, ADDR_STATUS, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_POSITION,
       ADDR_ABS_SLOT, ADDR_CAL_INDEX, ADDR_CAL_DATA, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_WR_PTR,
-      ADDR_RING_RD_PTR:
+      ADDR_RING_RD_PTR, ADDR_SUPERSEDED:
       mapped = 1'b1;
       default: mapped = is_count || is_symtab;
     endcase
@@ -342,6 +349,7 @@ module cm_control
   logic wr_status;
   logic wr_irq_enable;
   logic wr_count;
+  logic wr_superseded;
   logic wr_cal_index;
   logic wr_cal_data;
   logic wr_ring_base;
@@ -359,6 +367,7 @@ module cm_control
   assign wr_status      = write_aligned && (word == ADDR_STATUS);
   assign wr_irq_enable  = write_aligned && (word == ADDR_IRQ_ENABLE);
   assign wr_count       = write_aligned && is_count;
+  assign wr_superseded  = write_aligned && (word == ADDR_SUPERSEDED);
   assign wr_cal_index   = write_aligned && (word == ADDR_CAL_INDEX);
   assign wr_cal_data    = write_aligned && (word == ADDR_CAL_DATA);
   assign wr_ring_base   = write_aligned && (word == ADDR_RING_BASE) && !enable_q && !rpt_ctl_busy;
@@ -423,6 +432,18 @@ module cm_control
       dl_advance_q <= merged[27:24];
     end
   end
+
+  // ANTENNA COUNT CHANGE
+  // The pulse comes with the first cycle of the new value. UL16 ignores ANT64 and never pulses.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ant_change_q <= 1'b0;
+    end else begin
+      ant_change_q <= (N_ANT == 64) && wr_static0 && (merged[12] != ant64_q);
+    end
+  end
+
+  assign ctl_ws_ant_change = ant_change_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,6 +592,21 @@ module cm_control
       end else if (count_clear) begin
         count_q[alarm] <= '0;
       end
+    end
+  end
+
+  // SUPERSEDED SETS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      superseded_q <= '0;
+    end else if (ws_ctl_superseded) begin
+      if (wr_superseded) begin
+        superseded_q <= COUNT_W'(1);
+      end else if (superseded_q != '1) begin
+        superseded_q <= superseded_q + COUNT_W'(1);
+      end
+    end else if (wr_superseded) begin
+      superseded_q <= '0;
     end
   end
 

@@ -282,6 +282,9 @@ module cm_top
   logic [2:0] seq_ws_set_d_delay;
   logic [SUBBAND_MAX-1:0] seq_ws_set_mask;
   logic [SUBBAND_MAX-1:0] seq_ws_set_keep;
+  logic seq_ws_bank_wait;
+  logic ctl_ws_ant_change;
+  logic ws_ctl_superseded;
 
   logic seq_sel_start;
   logic [SUBBAND_W-1:0] seq_sel_subband;
@@ -358,7 +361,9 @@ module cm_top
       .ctl_rpt_rd_ptr      (ctl_rpt_rd_ptr),
       .ctl_rpt_ring_clear  (ctl_rpt_ring_clear),
       .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr),
-      .rpt_ctl_busy        (rpt_ctl_busy)
+      .rpt_ctl_busy        (rpt_ctl_busy),
+      .ctl_ws_ant_change   (ctl_ws_ant_change),
+      .ws_ctl_superseded   (ws_ctl_superseded)
   );
 
   // ---------------------------------------------------------------------------
@@ -535,12 +540,15 @@ module cm_top
       .seq_ws_set_d_delay   (seq_ws_set_d_delay),
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
+      .seq_ws_bank_wait     (seq_ws_bank_wait),
+      .ctl_ws_ant_change    (ctl_ws_ant_change),
       .sel_ws_wr_valid      (sel_ws_wr_valid),
       .sel_ws_wr_subband    (sel_ws_wr_subband),
       .sel_ws_wr_bank       (sel_ws_wr_bank),
       .sel_ws_wr_beam       (sel_ws_wr_beam),
       .sel_ws_wr_weights    (sel_ws_wr_weights),
       .ws_ctl_alarm         (all_ctl_alarm[SRC_WEIGHTS]),
+      .ws_ctl_superseded    (ws_ctl_superseded),
       .ws_ctl_quiet         (all_ctl_quiet[QUIET_WEIGHTS])
   );
 
@@ -655,6 +663,7 @@ module cm_top
       .seq_ws_job_d_delay  (seq_ws_job_d_delay),
       .ws_seq_bank_free    (ws_seq_bank_free),
       .ws_seq_bank         (ws_seq_bank),
+      .seq_ws_bank_wait    (seq_ws_bank_wait),
       .seq_ws_set_valid    (seq_ws_set_valid),
       .seq_ws_set_abs_slot (seq_ws_set_abs_slot),
       .seq_ws_set_d_delay  (seq_ws_set_d_delay),
