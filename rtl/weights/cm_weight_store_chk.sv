@@ -5,26 +5,34 @@ module cm_weight_store_chk
     parameter bit TRX_EN = 1'b0,
     localparam int unsigned N_DIR = TRX_EN ? 2 : 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    ctl_all_enable,
-    input logic                                    ctl_all_soft_reset,
-    input logic                                    sel_ws_wr_valid,
-    input logic [  SUBBAND_W-1:0]                  sel_ws_wr_subband,
-    input logic                                    sel_ws_wr_bank,
-    input logic                                    tim_ws_ul_slot_valid,
-    input logic                                    tim_ws_dl_slot_start,
-    input logic [ ABS_SLOT_W-1:0]                  tim_ws_dl_abs_slot,
-    input logic                                    seq_ws_set_valid,
-    input logic [SUBBAND_MAX-1:0]                  seq_ws_set_mask,
-    input logic [SUBBAND_MAX-1:0]                  seq_ws_set_keep,
-    input logic [SUBBAND_MAX-1:0]                  ws_seq_bank_free,
-    input logic [      N_DIR-1:0][SUBBAND_MAX-1:0] active,
-    input logic                                    pend_valid,
-    input logic [SUBBAND_MAX-1:0]                  pend_mask,
-    input logic [      N_DIR-1:0]                  switch_valid,
-    input logic [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask,
-    input logic [      N_DIR-1:0]                  released
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         ctl_all_enable,
+    input logic                                         ctl_all_soft_reset,
+    input logic                                         sel_ws_wr_valid,
+    input logic      [  SUBBAND_W-1:0]                  sel_ws_wr_subband,
+    input logic                                         sel_ws_wr_bank,
+    input logic                                         tim_ws_ul_slot_valid,
+    input logic                                         tim_ws_dl_slot_start,
+    input logic      [ ABS_SLOT_W-1:0]                  tim_ws_dl_abs_slot,
+    input logic                                         seq_ws_set_valid,
+    input logic      [SUBBAND_MAX-1:0]                  seq_ws_set_mask,
+    input logic      [SUBBAND_MAX-1:0]                  seq_ws_set_keep,
+    input logic      [SUBBAND_MAX-1:0]                  ws_seq_bank_free,
+    input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] active,
+    input logic                                         pend_valid,
+    input logic      [SUBBAND_MAX-1:0]                  pend_mask,
+    input logic      [      N_DIR-1:0]                  switch_valid,
+    input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask,
+    input logic      [      N_DIR-1:0]                  released,
+    input logic                                         seq_ws_bank_wait,
+    input logic                                         ctl_ws_ant_change,
+    input cm_alarm_t                                    ws_ctl_alarm,
+    input logic                                         ws_ctl_superseded,
+    input logic      [      N_DIR-1:0]                  pend_live,
+    input logic                                         pend_late,
+    input logic      [      N_DIR-1:0]                  go_live,
+    input logic      [SUBBAND_MAX-1:0][            1:0] loaded
 );
 
   localparam int unsigned LEAD = N_DIR - 1;
@@ -92,25 +100,50 @@ module cm_weight_store_chk
   a_one_set_waits :
   assert property (seq_ws_set_valid && (seq_ws_set_mask & ~seq_ws_set_keep) != '0 |-> !pend_valid);
 
+  // SUPERSEDE
+  logic flush;
+  logic late_set_blocks;
+
+  assign flush = ctl_all_soft_reset || ctl_ws_ant_change;
+  assign late_set_blocks = seq_ws_bank_wait && pend_valid && pend_late && pend_live == '0
+      && go_live == '0 && !flush;
+
+  a_late_set_gives_way :
+  assert property (late_set_blocks |=> !pend_valid && ws_ctl_superseded);
+
+  a_supersede_only_late_set :
+  assert property (ws_ctl_superseded |-> $past(late_set_blocks));
+
+  a_supersede_keeps_pointers :
+  assert property (late_set_blocks |=> $stable(active));
+
+  a_supersede_alarm :
+  assert property (ws_ctl_superseded |-> ws_ctl_alarm.deadline);
+
+  // ANTENNA COUNT CHANGE
+  a_retire_unloads :
+  assert property (ctl_ws_ant_change |=> loaded == '0);
+
+  a_retire_flushes :
+  assert property (ctl_ws_ant_change |=> !pend_valid);
+
   // ACTIVATION
   a_ul_switch_at_boundary :
   assert property (active[0] != $past(
       active[0]
   ) |-> $past(
-      tim_ws_ul_slot_valid && !ctl_all_soft_reset
+      tim_ws_ul_slot_valid && !flush
   ) || $past(
-      ctl_all_soft_reset
+      flush
   ));
 
   if (TRX_EN) begin : g_trx
     a_dl_switch_at_boundary :
-    assert property (active[1] != $past(
-        active[1]
-    ) |-> $past(
-        lead_new && !ctl_all_soft_reset
-    ) || $past(
-        ctl_all_soft_reset
-    ));
+    assert property (active[1] != $past(active[1]) |-> $past(lead_new && !flush) || $past(flush));
+
+    // UL never takes a set that DL has not taken
+    a_ul_after_dl :
+    assert property (pend_valid && pend_live[0] |-> pend_live[1]);
 
     a_dl_repeat_harmless :
     assert property (tim_ws_dl_slot_start && !lead_new && !ctl_all_soft_reset |=> $stable(
@@ -169,5 +202,13 @@ bind cm_weight_store cm_weight_store_chk #(
     .pend_mask           (pend_mask),
     .switch_valid        (switch_valid),
     .switch_mask         (switch_mask),
-    .released            (released)
+    .released            (released),
+    .seq_ws_bank_wait    (seq_ws_bank_wait),
+    .ctl_ws_ant_change   (ctl_ws_ant_change),
+    .ws_ctl_alarm        (ws_ctl_alarm),
+    .ws_ctl_superseded   (ws_ctl_superseded),
+    .pend_live           (pend_live),
+    .pend_late           (pend_late),
+    .go_live             (go_live),
+    .loaded              (loaded)
 );
