@@ -5,32 +5,37 @@ module cm_weight_store_sva
     parameter bit TRX_EN = 1'b0,
     localparam int unsigned N_DIR = TRX_EN ? 2 : 1
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       ctl_all_enable,
-    input logic                                       ctl_all_soft_reset,
-    input logic                                       sel_ws_wr_valid,
-    input logic    [  SUBBAND_W-1:0]                  sel_ws_wr_subband,
-    input logic                                       sel_ws_wr_bank,
-    input logic                                       mac_ws_rd_valid,
-    input logic    [ ABS_SLOT_W-1:0]                  mac_ws_rd_abs_slot,
-    input cm_dir_e                                    mac_ws_rd_dir,
-    input logic                                       mac_ws_ul_idle,
-    input logic                                       mac_ws_dl_idle,
-    input logic                                       tim_ws_ul_slot_valid,
-    input logic    [ ABS_SLOT_W-1:0]                  tim_ws_ul_abs_slot,
-    input logic                                       tim_ws_dl_slot_start,
-    input logic    [ ABS_SLOT_W-1:0]                  tim_ws_dl_abs_slot,
-    input logic                                       seq_ws_set_valid,
-    input logic    [ ABS_SLOT_W-1:0]                  seq_ws_set_abs_slot,
-    input logic    [            2:0]                  seq_ws_set_d_delay,
-    input logic    [SUBBAND_MAX-1:0]                  seq_ws_set_mask,
-    input logic    [SUBBAND_MAX-1:0]                  seq_ws_set_keep,
-    input logic    [SUBBAND_MAX-1:0]                  ws_seq_bank_free,
-    input logic    [      N_DIR-1:0][SUBBAND_MAX-1:0] active,
-    input logic                                       pend_valid,
-    input logic    [SUBBAND_MAX-1:0]                  pend_mask,
-    input logic    [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         ctl_all_enable,
+    input logic                                         ctl_all_soft_reset,
+    input logic                                         sel_ws_wr_valid,
+    input logic      [  SUBBAND_W-1:0]                  sel_ws_wr_subband,
+    input logic                                         sel_ws_wr_bank,
+    input logic                                         mac_ws_rd_valid,
+    input logic      [ ABS_SLOT_W-1:0]                  mac_ws_rd_abs_slot,
+    input cm_dir_e                                      mac_ws_rd_dir,
+    input logic                                         mac_ws_ul_idle,
+    input logic                                         mac_ws_dl_idle,
+    input logic                                         tim_ws_ul_slot_valid,
+    input logic      [ ABS_SLOT_W-1:0]                  tim_ws_ul_abs_slot,
+    input logic                                         tim_ws_dl_slot_start,
+    input logic      [ ABS_SLOT_W-1:0]                  tim_ws_dl_abs_slot,
+    input logic                                         seq_ws_set_valid,
+    input logic      [ ABS_SLOT_W-1:0]                  seq_ws_set_abs_slot,
+    input logic      [            2:0]                  seq_ws_set_d_delay,
+    input logic      [SUBBAND_MAX-1:0]                  seq_ws_set_mask,
+    input logic      [SUBBAND_MAX-1:0]                  seq_ws_set_keep,
+    input logic      [SUBBAND_MAX-1:0]                  ws_seq_bank_free,
+    input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] active,
+    input logic                                         pend_valid,
+    input logic      [SUBBAND_MAX-1:0]                  pend_mask,
+    input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask,
+    input logic                                         seq_ws_bank_wait,
+    input logic                                         ctl_ws_ant_change,
+    input logic                                         ws_ctl_superseded,
+    input cm_alarm_t                                    ws_ctl_alarm,
+    input logic      [SUBBAND_MAX-1:0][            1:0] loaded
 );
 
   localparam int unsigned D_MAX = 4;
@@ -49,6 +54,11 @@ module cm_weight_store_sva
   logic                                  dl_seen;
   logic [ABS_SLOT_W-1:0]                 dl_last;
   logic [ABS_SLOT_W-1:0]                 dl_step;
+  logic [ABS_SLOT_W-1:0]                 lead_last;  // last leading boundary taken
+  logic [ABS_SLOT_W-1:0]                 lead_after;
+  logic                                  flush;
+
+  assign flush            = ctl_all_soft_reset || ctl_ws_ant_change;
 
   assign dl_step          = tim_ws_dl_abs_slot - dl_last;
   assign boundary[0]      = tim_ws_ul_slot_valid;
@@ -73,12 +83,27 @@ module cm_weight_store_sva
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_last <= '0;
+    end else if (boundary[LEAD]) begin
+      lead_last <= boundary_slot[LEAD];
+    end
+  end
+
+  assign lead_after = boundary[LEAD] ? boundary_slot[LEAD] : lead_last;
+
   // REFERENCE OF THE PENDING SET AND THE OLD BANKS
   logic [SUBBAND_MAX-1:0]                 set_switch;
   logic                                   pending;
   logic [ ABS_SLOT_W-1:0]                 pending_go_live;
   logic [SUBBAND_MAX-1:0]                 pending_switch;
   logic [      N_DIR-1:0]                 pending_live;
+  logic                                   pending_late;
+  logic [ ABS_SLOT_W-1:0]                 set_go_live;
+  logic [ ABS_SLOT_W-1:0]                 set_lateness;
+  logic                                   supersede;
+  logic [      N_DIR-1:0]                 reached;
   logic [      N_DIR-1:0]                 due;
   logic [      N_DIR-1:0]                 catch_up;
   logic [      N_DIR-1:0]                 switch_open;
@@ -99,11 +124,11 @@ module cm_weight_store_sva
     assign read_distance = mac_ws_rd_abs_slot - switch_slot[dir];
     assign read_here = mac_ws_rd_valid && (!TRX_EN || mac_ws_rd_dir == cm_dir_e'(dir));
     // In the first cycle of a soft reset the activation comes first, then the catch-up
-    assign due[dir] = boundary[dir] && pending && !pending_live[dir]
+    assign reached[dir] = boundary[dir] && pending && !pending_live[dir]
         && !go_live_distance[ABS_SLOT_W-1];
-    assign catch_up[dir] = ctl_all_soft_reset && pending && !pending_live[dir] && !due[dir]
+    assign catch_up[dir] = flush && pending && !pending_live[dir] && !due[dir]
         && (pending_live | due) != '0;
-    assign release_now[dir] = boundary[dir] || ctl_all_soft_reset || idle[dir]
+    assign release_now[dir] = boundary[dir] || flush || idle[dir]
         || (read_here && !read_distance[ABS_SLOT_W-1]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +172,20 @@ module cm_weight_store_sva
     assert property (open_boundaries[dir] <= 4'd1);
   end
 
+  // UL takes a set only once DL has it
+  assign due[LEAD] = reached[LEAD];
+
+  if (TRX_EN) begin : g_trail
+    assign due[0] = reached[0] && (pending_live[LEAD] || reached[LEAD]);
+  end
+
   assign done_everywhere = pending && (pending_live | due) == '1;
+
+  // A set is late when the leading timeline has reached its go-live slot by its completion
+  assign set_go_live = seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
+  assign set_lateness = lead_after - set_go_live;
+  assign supersede    = seq_ws_bank_wait && pending && pending_late && pending_live == '0
+      && due == '0 && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,14 +193,16 @@ module cm_weight_store_sva
       pending_go_live    <= '0;
       pending_switch     <= '0;
       pending_live       <= '0;
+      pending_late       <= 1'b0;
       pending_boundaries <= '0;
     end else begin
-      if (ctl_all_soft_reset || done_everywhere) begin
+      if (flush || done_everywhere || supersede) begin
         pending      <= 1'b0;
         pending_live <= '0;
       end else if (seq_ws_set_valid && (set_switch != '0)) begin
         pending         <= 1'b1;
-        pending_go_live <= seq_ws_set_abs_slot + ABS_SLOT_W'(seq_ws_set_d_delay);
+        pending_go_live <= set_go_live;
+        pending_late    <= !set_lateness[ABS_SLOT_W-1];
         pending_switch  <= set_switch;
         pending_live    <= '0;
       end else begin
@@ -194,6 +234,16 @@ module cm_weight_store_sva
   a_pointers_agree :
   assert property (!pending |-> active[0] == active[LEAD]);
 
+  // SUPERSEDE AND RETIRE
+  a_superseded_when_due :
+  assert property (ws_ctl_superseded == $past(supersede));
+
+  a_supersede_counted_as_deadline :
+  assert property (ws_ctl_superseded |-> ws_ctl_alarm.deadline);
+
+  a_retire :
+  assert property (ctl_ws_ant_change |=> loaded == '0);
+
 endmodule
 
 bind cm_weight_store cm_weight_store_sva #(
@@ -224,5 +274,10 @@ bind cm_weight_store cm_weight_store_sva #(
     .active              (active),
     .pend_valid          (pend_valid),
     .pend_mask           (pend_mask),
-    .switch_mask         (switch_mask)
+    .switch_mask         (switch_mask),
+    .seq_ws_bank_wait    (seq_ws_bank_wait),
+    .ctl_ws_ant_change   (ctl_ws_ant_change),
+    .ws_ctl_superseded   (ws_ctl_superseded),
+    .ws_ctl_alarm        (ws_ctl_alarm),
+    .loaded              (loaded)
 );

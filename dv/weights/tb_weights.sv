@@ -19,7 +19,8 @@ module tb_weights;
   typedef struct {
     cm_dir_e                dir;
     int unsigned            slot;
-    longint unsigned        cycle;   // also live for every read from this cycle on (0 for none)
+    longint unsigned        cycle;       // also live for every read from this cycle on (0 for none)
+    bit                     cycle_only;  // applies by its cycle only, whatever the read's slot
     logic [SUBBAND_MAX-1:0] mask;
     int unsigned            set_id;
   } activation_t;
@@ -34,6 +35,8 @@ module tb_weights;
     bit at_boundary;  // complete exactly in the cycle of the hold slot's UL pulse
     bit at_dl_boundary;  // complete exactly in the cycle of the hold slot's DL pulse
     int unsigned start_slot;  // first job no earlier than this slot (0 for the next one)
+    int unsigned wait_slot;  // first bank wait no earlier than this slot (0 for at once)
+    int unsigned wait_cycle;  // and no earlier than this cycle of it
   } occasion_t;
 
   typedef struct {
@@ -89,7 +92,10 @@ module tb_weights;
   logic      [            2:0]                       seq_ws_set_d_delay;
   logic      [SUBBAND_MAX-1:0]                       seq_ws_set_mask;
   logic      [SUBBAND_MAX-1:0]                       seq_ws_set_keep;
+  logic                                              seq_ws_bank_wait;
+  logic                                              ctl_ws_ant_change;
   cm_alarm_t                                         ws_ctl_alarm;
+  logic                                              ws_ctl_superseded;
   logic                                              ws_ctl_quiet;
 
   cm_weight_store #(
@@ -136,7 +142,10 @@ module tb_weights;
       .seq_ws_set_d_delay   (seq_ws_set_d_delay),
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
+      .seq_ws_bank_wait     (seq_ws_bank_wait),
+      .ctl_ws_ant_change    (ctl_ws_ant_change),
       .ws_ctl_alarm         (ws_ctl_alarm),
+      .ws_ctl_superseded    (ws_ctl_superseded),
       .ws_ctl_quiet         (ws_ctl_quiet)
   );
 
@@ -155,6 +164,8 @@ module tb_weights;
   int unsigned dl_reads_checked;
   int unsigned alarms_seen;
   int unsigned alarms_expected;
+  int unsigned superseded_seen;
+  int unsigned superseded_expected;
   int unsigned first_write_slot[int unsigned];  // per set, slot of its first write
 
   function automatic cpx_t pattern(int unsigned set_id, int unsigned subband, int unsigned beam,
@@ -170,7 +181,7 @@ module tb_weights;
     best_slot = 0;
     foreach (activations[i]) begin
       if (activations[i].dir == dir && activations[i].mask[subband] && activations[i].slot >= best_slot
-          && (activations[i].slot <= slot
+          && ((activations[i].slot <= slot && !activations[i].cycle_only)
           || (activations[i].cycle != 0 && activations[i].cycle <= cycle))) begin
         set_id = activations[i].set_id;
         best_slot = activations[i].slot;
@@ -185,8 +196,23 @@ module tb_weights;
     activation.dir    = dir;
     activation.slot   = slot;
     activation.cycle  = cycle;
+    activation.cycle_only = 0;
     activation.mask   = mask;
     activation.set_id = set_id;
+    activations.push_back(activation);
+  endfunction
+
+  // Every bank retired: reads requested from this cycle on are zero until a later slot's set.
+  function automatic void expect_retired(int unsigned slot, longint unsigned cycle);
+    activation_t activation;
+    activation.slot       = slot;
+    activation.cycle      = cycle;
+    activation.cycle_only = 1;
+    activation.mask       = '1;
+    activation.set_id     = 0;
+    activation.dir        = DIR_UL;
+    activations.push_back(activation);
+    activation.dir = DIR_DL;
     activations.push_back(activation);
   endfunction
 
@@ -200,7 +226,8 @@ module tb_weights;
   function automatic void add_occasion(
       int unsigned slot, int unsigned d_delay, logic [SUBBAND_MAX-1:0] keep, int unsigned hold_slot,
       bit reset_after, bit at_boundary = 0, int unsigned start_slot = 0,
-      int unsigned hold_cycle = 50, bit at_dl_boundary = 0);
+      int unsigned hold_cycle = 50, bit at_dl_boundary = 0, int unsigned wait_slot = 0,
+      int unsigned wait_cycle = 0);
     occasion_t occasion;
     occasion.slot = slot;
     occasion.d_delay = d_delay;
@@ -211,6 +238,8 @@ module tb_weights;
     occasion.at_boundary = at_boundary;
     occasion.at_dl_boundary = at_dl_boundary;
     occasion.start_slot = start_slot;
+    occasion.wait_slot = wait_slot;
+    occasion.wait_cycle = wait_cycle;
     occasions.push_back(occasion);
   endfunction
 
@@ -450,6 +479,14 @@ module tb_weights;
       alarms_seen++;
       $display("deadline alarm in slot %0d", current_slot);
     end
+    if (rst_n && ws_ctl_superseded) begin
+      superseded_seen++;
+      $display("set superseded in slot %0d cycle %0d", current_slot, slot_cycle);
+      if (!ws_ctl_alarm.deadline) begin
+        $error("superseded set without a deadline pulse");
+        errors++;
+      end
+    end
   end
 
   // SEQUENCER
@@ -485,9 +522,15 @@ module tb_weights;
     seq_ws_job_d_delay  = 3'(occasion.d_delay);
     @(negedge clk);
     seq_ws_job_valid = 1'b0;
+    while (current_slot < occasion.wait_slot ||
+           (current_slot == occasion.wait_slot && slot_cycle < occasion.wait_cycle)) begin
+      @(negedge clk);
+    end
     for (int subband = 0; subband < SUBBAND_MAX; subband++) begin
       if (occasion.keep[subband]) continue;
+      seq_ws_bank_wait = 1'b1;
       while (!ws_seq_bank_free[subband]) @(negedge clk);
+      seq_ws_bank_wait = 1'b0;
       if (!first_write_slot.exists(occasion.slot)) first_write_slot[occasion.slot] = current_slot;
       for (int beam = 0; beam < N_BEAM; beam++) begin
         sel_ws_wr_valid   = 1'b1;
@@ -545,6 +588,11 @@ module tb_weights;
   task automatic check_alarms(string scenario);
     if (alarms_seen != alarms_expected) begin
       $error("%s: %0d deadline alarms, expected %0d", scenario, alarms_seen, alarms_expected);
+      errors++;
+    end
+    if (superseded_seen != superseded_expected) begin
+      $error("%s: %0d sets superseded, expected %0d", scenario, superseded_seen,
+             superseded_expected);
       errors++;
     end
     $display("%s done at slot %0d: %0d reads checked, %0d alarms", scenario, current_slot,
@@ -669,6 +717,8 @@ module tb_weights;
     dl_reads_checked = 0;
     alarms_seen = 0;
     alarms_expected = 0;
+    superseded_seen = 0;
+    superseded_expected = 0;
     current_slot = 0;
     slot_cycle = 0;
     dl_slot = 0;
@@ -718,6 +768,8 @@ module tb_weights;
     seq_ws_set_d_delay = '0;
     seq_ws_set_mask = '0;
     seq_ws_set_keep = '0;
+    seq_ws_bank_wait = 1'b0;
+    ctl_ws_ant_change = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -867,11 +919,10 @@ module tb_weights;
     check_alarms("job started late");
 
     if (TRX_EN) begin
-      // Complete in the cycle of the DL go-live pulse: late for DL, which is judged first, and on
-      // time for UL, whose boundary comes later in the same slot.
+      // Complete in the cycle of the DL go-live pulse: late for DL, which is judged first, so late
+      // in both directions, although the UL boundary of that slot comes later.
       add_occasion(150, 2, '0, 152, 0, 0, 0, 50, 1);
-      expect_in(DIR_UL, 152, '1, 150);
-      expect_in(DIR_DL, 153, '1, 150);
+      expect_live(153, '1, 150);
       alarms_expected++;
       fork
         run_slots(155);
@@ -897,11 +948,10 @@ module tb_weights;
       join
       check_alarms("soft reset between DL and UL activation");
 
-      // Live in UL only (late for DL), then a soft reset: DL follows at once.
+      // Late for DL only, so not live for UL at its UL go-live pulse, then a soft reset: the set is
+      // live nowhere and is abandoned.
       add_occasion(170, 2, '0, 171, 0, 0, 0, DL_START + 10);
       add_occasion(174, 2, '0, 0, 0);
-      expect_in(DIR_UL, 172, '1, 170);
-      expect_in(DIR_DL, 173, '1, 170);
       expect_live(176, '1, 174);
       alarms_expected++;
       fork
@@ -910,10 +960,9 @@ module tb_weights;
         begin
           wait_until(172, 100);
           soft_reset();
-          expect_in(DIR_DL, 173, '1, 170, reset_cycle + 1);
         end
       join
-      check_alarms("soft reset between UL and DL activation");
+      check_alarms("soft reset after the UL boundary of a set late for DL");
 
       // A realignment moves the DL timeline back to a slot it had entered and forward again. The
       // repeated numbers are no boundaries, so DL vectors of the older slot keep the old set.
@@ -947,22 +996,46 @@ module tb_weights;
       join
       check_alarms("soft reset on the DL go-live pulse");
 
-      // A set late for DL, with a soft reset on its UL go-live pulse: UL goes live there and DL
-      // catches up at once.
+      // A set late for DL, with a soft reset on its UL go-live pulse: UL does not take a set that DL
+      // has not taken, so the set is abandoned.
       add_occasion(200, 2, '0, 201, 0, 0, 0, DL_START + 10);
       add_occasion(203, 2, '0, 0, 0);
-      expect_in(DIR_UL, 202, '1, 200);
       expect_live(205, '1, 203);
       alarms_expected++;
       fork
         run_slots(207);
         run_sequencer();
-        begin
-          soft_reset_on_pulse(DIR_UL, 202);
-          expect_in(DIR_DL, 202, '1, 200, reset_cycle + 1);
-        end
+        soft_reset_on_pulse(DIR_UL, 202);
       join
       check_alarms("soft reset on the UL go-live pulse of a set late for DL");
+
+      // Late for DL only with sounding in every slot: the next job supersedes it, and the UL
+      // vectors of its go-live slot keep the previous set.
+      add_occasion(210, 2, '0, 0, 0);
+      add_occasion(211, 2, '0, 212, 0, 0, 0, DL_START + 10);
+      add_occasion(212, 2, '0, 0, 0);
+      add_occasion(213, 2, '0, 0, 0);
+      expect_live(212, '1, 210);
+      expect_live(214, '1, 212);
+      expect_live(215, '1, 213);
+      alarms_expected += 2;
+      superseded_expected++;
+      fork
+        run_slots(217);
+        run_sequencer();
+      join
+      check_alarms("set late for DL only superseded");
+
+      // Late for DL only with no job after it: live in both directions one slot late.
+      add_occasion(220, 2, '0, 221, 0, 0, 0, DL_START + 10);
+      expect_live(223, '1, 220);
+      alarms_expected++;
+      fork
+        run_slots(225);
+        run_sequencer();
+      join
+      check_alarms("set late for DL only, no later job");
+
     end
 
     // A soft reset whose first cycle carries the UL go-live pulse still takes the activation, and
@@ -977,6 +1050,75 @@ module tb_weights;
       soft_reset_on_pulse(DIR_UL, 232);
     join
     check_alarms("soft reset on the UL go-live pulse");
+
+    // Sounding in every slot with one late set: the first job of the next occasion supersedes it,
+    // although the set keeps the subband that job waits for, and every later set is on time.
+    add_occasion(260, 2, '0, 0, 0);
+    add_occasion(261, 2, 4'b0001, 263, 0);
+    add_occasion(262, 2, '0, 0, 0);
+    add_occasion(263, 2, '0, 0, 0);
+    expect_live(262, '1, 260);
+    expect_live(264, '1, 262);
+    expect_live(265, '1, 263);
+    alarms_expected += 2;
+    superseded_expected++;
+    fork
+      run_slots(267);
+      run_sequencer();
+    join
+    check_alarms("late set superseded");
+
+    // A late set with a job that needs no bank after it is not superseded and goes live one slot
+    // late, before the job of the following occasion writes.
+    add_occasion(270, 2, '0, 272, 0);
+    add_occasion(271, 2, '1, 0, 0);
+    expect_live(273, '1, 270);
+    alarms_expected++;
+    fork
+      run_slots(275);
+      run_sequencer();
+    join
+    check_alarms("late set, next set without energy");
+
+    // An antenna count change while disabled retires every bank and abandons the pending set. Every
+    // beam is zero until the next set goes live, and a subband that set keeps stays zero.
+    add_occasion(280, 2, '0, 0, 0);
+    add_occasion(290, 4, '0, 0, 0);
+    add_occasion(293, 2, 4'b0100, 0, 0);
+    expect_live(282, '1, 280);
+    expect_live(295, 4'b1011, 293);
+    fork
+      run_slots(298);
+      run_sequencer();
+      begin
+        wait_until(292, 100);
+        ctl_all_enable = 1'b0;
+        repeat (3) @(negedge clk);
+        ctl_ws_ant_change = 1'b1;
+        @(posedge clk);
+        expect_retired(current_slot, cycle_count + 1);
+        @(negedge clk);
+        ctl_ws_ant_change = 1'b0;
+        repeat (3) @(negedge clk);
+        ctl_all_enable = 1'b1;
+      end
+    join
+    check_alarms("antenna count change");
+
+    if (TRX_EN) begin
+      // A late set live for DL only is never superseded: a job that waits between its DL and UL
+      // boundaries waits for the UL one, and its own set is then late.
+      add_occasion(300, 2, '0, 302, 0);
+      add_occasion(301, 2, '0, 0, 0, 0, 0, 50, 0, 302, DL_START + 20);
+      expect_live(303, '1, 300);
+      expect_live(304, '1, 301);
+      alarms_expected += 2;
+      fork
+        run_slots(306);
+        run_sequencer();
+      join
+      check_alarms("late set live for DL only");
+    end
 
     // The absolute slot number wraps from 65535 to 0 while sets wait and go live. The block is
     // disabled for a moment first, as a restart of the slot count needs.
