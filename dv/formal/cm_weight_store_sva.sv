@@ -32,7 +32,7 @@ module cm_weight_store_sva
     input logic      [SUBBAND_MAX-1:0]                  pend_mask,
     input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask,
     input logic                                         seq_ws_bank_wait,
-    input logic                                         ctl_ws_ant_change,
+    input logic                                         ctl_all_ant_change,
     input logic                                         ws_ctl_superseded,
     input cm_alarm_t                                    ws_ctl_alarm,
     input logic      [SUBBAND_MAX-1:0][            1:0] loaded
@@ -58,7 +58,7 @@ module cm_weight_store_sva
   logic [ABS_SLOT_W-1:0]                 lead_after;
   logic                                  flush;
 
-  assign flush            = ctl_all_soft_reset || ctl_ws_ant_change;
+  assign flush            = ctl_all_soft_reset || ctl_all_ant_change;
 
   assign dl_step          = tim_ws_dl_abs_slot - dl_last;
   assign boundary[0]      = tim_ws_ul_slot_valid;
@@ -242,7 +242,7 @@ module cm_weight_store_sva
   assert property (ws_ctl_superseded |-> ws_ctl_alarm.deadline);
 
   a_retire :
-  assert property (ctl_ws_ant_change |=> loaded == '0);
+  assert property (ctl_all_ant_change |=> loaded == '0);
 
 endmodule
 
@@ -276,7 +276,7 @@ bind cm_weight_store cm_weight_store_sva #(
     .pend_mask           (pend_mask),
     .switch_mask         (switch_mask),
     .seq_ws_bank_wait    (seq_ws_bank_wait),
-    .ctl_ws_ant_change   (ctl_ws_ant_change),
+    .ctl_all_ant_change  (ctl_all_ant_change),
     .ws_ctl_superseded   (ws_ctl_superseded),
     .ws_ctl_alarm        (ws_ctl_alarm),
     .loaded              (loaded)

@@ -213,7 +213,7 @@ module tb_mac;
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
       .seq_ws_bank_wait     (1'b0),
-      .ctl_ws_ant_change    (1'b0),
+      .ctl_all_ant_change   (1'b0),
       .ws_ctl_alarm         (ws_ctl_alarm),
       .ws_ctl_superseded    (),
       .ws_ctl_quiet         (ws_ctl_quiet)

@@ -93,7 +93,7 @@ module tb_weights;
   logic      [SUBBAND_MAX-1:0]                       seq_ws_set_mask;
   logic      [SUBBAND_MAX-1:0]                       seq_ws_set_keep;
   logic                                              seq_ws_bank_wait;
-  logic                                              ctl_ws_ant_change;
+  logic                                              ctl_all_ant_change;
   cm_alarm_t                                         ws_ctl_alarm;
   logic                                              ws_ctl_superseded;
   logic                                              ws_ctl_quiet;
@@ -143,7 +143,7 @@ module tb_weights;
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
       .seq_ws_bank_wait     (seq_ws_bank_wait),
-      .ctl_ws_ant_change    (ctl_ws_ant_change),
+      .ctl_all_ant_change   (ctl_all_ant_change),
       .ws_ctl_alarm         (ws_ctl_alarm),
       .ws_ctl_superseded    (ws_ctl_superseded),
       .ws_ctl_quiet         (ws_ctl_quiet)
@@ -769,7 +769,7 @@ module tb_weights;
     seq_ws_set_mask = '0;
     seq_ws_set_keep = '0;
     seq_ws_bank_wait = 1'b0;
-    ctl_ws_ant_change = 1'b0;
+    ctl_all_ant_change = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1094,11 +1094,11 @@ module tb_weights;
         wait_until(292, 100);
         ctl_all_enable = 1'b0;
         repeat (3) @(negedge clk);
-        ctl_ws_ant_change = 1'b1;
+        ctl_all_ant_change = 1'b1;
         @(posedge clk);
         expect_retired(current_slot, cycle_count + 1);
         @(negedge clk);
-        ctl_ws_ant_change = 1'b0;
+        ctl_all_ant_change = 1'b0;
         repeat (3) @(negedge clk);
         ctl_all_enable = 1'b1;
       end

@@ -26,6 +26,7 @@ module cm_control
     output logic ctl_all_soft_reset,
     output logic ctl_ing_soft_request,
     output cm_static_cfg_t ctl_all_static,
+    output logic ctl_all_ant_change,
     input logic [N_QUIET-1:0] all_ctl_quiet,
     input cm_alarm_t [N_ALARM_SRC-1:0] all_ctl_alarm,
     output logic irq,
@@ -54,8 +55,7 @@ module cm_control
     input logic [15:0] rpt_ctl_wr_ptr,
     input logic rpt_ctl_busy,
 
-    output logic ctl_ws_ant_change,
-    input  logic ws_ctl_superseded
+    input logic ws_ctl_superseded
 );
 
   // ---------------------------------------------------------------------------
@@ -165,7 +165,6 @@ module cm_control
   logic                                                  irq_q;
   logic          [            ALARM_N-1:0][ COUNT_W-1:0] count_q;
   logic          [            COUNT_W-1:0]               superseded_q;
-  logic                                                  ant_change_q;
   logic          [                    5:0]               cal_antenna_q;
   logic          [          SUBBAND_W-1:0]               cal_subband_q;
   logic          [                   31:9]               ring_base_q;
@@ -433,17 +432,16 @@ module cm_control
     end
   end
 
-  // ANTENNA COUNT CHANGE
-  // The pulse comes with the first cycle of the new value. UL16 ignores ANT64 and never pulses.
+  // Antenna count change for the weight store, in the first cycle that shows the new value
+  logic ant_change_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ant_change_q <= 1'b0;
+      ant_change_s1 <= 1'b0;
     end else begin
-      ant_change_q <= (N_ANT == 64) && wr_static0 && (merged[12] != ant64_q);
+      ant_change_s1 <= (N_ANT == 64) && wr_static0 && (merged[12] != ant64_q);
     end
   end
-
-  assign ctl_ws_ant_change = ant_change_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -697,6 +695,7 @@ module cm_control
           dl_advance: dl_advance_q,
           pulse_offset: pulse_offset_q
       };
+  assign ctl_all_ant_change = ant_change_s1;
   assign ctl_tim_pulse_window = pulse_window_q;
   assign ctl_tim_epoch_cfg = shadow_q;
   assign ctl_tim_commit_req = commit_req_q;

@@ -129,6 +129,7 @@ module cm_top
   logic ctl_all_soft_reset;
   logic ctl_ing_soft_request;
   cm_static_cfg_t ctl_all_static;
+  logic ctl_all_ant_change;
   logic [11:0] ctl_tim_pulse_window;
   cm_epoch_cfg_t ctl_tim_epoch_cfg;
   logic [SLOTS_PER_FRAME_MAX-1:0][SYMBOLS_PER_SLOT-1:0][1:0] ctl_tim_sym_table;
@@ -283,7 +284,6 @@ module cm_top
   logic [SUBBAND_MAX-1:0] seq_ws_set_mask;
   logic [SUBBAND_MAX-1:0] seq_ws_set_keep;
   logic seq_ws_bank_wait;
-  logic ctl_ws_ant_change;
   logic ws_ctl_superseded;
 
   logic seq_sel_start;
@@ -338,6 +338,7 @@ module cm_top
       .ctl_all_soft_reset  (ctl_all_soft_reset),
       .ctl_ing_soft_request(ctl_ing_soft_request),
       .ctl_all_static      (ctl_all_static),
+      .ctl_all_ant_change  (ctl_all_ant_change),
       .all_ctl_quiet       (all_ctl_quiet),
       .all_ctl_alarm       (all_ctl_alarm),
       .irq                 (irq),
@@ -362,7 +363,6 @@ module cm_top
       .ctl_rpt_ring_clear  (ctl_rpt_ring_clear),
       .rpt_ctl_wr_ptr      (rpt_ctl_wr_ptr),
       .rpt_ctl_busy        (rpt_ctl_busy),
-      .ctl_ws_ant_change   (ctl_ws_ant_change),
       .ws_ctl_superseded   (ws_ctl_superseded)
   );
 
@@ -541,7 +541,7 @@ module cm_top
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
       .seq_ws_bank_wait     (seq_ws_bank_wait),
-      .ctl_ws_ant_change    (ctl_ws_ant_change),
+      .ctl_all_ant_change   (ctl_all_ant_change),
       .sel_ws_wr_valid      (sel_ws_wr_valid),
       .sel_ws_wr_subband    (sel_ws_wr_subband),
       .sel_ws_wr_bank       (sel_ws_wr_bank),

@@ -56,7 +56,7 @@ module cm_weight_store
     input  logic      [SUBBAND_MAX-1:0]                       seq_ws_set_keep,
     input  logic                                              seq_ws_bank_wait,
     // CONTROL
-    input  logic                                              ctl_ws_ant_change,
+    input  logic                                              ctl_all_ant_change,
     output cm_alarm_t                                         ws_ctl_alarm,
     output logic                                              ws_ctl_superseded,
     output logic                                              ws_ctl_quiet
@@ -102,7 +102,7 @@ module cm_weight_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded <= '0;
-    end else if (ctl_ws_ant_change) begin
+    end else if (ctl_all_ant_change) begin
       loaded <= '0;
     end else if (sel_ws_wr_valid) begin
       loaded[sel_ws_wr_subband][sel_ws_wr_bank] <= 1'b1;
@@ -186,7 +186,7 @@ module cm_weight_store
   cm_dir_e read_dir;
 
   assign read_dir  = TRX_EN ? mac_ws_rd_dir : DIR_UL;
-  assign set_flush = ctl_all_soft_reset || ctl_ws_ant_change;
+  assign set_flush = ctl_all_soft_reset || ctl_all_ant_change;
 
   for (genvar dir = 0; dir < N_DIR; dir++) begin : g_due
     assign due[dir] = boundary[dir] && pend_valid && !pend_live[dir] && slot_reached(

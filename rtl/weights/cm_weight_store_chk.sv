@@ -26,7 +26,7 @@ module cm_weight_store_chk
     input logic      [      N_DIR-1:0][SUBBAND_MAX-1:0] switch_mask,
     input logic      [      N_DIR-1:0]                  released,
     input logic                                         seq_ws_bank_wait,
-    input logic                                         ctl_ws_ant_change,
+    input logic                                         ctl_all_ant_change,
     input cm_alarm_t                                    ws_ctl_alarm,
     input logic                                         ws_ctl_superseded,
     input logic      [      N_DIR-1:0]                  pend_live,
@@ -104,7 +104,7 @@ module cm_weight_store_chk
   logic flush;
   logic late_set_blocks;
 
-  assign flush = ctl_all_soft_reset || ctl_ws_ant_change;
+  assign flush = ctl_all_soft_reset || ctl_all_ant_change;
   assign late_set_blocks = seq_ws_bank_wait && pend_valid && pend_late && pend_live == '0
       && go_live == '0 && !flush;
 
@@ -122,10 +122,10 @@ module cm_weight_store_chk
 
   // ANTENNA COUNT CHANGE
   a_retire_unloads :
-  assert property (ctl_ws_ant_change |=> loaded == '0);
+  assert property (ctl_all_ant_change |=> loaded == '0);
 
   a_retire_flushes :
-  assert property (ctl_ws_ant_change |=> !pend_valid);
+  assert property (ctl_all_ant_change |=> !pend_valid);
 
   // ACTIVATION
   a_ul_switch_at_boundary :
@@ -204,7 +204,7 @@ bind cm_weight_store cm_weight_store_chk #(
     .switch_mask         (switch_mask),
     .released            (released),
     .seq_ws_bank_wait    (seq_ws_bank_wait),
-    .ctl_ws_ant_change   (ctl_ws_ant_change),
+    .ctl_all_ant_change  (ctl_all_ant_change),
     .ws_ctl_alarm        (ws_ctl_alarm),
     .ws_ctl_superseded   (ws_ctl_superseded),
     .pend_live           (pend_live),
