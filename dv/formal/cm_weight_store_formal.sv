@@ -9,6 +9,7 @@ module cm_weight_store_formal
 ) (
     input logic clk,
     input logic ctl_all_soft_reset,
+    input logic ctl_all_ant_change,
     // selector, constrained to the job the sequencer granted
     input logic sel_ws_wr_valid,
     input logic [SUBBAND_W-1:0] sel_ws_wr_subband,
@@ -64,6 +65,8 @@ module cm_weight_store_formal
   // DESIGN UNDER PROOF
   logic [SUBBAND_MAX-1:0] bank_free;
   logic [SUBBAND_MAX-1:0] bank;
+  logic                   bank_wait;
+  logic                   superseded;
 
   cm_weight_store #(
       .N_ANT (N_ANT),
@@ -109,7 +112,10 @@ module cm_weight_store_formal
       .seq_ws_set_d_delay   (seq_ws_set_d_delay),
       .seq_ws_set_mask      (seq_ws_set_mask),
       .seq_ws_set_keep      (seq_ws_set_keep),
+      .seq_ws_bank_wait     (bank_wait),
+      .ctl_all_ant_change   (ctl_all_ant_change),
       .ws_ctl_alarm         (),
+      .ws_ctl_superseded    (superseded),
       .ws_ctl_quiet         ()
   );
 
@@ -163,6 +169,11 @@ module cm_weight_store_formal
   logic [ ABS_SLOT_W-1:0]                  pending_go_live;
   logic [SUBBAND_MAX-1:0]                  pending_switch;
   logic [      N_DIR-1:0]                  pending_live = '0;
+  logic                                    pending_late;
+  logic                                    flush;
+  logic                                    supersede;
+  logic                                    supersede_d1 = 1'b0;
+  logic [      N_DIR-1:0]                  reached;
   logic [      N_DIR-1:0]                  due;
   logic [      N_DIR-1:0]                  catch_up;
   logic [      N_DIR-1:0]                  release_now;
@@ -177,6 +188,7 @@ module cm_weight_store_formal
 
   assign set_switch = seq_ws_set_mask & ~seq_ws_set_keep;
   assign everywhere = pending && (pending_live | due) == '1;
+  assign flush = ctl_all_soft_reset || ctl_all_ant_change;
   assign pending_go_live = u_store.pend_go_live;
   assign switch_slot = u_store.switch_slot;
 
@@ -189,11 +201,11 @@ module cm_weight_store_formal
     assign read_distance = mac_ws_rd_abs_slot - switch_slot[dir];
     assign read_here = mac_ws_rd_valid && (!TRX_EN || mac_ws_rd_dir == cm_dir_e'(dir));
     // In the first cycle of a soft reset the activation comes first, then the catch-up
-    assign due[dir] = boundary[dir] && pending && !pending_live[dir]
+    assign reached[dir] = boundary[dir] && pending && !pending_live[dir]
         && !go_live_distance[ABS_SLOT_W-1];
-    assign catch_up[dir] = ctl_all_soft_reset && pending && !pending_live[dir] && !due[dir]
+    assign catch_up[dir] = flush && pending && !pending_live[dir] && !due[dir]
         && (pending_live | due) != '0;
-    assign release_now[dir] = boundary[dir] || ctl_all_soft_reset || idle[dir]
+    assign release_now[dir] = boundary[dir] || flush || idle[dir]
         || (read_here && !read_distance[ABS_SLOT_W-1]);
 
     always_ff @(posedge clk) begin
@@ -209,8 +221,21 @@ module cm_weight_store_formal
     end
   end
 
+  // UL takes a set only once DL has it
+  assign due[LEAD] = reached[LEAD];
+
+  if (TRX_EN) begin : g_trail
+    assign due[0] = reached[0] && (pending_live[LEAD] || reached[LEAD]);
+  end
+
+  // A late set that is live nowhere gives way to a job at its bank check. The late flag is the
+  // store's, like the slot numbers, because a flag of the harness's own left pdr undecided.
+  assign pending_late = u_store.pend_late;
+  assign supersede = bank_wait && pending && pending_late && pending_live == '0 && due == '0
+      && !flush;
+
   always_ff @(posedge clk) begin
-    if (init || ctl_all_soft_reset || everywhere) begin
+    if (init || flush || everywhere || supersede) begin
       pending      <= 1'b0;
       pending_live <= '0;
     end else if (seq_ws_set_valid && (set_switch != '0)) begin
@@ -221,6 +246,7 @@ module cm_weight_store_formal
       pending_live <= pending_live | due;
     end
     switch_d1 <= pending_switch;
+    supersede_d1 <= !init && supersede;
     released_by_d1 <= !init && due == '0 && switch_open != '0 && (switch_open & ~release_now) == '0;
   end
 
@@ -237,6 +263,7 @@ module cm_weight_store_formal
   logic [ABS_SLOT_W-1:0] occasion_age;
 
   assign occasion_age = ul_now - seq_ws_set_abs_slot;
+  assign bank_wait = waiting;
 
   always_ff @(posedge clk) begin
     if (init || ctl_all_soft_reset) begin
@@ -265,6 +292,9 @@ module cm_weight_store_formal
   end
 
   always_comb begin
+    // the antenna count changes only while disabled, after the flush has stopped every job
+    if (ctl_all_ant_change) assume (!occasion_open && !waiting && !writing && !seq_ws_job_valid);
+
     if (init) begin
       assume (!tim_ws_ul_slot_valid && !tim_ws_dl_slot_start);
       assume (!seq_ws_job_valid && !seq_ws_set_valid);
@@ -378,6 +408,12 @@ module cm_weight_store_formal
         a_pending_mask_lemma : assert (pending_switch == u_store.pend_mask);
         a_pending_live_lemma : assert (pending_live == u_store.pend_live);
       end
+
+      // a late set is superseded exactly when a job waits for it, and never once it is live
+      a_supersede : assert (superseded == supersede_d1);
+
+      // UL never holds a set that DL has not taken
+      if (TRX_EN && pending && pending_live[0]) a_ul_after_dl : assert (pending_live[LEAD]);
 
       // both directions name the same bank once no set is between its activations
       if (!pending) a_pointers_agree : assert (u_store.active[0] == u_store.active[LEAD]);
