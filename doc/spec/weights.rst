@@ -94,7 +94,7 @@ Ports
      - in
      - 1
      - a job with energy is at its bank wait (sequencer in ``SEQ_BANK``)
-   * - ``ctl_ws_ant_change``
+   * - ``ctl_all_ant_change``
      - in
      - 1
      - ``ANT64`` changed, one cycle (UL64 and TRX64)
@@ -113,7 +113,7 @@ Ports
 
 The store also has ``clk``, ``rst_n`` and ``ctl_all_soft_reset``. The parameter ``TRX_EN`` builds the DL pointers
 and the calibration tables. In the UL builds the DL inputs, the calibration writes, the epoch pulses and the enable
-bit are unused, and every read gets the UL pointers. The control never pulses ``ctl_ws_ant_change`` in UL16, which
+bit are unused, and every read gets the UL pointers. The control never pulses ``ctl_all_ant_change`` in UL16, which
 ignores ``ANT64``.
 
 Reset state and writes
@@ -238,7 +238,7 @@ The store supersedes the pending set in a cycle ``t`` in which all of these hold
 * ``seq_ws_bank_wait`` is high,
 * a complete set is pending, is live in no direction and carries the late flag,
 * no boundary pulse of ``t`` makes that set live in any direction,
-* ``ctl_all_soft_reset`` and ``ctl_ws_ant_change`` are low.
+* ``ctl_all_soft_reset`` and ``ctl_all_ant_change`` are low.
 
 The whole set is abandoned at the end of cycle ``t``, every subband of it, and no pointer moves. In cycle
 ``t + 1`` the store pulses ``deadline`` once more and ``ws_ctl_superseded`` once, and the control counts the
@@ -310,7 +310,7 @@ starts a soft reset (registers section, Enable and disable), so a disable abando
 Antenna count change
 ~~~~~~~~~~~~~~~~~~~~
 
-A change of ``ANT64`` retires the active weights. The control pulses ``ctl_ws_ant_change`` for one cycle ``c``, the
+A change of ``ANT64`` retires the active weights. The control pulses ``ctl_all_ant_change`` for one cycle ``c``, the
 first cycle that shows the new value, and only while the block is disabled (registers section, Enable and
 disable). At the end of cycle ``c`` the store marks every bank of every subband as not loaded, so a read requested
 in cycle ``c + 1`` or later gets zero weights, and it handles its sets as in the first cycle of a soft reset. The
@@ -364,17 +364,25 @@ Checks and results
 The bound checker ``cm_weight_store_chk`` asserts in every direction that no write goes to an active bank, a
 pending bank or an old bank not yet released, that a pointer changes only at a boundary of its direction or at a
 soft reset and only by the pending set, that a repeated DL number changes nothing, and that the two pointers agree
-whenever no set is pending. It also bounds the wait for a bank: ``ws_seq_bank_free`` of a subband is low across at
-most ``D_MAX + 1`` = 5 leading boundaries in the UL builds and 6 in TRX64, where the first DL pulse after the enable
+whenever no set is pending. In TRX64 it asserts that UL never holds a set that DL has not taken. A job that waits
+while a late set is pending and live nowhere must see that set abandoned, with ``ws_seq_bank_free`` low no longer
+than the release, ``ws_ctl_superseded`` and a ``deadline`` pulse in the next cycle and no pointer moved, and
+``ws_ctl_superseded`` must have no other cause. After ``ctl_all_ant_change`` no bank is loaded and no set is
+pending. It also bounds the wait for a bank: ``ws_seq_bank_free`` of a subband is low across at most
+``D_MAX + 1`` = 5 leading boundaries in the UL builds and 6 in TRX64, where the first DL pulse after the enable
 bit is set counts as a boundary whatever its number.
 
 ``make formal`` checks bank ownership in three tasks of one harness. The harness lets the UL number count up by
 one at each UL pulse and the DL number stay equal to the UL number or one above it, equal when both pulse in the
 same cycle, so that late and early frame pulses are covered. The soft reset is a free input, so it can fall in the
-cycle of either boundary pulse or of both. The enable bit stays set, and the calibration tables are not part of
-the check. The harness takes the slot numbers the store keeps (the last numbers taken, the go-live
-slot and the switch slots) from the store rather than from copies of its own, so their arithmetic is checked by
-the unit tests only.
+cycle of either boundary pulse or of both. ``ctl_all_ant_change`` is free in every cycle in which no job runs or
+waits, as the disable guarantees. ``seq_ws_bank_wait`` is high while the abstract job waits at its bank check, so a
+late set can be superseded at any point of the wait. The harness has its own order rule for UL. The enable bit
+stays set, and the calibration tables and the bank contents are not part of the check. The harness takes the slot
+numbers the store keeps (the last numbers taken, the go-live slot and the switch slots) and the late flag of the
+pending set from the store rather than from copies of its own, so their arithmetic is checked by the unit tests
+and the SVA model only. With a late flag of its own, set at completion from the last leading boundary, pdr decided
+neither the ``ul`` nor the ``trx`` task in 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -389,21 +397,29 @@ the unit tests only.
    * - ``trx``
      - abc pdr, unbounded
      - TRX64: no write reaches an active, pending or unreleased bank of either direction, a set or a catch-up at
-       soft reset switches all its subbands at once and nothing else switches, both pointers agree when no set is
-       pending, and the old banks are free in the cycle after their last release
+       soft reset switches all its subbands at once and nothing else switches, UL takes a set only with or after
+       DL, both pointers agree when no set is pending, the old banks are free in the cycle after their last
+       release, and ``ws_ctl_superseded`` pulses exactly in the cycle after a job waits for a late set that is
+       live nowhere
    * - ``trx_bounds``
      - bounded model check, depth 24 cycles
      - TRX64: the same, and the old banks are released by the next boundary of their direction, a set goes live
        everywhere within 5 DL boundaries (``D`` is at most 4, and the first DL pulse after enable can add one),
        and a job waits for its bank across at most 6 DL boundaries
 
-The bounds of ``trx_bounds`` are not proved for unbounded time, because pdr did not finish them in 15 minutes.
+With the supersede rule and the antenna count retire, ``ul`` and ``trx`` pass unbounded (34 s and 3 s of wall
+time on a loaded machine) and ``trx_bounds`` passes to depth 24. A copy of the store that does not abandon the
+late set fails ``ul`` within 8 steps. The bounds of ``trx_bounds`` are not proved for unbounded time, because pdr
+did not finish them in 15 minutes.
 Within 24 cycles every cycle can carry a boundary of either timeline, so the check reaches each bound several
 times over. The same properties run as SVA in ``sva_weights`` and ``sva_weights_trx64``.
 
 The unit tests compare every read, weights and calibration, against a model in the testbench that is written from
 the rules above. In TRX64 each read takes a random direction, calibration entries are written at random in every
-cycle class, and epochs are committed and retired under traffic.
+cycle class, and epochs are committed and retired under traffic. Three copies of the store with a planted fault were run once
+against the benches: one that keeps the late set fails ``weights_ul16`` with read mismatches and
+``a_late_set_gives_way``, one that does not retire fails it with read mismatches and ``a_retire_unloads``, and one
+that lets UL take a set before DL fails ``weights_trx64`` with read mismatches and ``a_ul_after_dl``.
 
 .. list-table::
    :header-rows: 1
@@ -414,13 +430,19 @@ cycle class, and epochs are committed and retired under traffic.
    * - ``weights_ul16``, ``weights_ul64``, ``weights_random_state``, ``sva_weights``
      - UL16, UL64
      - every slot at ``D = 2``, ``D = 4`` every two slots, ``D`` lowered, late sets, keep masks, soft reset, a
-       soft reset whose first cycle carries the UL go-live pulse, slot number wrap
+       soft reset whose first cycle carries the UL go-live pulse, a late set superseded by the next job in a run
+       of sounding every slot (one ``SUPERSEDED`` pulse, two ``deadline`` pulses, every later set on time), a
+       late set followed by a job without energy (not superseded), an ``ANT64`` change while disabled with a set
+       pending (every read zero until the next set, a kept subband zero after it), slot number wrap
    * - ``weights_trx64``, ``weights_trx64_random_state``, ``sva_weights_trx64``
      - TRX64
-     - the same in both directions, a set completed on the DL go-live pulse, soft reset between the DL and UL
-       activation and between the UL and DL activation, a soft reset whose first cycle carries the DL go-live
-       pulse or the UL go-live pulse of a set late for DL, a DL pulse back to an entered slot and repeated,
-       calibration commits while reads run
+     - the same in both directions, a set completed on the DL go-live pulse (live in both directions one slot
+       late), soft reset between the DL and UL activation, soft reset after the UL boundary of a set late for DL
+       only (abandoned), a soft reset whose first cycle carries the DL go-live pulse or the UL go-live pulse of a
+       set late for DL (abandoned), a set late for DL only superseded by the next job with the UL vectors of its
+       slot on the previous set, the same set with no job after it (live in both directions one slot late), a job
+       that waits while a late set is live for DL only (not superseded, its own set late), a DL pulse back to an
+       entered slot and repeated, calibration commits while reads run
    * - ``weights_busy_ul16``, ``weights_busy_trx64``
      - UL16, TRX64
      - every slot at ``D = 2`` with a read in every cycle and both idle inputs low, so that only reads of the
