@@ -626,3 +626,21 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - ``track_study_sweep3_sample_2n``, a known failure. To stay clear of it the top-level tracking tests run
        with ``k = 3`` and on the full band of 273 PRBs at 64 antennas. The loss and no-energy tests need AVG
        replaced, so they run with ``k = 0`` on the full band in every build.
+   * - X1
+     - Sounding every slot at ``D`` = 2 with four subbands. One set finishes late (an early frame pulse cuts a slot
+       short, or a long report stall) and is held to the next boundary. The next occasion's first job needs a
+       bank, but one bank is active and the other pending, so it waits for that boundary, finishes after its own
+       go-live slot and is late too. Every later set goes live one slot late, with a deadline alarm in every slot,
+       in every build. In TRX64 a set late for DL only would lock DL alone in the same way, because it went live
+       for UL first and the next job waited for its DL boundary.
+     - high
+     - A complete set that is late and live in no direction is abandoned whole when a job waits for a bank
+       (``seq_ws_bank_wait``). ``deadline`` pulses once more, ``SUPERSEDED`` counts it, and the job goes on. In
+       TRX64 UL takes a set only after DL, so a set late for DL only is late in both directions and can be
+       superseded. The weights section argues that sounding every slot inside the deadline table cannot lock into
+       lateness in either direction.
+     - The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
+       superseded in a run of sounding every slot, a set late for DL only superseded, a late set live for DL only
+       not superseded), ``a_late_set_gives_way``, ``a_supersede_only_late_set`` and ``a_ul_after_dl`` in the
+       store's checker, and the ``ul``, ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``. The top-level
+       test that the review asks for, against the model, has not been run on this design.
