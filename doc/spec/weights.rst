@@ -470,3 +470,10 @@ the pointer or deadline state, and every endpoint of the read multiplexer has mo
    * - spare time by the synthesis estimate of the layout
      - 343 ps
      - 310 ps
+
+The figures above predate the supersede rule and the antenna count retire. Of the changed store only the TRX16
+form (16 antennas, 4 beams, ``make build/synth/trx16/cm_weight_store/sta.rpt``) was synthesized again. Its worst
+setup slack without wires is +387.3 ps, from ``tim_ws_dl_abs_slot`` to ``read_live_s1``, where the UL go-live
+decision of a read now waits for the DL one, and the synthesis estimate of the layout leaves 160 ps. Recovery at
+the calibration-table reset pins misses by 17.3 ns on the ideal reset net of the netlist, which only the layout's
+reset buffer tree can show. The store was not laid out again.
