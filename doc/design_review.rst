@@ -655,7 +655,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        abandons the running job and the jobs not yet run, every occasion, every pending set and every vector in
        front of egress, and V valid follows the soft reset's rules. No job starts and no data port takes a beat
        while the block is disabled. In the first cycle that shows a changed ``ANT64`` the covariance store clears
-       AVG valid and so every V valid flag, and the control pulses ``ctl_ws_ant_change``, on which the weight
+       AVG valid and so every V valid flag, and the control pulses ``ctl_all_ant_change``, on which the weight
        store retires the active weights, so the beams are zero until the first set of the new count is live. The
        software rules of S12, S18 and W8 are withdrawn.
      - ``control_ul64``, ``control_trx64`` and ``control_ul16``, with directed disables (alone, with

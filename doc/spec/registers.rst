@@ -456,7 +456,7 @@ A change of ``ANT64`` in UL64 and TRX64 is a ``STATIC0`` write in access phase c
 which the control accepts only while ``ENABLE`` is clear. ``ctl_all_static.ant64`` shows the new value from cycle
 ``a + 1``. In that cycle the covariance store, which compares ``ant64`` with its value in the cycle before,
 clears AVG valid of every subband and with it every V valid flag (covariance section, Antenna count change), and
-the control pulses ``ctl_ws_ant_change`` for one cycle. On that pulse the weight store retires the active weights
+the control pulses ``ctl_all_ant_change`` for one cycle. On that pulse the weight store retires the active weights
 of every subband, so the beams are zero until the first set of the new count goes live (weights section). The
 pulse can fall in any cycle of a disable, the flush included. UL16 ignores ``ANT64`` and never pulses it.
 
@@ -466,7 +466,7 @@ pulse can fall in any cycle of a disable, the flush included. UL16 ignores ``ANT
    * - Signal
      - Width
      - Meaning
-   * - ``ctl_ws_ant_change``
+   * - ``ctl_all_ant_change``
      - 1
      - high for one cycle, the first in which ``ctl_all_static.ant64`` shows a new value (UL64 and TRX64 only)
 
