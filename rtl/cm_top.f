@@ -31,6 +31,7 @@ rtl/sequencer/cm_job_seq.sv
 rtl/normalizer/cm_normalizer.sv
 rtl/track/cm_track_mul.sv
 rtl/track/cm_track_mac.sv
+rtl/track/cm_track_group.sv
 rtl/track/cm_track.sv
 rtl/jacobi/cm_jacobi_array.sv
 rtl/jacobi/cm_jacobi_diag.sv

@@ -9,6 +9,7 @@ rtl/normalizer/cm_normalizer.sv
 rtl/normalizer/cm_normalizer_chk.sv
 rtl/track/cm_track_mul.sv
 rtl/track/cm_track_mac.sv
+rtl/track/cm_track_group.sv
 rtl/track/cm_track.sv
 rtl/track/cm_track_chk.sv
 rtl/jacobi/cm_jacobi_diag.sv

@@ -305,21 +305,20 @@ module cm_track
   // ---------------------------------------------------------------------------
   // READ PIPELINE
   // ---------------------------------------------------------------------------
-  logic        [           4:0] valid_pipe;  // s1 to s5
-  logic        [           4:1] first_pipe;  // s1 to s4
+  (* keep *)logic        [           4:0] valid_pipe;  // s1 to s5
+  logic                         first_s1;
   pass_tag_t                    tag_s1;
-  pass_tag_t                    tag_s2;
-  pass_tag_t                    tag_s3;
-  pass_tag_t                    tag_s4;
-  pass_tag_t                    tag_s5;
+  (* keep *)pass_tag_t                    tag_s2;
+  (* keep *)pass_tag_t                    tag_s3;
+  (* keep *)pass_tag_t                    tag_s4;
+  (* keep *)pass_tag_t                    tag_s5;
   logic                         upper_s1;
-  logic                         upper_s2;
   logic        [    LANE_W-1:0] rn_lane_s1;
+  cm_jac_cpx_t                  rn_entry_s1;
   logic                         eig_load_s1;
   logic        [ROW_ADDR_W-1:0] eig_row_s1;
   cm_jac_cpx_t [     N_ANT-1:0] v_row_s2;
   trk_t_cpx_t  [     N_ANT-1:0] t_row_s2;
-  cm_jac_cpx_t                  rn_entry_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,101 +335,63 @@ module cm_track
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      tag_s1        <= tag_s0;
-      first_pipe[1] <= inner == '0;
-      upper_s1      <= upper_s0;
-      rn_lane_s1    <= rn_lane_s0;
-      eig_load_s1   <= (state == TRK_PHASE1) && (outer == '0);
-      eig_row_s1    <= inner;
+      tag_s1      <= tag_s0;
+      first_s1    <= inner == '0;
+      upper_s1    <= upper_s0;
+      rn_lane_s1  <= rn_lane_s0;
+      eig_load_s1 <= (state == TRK_PHASE1) && (outer == '0);
+      eig_row_s1  <= inner;
     end
     if (valid_pipe[0]) begin
       tag_s2           <= tag_s1;
-      first_pipe[2]    <= first_pipe[1];
-      upper_s2         <= upper_s1;
       v_row_s2         <= store_rdata;
-      rn_entry_s2      <= rn_rdata[rn_lane_s1];
       trk_eig_load_row <= 6'(eig_row_s1);
       if (tag_s1.phase2) t_row_s2 <= t_rdata;
     end
-    if (valid_pipe[1]) begin
-      tag_s3        <= tag_s2;
-      first_pipe[3] <= first_pipe[2];
-    end
-    if (valid_pipe[2]) begin
-      tag_s4        <= tag_s3;
-      first_pipe[4] <= first_pipe[3];
-    end
+    if (valid_pipe[1]) tag_s3 <= tag_s2;
+    if (valid_pipe[2]) tag_s4 <= tag_s3;
     if (valid_pipe[3]) tag_s5 <= tag_s4;
   end
 
+  assign rn_entry_s1       = rn_rdata[rn_lane_s1];
   assign trk_eig_load_data = v_row_s2;
 
   // ---------------------------------------------------------------------------
   // MULTIPLY-ACCUMULATORS
   // ---------------------------------------------------------------------------
-  // Accumulator j = 8m + l adds column j of T in phase 1. In phase 2 it adds
-  // A0[PASS_ROWS * chunk + m][8 * group + l].
-  logic                    conj_b_s2;
-  logic                    neg_ii_s2;
-  logic                    neg_ri_s2;
-  logic                    neg_ir_s2;
-  logic signed [  B_W-1:0] rn_re_s2;
-  logic signed [  B_W-1:0] rn_im_s2;
-  logic                    low_en_s5;
-  logic        [      3:1] end_pipe;  // s6 to s8
-  pass_tag_t               tag_s6;
-  pass_tag_t               tag_s7;
-  pass_tag_t               tag_s8;
-  trk_t_cpx_t  [N_ANT-1:0] result_s8;
+  // Each group of eight accumulators takes its control from stage 1 and keeps
+  // its own copy of the later stages, which avoids one register driving all
+  // N_ANT accumulators.
+  localparam int unsigned GROUPS = N_ANT / LANES;
 
-  // Lower-triangle reads conjugate B, phase 2 conjugates A
-  assign conj_b_s2 = !tag_s2.phase2 && !upper_s2;
-  assign neg_ii_s2 = !(tag_s2.phase2 ^ conj_b_s2);
-  assign neg_ri_s2 = conj_b_s2;
-  assign neg_ir_s2 = tag_s2.phase2;
-  assign rn_re_s2  = B_W'(rn_entry_s2.re) <<< 3;
-  assign rn_im_s2  = B_W'(rn_entry_s2.im) <<< 3;
+  logic                   low_en_s5;
+  (* keep *)logic       [      3:1] end_pipe;  // s6 to s8
+  (* keep *)pass_tag_t              tag_s6;
+  (* keep *)pass_tag_t              tag_s7;
+  pass_tag_t              tag_s8;
+  trk_t_cpx_t [N_ANT-1:0] result_s8;
+
   assign low_en_s5 = valid_pipe[4] && tag_s5.last;
 
-  for (genvar j = 0; j < N_ANT; j++) begin : g_mac
-    localparam int unsigned ROW = j / LANES;
-    localparam int unsigned LANE = j % LANES;
-
-    cm_jac_cpx_t           a_s2;
-    logic signed [B_W-1:0] b_re_s2;
-    logic signed [B_W-1:0] b_im_s2;
-
-    always_comb begin
-      if (tag_s2.phase2) begin
-        a_s2    = v_row_s2[ROW_ADDR_W'(tag_s2.chunk)*ROW_ADDR_W'(PASS_ROWS)+ROW_ADDR_W'(ROW)];
-        b_re_s2 = t_row_s2[ROW_ADDR_W'({tag_s2.group, 3'(LANE)})].re;
-        b_im_s2 = t_row_s2[ROW_ADDR_W'({tag_s2.group, 3'(LANE)})].im;
-      end else begin
-        a_s2    = v_row_s2[j];
-        b_re_s2 = rn_re_s2;
-        b_im_s2 = rn_im_s2;
-      end
-    end
-
-    cm_track_mac u_mac (
+  for (genvar m = 0; m < GROUPS; m++) begin : g_group
+    cm_track_group #(
+        .N_ANT(N_ANT),
+        .GROUP(m)
+    ) u_group (
         .clk               (clk),
-        .operand_en_s2     (valid_pipe[1]),
-        .a_s2              (a_s2),
-        .b_re_s2           (b_re_s2),
-        .b_im_s2           (b_im_s2),
-        .neg_ii_s2         (neg_ii_s2),
-        .neg_ri_s2         (neg_ri_s2),
-        .neg_ir_s2         (neg_ir_s2),
-        .mul_en_s3         (valid_pipe[2]),
-        .acc_en_s4         (valid_pipe[3]),
-        .acc_first_s4      (first_pipe[4]),
-        .acc_phase2_s4     (tag_s4.phase2),
-        .low_en_s5         (low_en_s5),
-        .high_en_s6        (end_pipe[1]),
-        .saturate_en_s7    (end_pipe[2]),
-        .saturate_phase2_s7(tag_s7.phase2),
-        .result_re_s8      (result_s8[j].re),
-        .result_im_s8      (result_s8[j].im)
+        .rst_n             (rst_n),
+        .ctl_all_soft_reset(ctl_all_soft_reset),
+        .valid_s1          (valid_pipe[0]),
+        .first_s1          (first_s1),
+        .upper_s1          (upper_s1),
+        .phase2_s1         (tag_s1.phase2),
+        .last_s1           (tag_s1.last),
+        .chunk_s1          (tag_s1.chunk),
+        .t_group_s1        (tag_s1.group),
+        .rn_entry_s1       (rn_entry_s1),
+        .v_row_s2          (v_row_s2),
+        .t_row_s2          (t_row_s2),
+        .result_s8         (result_s8[LANES*m+:LANES])
     );
   end
 
@@ -547,7 +508,20 @@ module cm_track
   logic [ROW_ADDR_W-1:0] wb_row_s1;
   logic [ROW_ADDR_W-1:0] wb_row_s2;
 
-  assign trk_eig_rd_row = 6'(inner);
+  // The row address port has a counter of its own that steps with inner, so
+  // that a flop with no other load drives the eigenvector processors.
+  (* keep *)logic [ROW_ADDR_W-1:0] rd_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_row <= '0;
+    end else if (!ctl_all_soft_reset) begin
+      if (trk_idle) rd_row <= '0;
+      else if (issue || wb_read) rd_row <= rd_row + ROW_ADDR_W'(1);
+    end
+  end
+
+  assign trk_eig_rd_row = 6'(rd_row);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

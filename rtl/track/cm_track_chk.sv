@@ -30,7 +30,9 @@ module cm_track_chk
     input logic                            store_we,
     input logic         [STORE_ADDR_W-1:0] store_addr,
     input logic                            capture_beat,
-    input logic         [BEAT_INDEX_W-1:0] capture_count
+    input logic         [BEAT_INDEX_W-1:0] capture_count,
+    input logic         [  ROW_ADDR_W-1:0] inner,
+    input logic         [             5:0] trk_eig_rd_row
 );
 
   localparam int unsigned P = N_ANT / JAC_BLOCK;
@@ -267,6 +269,13 @@ module cm_track_chk
       (!nrm_trk_load_valid || trk_jac_load == nrm_trk_load))
   else $error("cold job's Jacobi load differs from the normalizer's");
 
+  // ---------------------------------------------------------------------------
+  // ROW ADDRESS
+  // ---------------------------------------------------------------------------
+  a_rd_row_is_inner :
+  assert property (trk_eig_rd_row == 6'(inner))
+  else $error("row address port %0d differs from the row counter %0d", trk_eig_rd_row, inner);
+
 endmodule
 
 bind cm_track cm_track_chk #(
@@ -296,5 +305,7 @@ bind cm_track cm_track_chk #(
     .store_we          (store_we),
     .store_addr        (store_addr),
     .capture_beat      (capture_beat),
-    .capture_count     (capture_count)
+    .capture_count     (capture_count),
+    .inner             (inner),
+    .trk_eig_rd_row    (trk_eig_rd_row)
 );
