@@ -23,7 +23,7 @@ ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fak
 # (sequencing, exchange, scheduler, drain and RAMs) with the repeated element as a black box, and
 # each element on its own. The top is synthesized as glue, with the units as black boxes.
 UNITS_ARRAY_ELEMENTS := cm_mac_cell cm_mac_row cm_mac_col cm_jacobi_diag cm_jacobi_proc_pair cm_jacobi_proc cm_eigvec_proc \
-  cm_track_mac
+  cm_track_mac cm_track_group
 UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_seq \
   cm_normalizer cm_cov_store cm_subspace_sel cm_weight_store
 UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array cm_track
@@ -48,6 +48,7 @@ UNIT_TAKES_cm_mac_array := N_ANT N_BEAM TRX_EN
 UNIT_TAKES_cm_jacobi_array := N_ANT
 UNIT_TAKES_cm_eigvec_array := N_ANT
 UNIT_TAKES_cm_track := N_ANT
+UNIT_TAKES_cm_track_group := N_ANT
 UNIT_TAKES_cm_mac_cell := N_ANT
 UNIT_TAKES_cm_mac_col := N_BEAM
 UNIT_TAKES_cm_top := N_ANT N_BEAM TRX_EN
@@ -55,6 +56,7 @@ UNIT_FIXED_cm_control := N_ALARM_SRC=10 N_QUIET=15
 UNIT_FIXED_cm_mac_cell = ROW=$(UNIT_LAST_ROW_$(1)) COL=$(UNIT_LAST_COL_$(1))
 UNIT_FIXED_cm_jacobi_proc := ROW_BLOCK=0 COL_BLOCK=1
 UNIT_FIXED_cm_eigvec_proc := ROW_BLOCK=0 COL_BLOCK=1
+UNIT_FIXED_cm_track_group := GROUP=1
 UNIT_N_COL_ul64 := 32
 UNIT_N_COL_ul16 := 8
 UNIT_LAST_ROW_ul64 := 15
@@ -218,6 +220,10 @@ endef
 pnr-trx16-%: $(SYN_DIR)/trx16/%/netlist.v
 	$(call LAYOUT_UNIT,$*,trx16)
 
+# A UL64 unit that synthesis builds whole, such as one accumulator group of the transform
+pnr-ul64-%: $(SYN_DIR)/ul64/%/netlist.v
+	$(call LAYOUT_UNIT,$*,ul64)
+
 pnr-%: $(SYN_DIR)/ul16/%/netlist.v
 	$(call LAYOUT_UNIT,$*,ul16)
 
@@ -273,8 +279,10 @@ FANOUT_FROM_cm_eigvec_proc := arr_proc_rd_row arr_proc_rd_block arr_proc_rd_col 
 FANOUT_FROM_cm_eigvec_array := trk_eig_rd_row sel_eig_rd_col jac_eig_rot_valid
 FANOUT_FROM_cm_track_mac := operand_en_s2 neg_ii_s2 neg_ri_s2 neg_ir_s2 a_s2 b_re_s2 b_im_s2 mul_en_s3 acc_en_s4 \
   acc_first_s4 acc_phase2_s4 low_en_s5 high_en_s6 saturate_en_s7 saturate_phase2_s7
-FANOUT_FROM_cm_track := valid_pipe\[1\]* valid_pipe\[2\]* valid_pipe\[3\]* valid_pipe\[4\]* first_pipe\[4\]* \
-  upper_s2* tag_s2* tag_s4* tag_s5* tag_s7* end_pipe\[1\]* end_pipe\[2\]* rn_entry_s2* v_row_s2* t_row_s2* inner*
+FANOUT_FROM_cm_track := valid_pipe\[0\]* first_s1* upper_s1* tag_s1* rn_lane_s1* v_row_s2* t_row_s2* rd_row* \
+  g_group\[0\].u_group.valid_s2* g_group\[0\].u_group.valid_s3* g_group\[0\].u_group.valid_s4* \
+  g_group\[0\].u_group.first_s4* g_group\[0\].u_group.tag_s2* g_group\[0\].u_group.end_s6* \
+  g_group\[0\].u_group.rn_entry_s2*
 
 # The layout's own constraints carry the latency that the router gave the virtual clock.
 # $(1) unit, $(2) netlist, $(3) SPEF or nothing, $(4) report, $(5) constraints
