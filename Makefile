@@ -149,6 +149,7 @@ $(TEST_DIR)/%.batch:
 # One test on its own, as a group of one. A batch of one row costs less CPU time than a plain run of the
 # simulator, which starts build threads of its own, and the mutants run their tests this way.
 $(TEST_DIR)/%.rc:
+	@$(if $($*_FILES),,echo "unknown test $*: dv/tests.mk does not define it" >&2; exit 1)
 	@mkdir -p $(@D)
 	@echo "run   $*"
 	@printf '%s\n' '$(call SIM_LANE,$($*_SEED),$($*_ARGS))' > $(TEST_DIR)/$*.lanes
