@@ -46,7 +46,7 @@ run_job = { $(2); } > $(1).log 2>&1; echo $$? > $(1).rc
 
 # LINT
 LINT_VERILATOR = verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$(1))) rtl/lint.vlt \
-  -f $(MACRO_F) -f $(RTL_F)
+  -f $(MACRO_F) -f $(RTL_F) -f $(CHK_F)
 LINT_SLANG = slang -q --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) -f $(MACRO_F) -f $(RTL_F) -f $(CHK_F)
 LINT_RESULTS := $(foreach b,$(BUILDS),$(LINT_DIR)/verilator-$(b).rc $(LINT_DIR)/slang-$(b).rc)
 

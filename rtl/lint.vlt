@@ -22,3 +22,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sequencer/cm_job_seq.sv" -match "*occ_cf
 
 // Egress plays out whatever the array produced, also while the block is being disabled.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/cm_egress.sv" -match "*ctl_all_enable*"
+
+// Checkers take the same records as the units they are bound into and read only the fields of their rules. The
+// timing checker reads the static record only in its TRX rules.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cm_top_chk.sv" -match "*ctl_tim_epoch_cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/cm_control_chk.sv" -match "*ctl_tim_epoch_cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/cm_timing_chk.sv" -match "*ctl_all_static*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/covariance/cm_cov_store_chk.sv" -match "*ctl_all_static*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sequencer/cm_job_seq_model.sv" -match "*cov_seq_occ_cfg*"
+
+// The control checker models one register bit, so it reads only that bit and its byte strobe of an APB write.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/cm_control_chk.sv" -match "*apb_pwdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/control/cm_control_chk.sv" -match "*apb_pstrb*"

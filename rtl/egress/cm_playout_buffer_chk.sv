@@ -27,7 +27,6 @@ module cm_playout_buffer_chk
     input logic [  POS_W-1:0] position_s1,
     input logic [ LINE_W-1:0] due_line,
     input logic [  DUE_W-1:0] due_count,
-    input logic               line_pass,
     input logic [  POS_W-1:0] tail,
     input logic               tail_valid,
     input logic [  POS_W-1:0] insert_position

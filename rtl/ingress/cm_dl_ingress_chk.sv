@@ -3,8 +3,7 @@ module cm_dl_ingress_chk
   import cm_pkg::*;
 #(
     parameter  int unsigned BUFFER_DEPTH = 8,
-    localparam int unsigned CREDIT_W     = $clog2(BUFFER_DEPTH + 1),
-    localparam int unsigned DESC_W       = $bits(cm_vec_desc_t)
+    localparam int unsigned CREDIT_W     = $clog2(BUFFER_DEPTH + 1)
 ) (
     input logic                        clk,
     input logic                        rst_n,

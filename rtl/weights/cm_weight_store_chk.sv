@@ -27,7 +27,6 @@ module cm_weight_store_chk
     input logic [      N_DIR-1:0]                  released
 );
 
-  localparam int unsigned LEAD = N_DIR - 1;
   localparam int unsigned D_MAX = 4;
   // A complete set goes live within D_MAX leading boundaries, and its old banks are released by the
   // next boundary of each direction. In TRX the first DL pulse after enable can add one boundary.
@@ -50,7 +49,10 @@ module cm_weight_store_chk
   if (TRX_EN) begin : g_lead_dl
     assign lead_new   = tim_ws_dl_slot_start && (!dl_seen || (dl_step != '0 && !dl_step[ABS_SLOT_W-1]));
   end else begin : g_lead_ul
+    // The DL boundary count serves TRX only
+    logic unused_dl_count;
     assign lead_new = tim_ws_ul_slot_valid;
+    assign unused_dl_count = ^{dl_seen, dl_step};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
