@@ -391,9 +391,13 @@ not the tightest broadcast into the processors. We have not measured a buffered 
 trees of the UL16 transform (below) lost 0.5 to 1.1 ns in layout across 317.6 um, but each of them drives thousands
 of registers, where the row address drives 64 pins.
 
-We left the row address as it is. A copy beside each processor would have to load the row one cycle before
-``trk_eig_rd_row`` gives it, and no port of the transform or of the array carries the row that early, so the copies
-would need a new port on both units. The path back, from the processors' row-read registers through the shell's
+Since release 1.2 the port comes from a register of its own. The transform keeps a second row counter,
+``rd_row``, which resets, clears and steps in the same cycles as ``inner``, so ``trk_eig_rd_row`` gives every row
+in the same cycle as before and no job's cycle count changes. The register drives only the port and its own
+incrementer. It is marked to be kept, because synthesis would otherwise join it with ``inner``, and the transform's
+checker asserts that the two counters agree in every cycle outside reset. A copy beside each processor would have
+to load the row one cycle before ``trk_eig_rd_row`` gives it, which would need a new port on both units, so we did
+not go further. The path back, from the processors' row-read registers through the shell's
 block-row select into ``eig_trk_row``, runs from register to register in one cycle like the column read. The shell
 run does not time it, because it starts inside the black boxes.
 
@@ -447,12 +451,97 @@ the width, the multiply enable would lose about 2.7 ns, more than its slack in t
 registers remain a risk at UL64 that no figure of ours clears. The whole UL64 transform, synthesized once with its
 accumulators (Warm tracking units), met the clock by 411.9 ps, but without wires.
 
-We have not changed the shell. The fix we would make keeps the ports of the transform as they are: each
-accumulator, or each group of eight, gets its own copy of the valid, first, end and tag stages, loaded from the
-stage before in the shell, so that it holds the value of the shell register it replaces in the same cycle and
-drives only its own accumulators. Synthesis joins registers that are equal from reset, so the copies must be marked
-to be kept. The change needs the transform tests, the UL64 synthesis of the shell and the accumulator, and a new
-UL16 layout and proof of the transform.
+Since release 1.2 these registers no longer drive the accumulators, as the next section describes.
+
+Accumulator groups
+^^^^^^^^^^^^^^^^^^
+
+Each group of eight accumulators is a module of its own, ``cm_track_group``, which keeps its own copy of the shell
+stages from stage 2 on:
+
+- the valid stages ``valid_s2`` to ``valid_s5`` and the resolve enables ``end_s6`` and ``end_s7``, which reset and
+  clear as the shell's ``valid_pipe`` and ``end_pipe`` do
+- the first-term flag (s2 to s4), the phase and row-end flags (s2 to s5) and the phase flag of s6 and s7
+- the triangle flag, chunk and column group of stage 2, from which the group forms its operand selects and signs
+- the Rn operand of stage 2, loaded from the Rn buffer's lane select
+
+Each copy loads from the shell's stage 1 (``valid_pipe[0]``, ``first_s1``, ``upper_s1``, ``tag_s1`` and the lane
+select of ``rn_lane_s1``) with the same enable as the register it replaces, so it holds the same value in every
+cycle once loaded. A stage-1 register therefore drives eight copies and the shell's own stage 2, and each copy
+drives only the eight accumulators of its group. The copies carry the ``keep`` attribute, because synthesis joins
+registers that are equal from reset, and so do the shell's own valid, end and tag stages, which still steer the T
+buffer writes and the A0 beats. The UL64 netlists keep all eight copies of every stage. The operand rows
+``v_row_s2`` and ``t_row_s2`` stay single, because each of their entries reaches at most nine accumulators (an
+entry of ``v_row_s2``) or eight (an entry of ``t_row_s2``). A copy per accumulator was not needed, since a group
+copy reaches about 4,400 endpoints (the multiply enable), half of what ``valid_pipe[2]`` reached in the whole UL16
+transform.
+
+We synthesized the shell, one group (``GROUP=1``) and the eigenvector array shell at UL64, each by its own target,
+on the RTL of commit 9691c4a. ``make synth-report`` with ``SYNTH_UNITS="cm_track cm_track_group cm_eigvec_array"``
+printed the first three rows of the table below and passed. With 18 GB free we also synthesized the whole UL64
+transform as before (``make BUILD=build/whole UNIT_BOXES_cm_track= build/whole/synth/ul64/cm_track/sta.rpt``),
+which took 3 minutes of synthesis and 5 of netlist timing. No run relaxed the clock.
+
+================================ ======= ========== ============= ==============================================================
+Unit                             Cells   Slack (ps) Estimate (ps) Make target
+================================ ======= ========== ============= ==============================================================
+``cm_track`` (shell)             72,767  +744.3     212           ``make build/synth/ul64/cm_track/sta.rpt``
+``cm_track_group`` (1 of 8)      110,068 +360.9     4             ``make build/synth/ul64/cm_track_group/sta.rpt``
+``cm_eigvec_array`` (shell)      62,041  +1491.4    386           ``make build/synth/ul64/cm_eigvec_array/sta.rpt``
+``cm_track`` (whole)             927,350 +355.3     14            ``make BUILD=build/whole UNIT_BOXES_cm_track= ...``
+================================ ======= ========== ============= ==============================================================
+
+The shell grew from 54,069 cells (commit d4b54be) by the 64 copies of the control and Rn stages, their operand
+selects and the stage-1 trees that feed them, and its worst path is still the cold pass-through from
+``seq_trk_warm`` to ``trk_jac_sweeps``. The worst paths of the group and of the whole transform lie in an
+accumulator's multiplier, as in the accumulator run of the Warm tracking units, and the whole transform grew from
+899,285 cells. The eigenvector array shell gave the same cells and slack as on commit fb21832.
+
+We laid out the group at UL64 with the flow of the unit layouts (``make pnr-ul64-cm_track_group``, three cores).
+It took about 7 minutes of wall time on the shared machine. ``python3 syn/layout_report.py build/synth/pnr
+ul64/cm_track_group`` printed the row below and passed it.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul64/cm_track_group``      289,938   0   0        +455.4   +44.1   +1686.0     +88.0      +1093.4  +25.7   +1681.2     +110.6
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
+``make build/synth/ul64/cm_track_group/fanout.rpt`` and ``make fanout-pnr-ul64-cm_track_group`` time the group's
+inputs and its own copies in its UL64 netlist and in the routed layout above. Endpoints count the registers in the
+group.
+
+====================================== ====== ========== ============ ===========
+Source                                 Bits   Endpoints  Netlist (ps) Routed (ps)
+====================================== ====== ========== ============ ===========
+``valid_s1`` (shell ``valid_pipe[0]``) 1      75         +1713.7      +830.3
+other stage-1 inputs                   74     1 a bit    +1834.8      +1606.2
+``v_row_s2`` (A operands)              4,096  1,040      +609.7       +420.0
+``t_row_s2`` (B operands)              4,608  576        +1726.0      +1424.1
+``valid_s2`` (operand enable)          1      1,620      +2104.9      +1242.1
+``valid_s3`` (multiply enable)         1      4,420      +2176.5      +1332.5
+``valid_s4`` (accumulate)              1      2,371      +2135.9      +1364.4
+``first_s4`` (first term)              1      2,369      +1993.4      +1280.6
+``tag_s2`` (operand selects)           2      1,620      +1216.4      +727.1
+``end_s6`` (high half)                 1      722        +2220.1      +1593.9
+``rn_entry_s2`` (B operands)           64     592        +2457.9      +1856.1
+====================================== ====== ========== ============ ===========
+
+Inside the group, layout took 490 to 860 ps from the copies on a die that holds eight accumulators, which leaves
+each copy at least 727.1 ps. The net from a shell register of stage 1 to the farthest group may take the 813.9 ps
+of the input budget plus the routed slack, 1,644.2 ps for ``valid_pipe[0]`` and about 2.4 ns for the others, and
+it now reaches eight group inputs and the shell's own stage 2 rather than about 35,000 registers. We have not laid
+out the whole transform, so that net is not measured. The A operand row ``v_row_s2``, which the change did not
+touch, is the tightest input of the group. In the shell netlist (``make build/synth/ul64/cm_track/fanout.rpt``)
+``rd_row`` reaches only its own six bits and the six port bits, and the eigenvector array shell meets the
+``trk_eig_rd_row`` input by 1,869.6 ps to its 387 endpoints (``make build/synth/ul64/cm_eigvec_array/fanout.rpt``).
+
+The unit tests of the transform (``track_model``, ``track_ul64_*``, ``track_ul16*``, twelve tests) and the UL16
+top-level tests ``sound_track_cycles_ul16`` and ``sound_track_warm_ul16`` passed on commit 9691c4a, bit-exact and
+with the same cycle counts. ``make lint``, which reads the bound checkers as well since commit a99f947, and ``make
+elab`` passed on that commit. The group layout was not proved equivalent
+to its RTL, the UL16 transform was not laid out again, and the whole UL64 transform and the eigenvector array are
+still not laid out.
 
 Row-read load enable
 ^^^^^^^^^^^^^^^^^^^^

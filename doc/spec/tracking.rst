@@ -445,7 +445,7 @@ Ports of the transform
    * - ``trk_eig_rd_row``, ``eig_trk_row``
      - out, in
      - 6, ``N_ANT`` x ``cm_jac_cpx_t``
-     - row read of the eigenvector array, data two cycles later
+     - row read of the eigenvector array, data two cycles later, the address from a register
 
 The sequencer gains these ports:
 
