@@ -283,6 +283,8 @@ FANOUT_FROM_cm_track := valid_pipe\[0\]* first_s1* upper_s1* tag_s1* rn_lane_s1*
   g_group\[0\].u_group.valid_s2* g_group\[0\].u_group.valid_s3* g_group\[0\].u_group.valid_s4* \
   g_group\[0\].u_group.first_s4* g_group\[0\].u_group.tag_s2* g_group\[0\].u_group.end_s6* \
   g_group\[0\].u_group.rn_entry_s2*
+FANOUT_FROM_cm_track_group := valid_s1 first_s1 upper_s1 phase2_s1 last_s1 chunk_s1 t_group_s1 rn_entry_s1 v_row_s2 \
+  t_row_s2 valid_s2* valid_s3* valid_s4* valid_s5* first_s4* tag_s2* tag_s4* end_s6* end_s7* rn_entry_s2*
 
 # The layout's own constraints carry the latency that the router gave the virtual clock.
 # $(1) unit, $(2) netlist, $(3) SPEF or nothing, $(4) report, $(5) constraints
@@ -296,6 +298,9 @@ endef
 .PRECIOUS: $(SYN_DIR)/%/sta.rpt
 $(SYN_DIR)/%/fanout.rpt: $(SYN_DIR)/%/sta.rpt syn/fanout_paths.tcl
 	$(call FANOUT_PATHS,$(notdir $*),$(@D)/netlist_sta.v,,$@,syn/cm_top.sdc)
+
+fanout-pnr-ul64-%: syn/fanout_paths.tcl
+	$(call FANOUT_PATHS,$*,$(call pnr_results,$*,ul64)/6_final.v,$(call pnr_results,$*,ul64)/6_final.spef,$(PNR_DIR)/ul64/$*/fanout.rpt,$(call pnr_results,$*,ul64)/6_final.sdc)
 
 fanout-pnr-%: syn/fanout_paths.tcl
 	$(call FANOUT_PATHS,$*,$(call pnr_results,$*,ul16)/6_final.v,$(call pnr_results,$*,ul16)/6_final.spef,$(PNR_DIR)/ul16/$*/fanout.rpt,$(call pnr_results,$*,ul16)/6_final.sdc)
