@@ -78,11 +78,9 @@ module tb;
     // reset acts on the random start state at once. The synchronizer is
     // started released, because an internal reset that starts low has no edge
     // and would leave the random state in place up to the first clock edge.
-    // The netlist has no synchronizer of that name and Verilator is not known
-    // to force a flop by name, so both builds start as the draw leaves it.
+    // The netlist has no synchronizer of that name, so it starts as the draw
+    // leaves it.
 `ifdef CM_TB_NETLIST
-    #(CLK_HALF_NS * 0.5ns);
-`elsif VERILATOR
     #(CLK_HALF_NS * 0.5ns);
 `else
     force dut.u_reset_sync.stage = 2'b11;
