@@ -266,6 +266,9 @@ endef
 equivalence-trx16-%:
 	$(call EQUIVALENCE_UNIT,$*,trx16)
 
+equivalence-ul64-%:
+	$(call EQUIVALENCE_UNIT,$*,ul64)
+
 equivalence-%:
 	$(call EQUIVALENCE_UNIT,$*,ul16)
 
