@@ -44,8 +44,12 @@ export MACRO_PLACEMENT_TCL = $(CM_MACRO_PLACEMENT_$(PNR_UNIT))
 # Pins take every track, because the wide buses of the unit ports outnumber the slots of
 # every second track on the smaller dies. The eigenvector processor has 9,000 port bits
 # for 42,000 cells, so it gets a larger die. The Jacobi processor gets room for some 60,000 hold
-# buffers on its input paths, and the two egress units room for their columns of macros.
+# buffers on its input paths, and the two egress units room for their columns of macros. The
+# tracking transform gets room for the hold buffers and write-back registers behind its row-read
+# inputs, which the global router could not clear at 45% once the accumulator groups had moved the
+# placement.
 CM_UTILIZATION_cm_eigvec_proc = 30
+CM_UTILIZATION_cm_track = 40
 CM_UTILIZATION_cm_jacobi_proc = 35
 CM_UTILIZATION_cm_dl_egress = 30
 CM_UTILIZATION_cm_egress = 18
