@@ -507,6 +507,8 @@ Layout                       Instances DRC Unrouted WC setup WC hold WC recovery
 ``ul64/cm_track_group``      289,938   0   0        +455.4   +44.1   +1686.0     +88.0      +1093.4  +25.7   +1681.2     +110.6
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 
+``make equivalence-ul64-cm_track_group`` then proved the routed group equivalent to its RTL in 2 minutes.
+
 ``make build/synth/ul64/cm_track_group/fanout.rpt`` and ``make fanout-pnr-ul64-cm_track_group`` time the group's
 inputs and its own copies in its UL64 netlist and in the routed layout above. Endpoints count the registers in the
 group.
@@ -538,10 +540,29 @@ touch, is the tightest input of the group. In the shell netlist (``make build/sy
 
 The unit tests of the transform (``track_model``, ``track_ul64_*``, ``track_ul16*``, twelve tests) and the UL16
 top-level tests ``sound_track_cycles_ul16`` and ``sound_track_warm_ul16`` passed on commit 9691c4a, bit-exact and
-with the same cycle counts. ``make lint``, which reads the bound checkers as well since commit a99f947, and ``make
-elab`` passed on that commit. The group layout was not proved equivalent
-to its RTL, the UL16 transform was not laid out again, and the whole UL64 transform and the eigenvector array are
-still not laid out.
+with the same cycle counts, as did ``track_chain_ul16``, ``job_chain_track_ul16``, ``sva_track_ul16``,
+``sva_track_ul64`` and ``sva_track_sound_ul16``. The transform's formal proofs (``cm_track_store``, tasks ``unit``,
+``jobs`` and ``reach``) passed, and the mutants M46 to M49 were killed at their new lines. ``make lint``, which reads the bound checkers as well since commit a99f947, and ``make
+elab`` passed on that commit. The whole UL64 transform and the eigenvector array are still not
+laid out.
+
+We also laid out the UL16 transform again (``make pnr-cm_track``), whose synthesis now gives 229,776 cells
+(228,383 before). At the default utilization of 45% the global router stopped with 1,065 gcell edges over capacity
+(GRT-0232), in a corner beside the V store that holds the hold buffers and write-back registers behind the row-read
+inputs ``eig_trk_row``, and no cell of the accumulator groups. The same target on the parent commit 5d310cb, run
+in a scratch copy of the tree, passed again with the figures of the Tracking transform table, its global router
+leaving 76 edges over for the detailed router. The groups had moved the placement enough to crowd that corner, so
+``syn/config.mk`` now gives the transform a utilization of 40%. The layout then passed in 7 minutes of wall time
+and 4.5 GB on three cores, and ``make equivalence-cm_track`` proved it equivalent to its RTL in 2 minutes. Its worst
+setup path is the cold pass-through from ``seq_trk_warm`` to ``trk_jac_load``, from port to port, which the larger
+die lengthens. The worst path between registers, in an accumulator multiplier, has +273.8 ps.
+
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+``ul16/cm_track`` at 40%     676,437   0   0        +80.0    +43.2   +1499.7     +89.9      +448.5   +14.3   +1558.7     +122.2
+============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
+
 
 Row-read load enable
 ^^^^^^^^^^^^^^^^^^^^
