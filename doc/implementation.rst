@@ -557,6 +557,26 @@ and 4.5 GB on three cores, and ``make equivalence-cm_track`` proved it equivalen
 setup path is the cold pass-through from ``seq_trk_warm`` to ``trk_jac_load``, from port to port, which the larger
 die lengthens. The worst path between registers, in an accumulator multiplier, has +273.8 ps.
 
+``make fanout-pnr-cm_track`` on that layout compares the copies of group 0 with the shell registers they replace
+in the layout of commit 6577d03 (Transform shell registers). At UL16 a group copy reaches half the endpoints of
+the old register, but the die is larger and the layouts differ, so the copies gain on the operand selects, the
+multiply enable and the Rn operand and lose on the others.
+
+=================================== ======================= ========= ======================= =========
+Shell register before               Routed slack (ps)       Endpoints Group copy              Routed slack (ps)
+=================================== ======================= ========= ======================= =========
+``valid_pipe[1]`` (operand enable)  +1288.8                 1,620     ``valid_s2``            +1153.1
+``valid_pipe[2]`` (multiply enable) +1111.2                 4,420     ``valid_s3``            +1342.4
+``valid_pipe[3]`` (accumulate)      +1593.5                 2,371     ``valid_s4``            +1417.2
+``first_pipe[4]`` (first term)      +1130.6                 2,369     ``first_s4``            +1075.6
+``end_pipe[1]`` (high half)         +1671.7                 722       ``end_s6``              +1086.0
+``tag_s2`` (operand selects)        +512.3                  1,620     ``tag_s2``              +775.2
+``rn_entry_s2`` (B operands)        +1703.3                 592       ``rn_entry_s2``         +1820.7
+=================================== ======================= ========= ======================= =========
+
+Every copy keeps more than 1 ns of routed slack but the operand selects, which keep 775.2 ps. The stage-1 registers
+that now feed the copies keep +1202.3 ps (``rn_lane_s1``) or more, and ``rd_row`` +2370.9 ps.
+
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
 Layout                       Instances DRC Unrouted WC setup WC hold WC recovery WC removal BC setup BC hold BC recovery BC removal
 ============================ ========= === ======== ======== ======= =========== ========== ======== ======= =========== ==========
