@@ -547,8 +547,8 @@ elab`` passed on that commit. The whole UL64 transform and the eigenvector array
 laid out.
 
 We also laid out the UL16 transform again (``make pnr-cm_track``), whose synthesis now gives 229,776 cells
-(228,383 before). At the default utilization of 45% the global router stopped with 1,065 gcell edges over capacity
-(GRT-0232), in a corner beside the V store that holds the hold buffers and write-back registers behind the row-read
+(228,383 before). At the default utilization of 45% the global router stopped on congestion with 1,065 gcell edges over
+capacity, in a corner beside the V store that holds the hold buffers and write-back registers behind the row-read
 inputs ``eig_trk_row``, and no cell of the accumulator groups. The same target on the parent commit 5d310cb, run
 in a scratch copy of the tree, passed again with the figures of the Tracking transform table, its global router
 leaving 76 edges over for the detailed router. The groups had moved the placement enough to crowd that corner, so
