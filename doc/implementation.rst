@@ -541,7 +541,9 @@ touch, is the tightest input of the group. In the shell netlist (``make build/sy
 The unit tests of the transform (``track_model``, ``track_ul64_*``, ``track_ul16*``, twelve tests) and the UL16
 top-level tests ``sound_track_cycles_ul16`` and ``sound_track_warm_ul16`` passed on commit 9691c4a, bit-exact and
 with the same cycle counts, as did ``track_chain_ul16``, ``job_chain_track_ul16``, ``sva_track_ul16``,
-``sva_track_ul64`` and ``sva_track_sound_ul16``. The transform's formal proofs (``cm_track_store``, tasks ``unit``,
+``sva_track_ul64`` and ``sva_track_sound_ul16``. At UL64 ``job_chain_track_ul64`` passed, and
+``sound_track_cycles_ul64`` passed with the job cycles measured before (11,466 for a warm job of one sweep, 19,404
+for three sweeps and 32,823 for a cold job). The transform's formal proofs (``cm_track_store``, tasks ``unit``,
 ``jobs`` and ``reach``) passed, and the mutants M46 to M49 were killed at their new lines. ``make lint``, which reads the bound checkers as well since commit a99f947, and ``make
 elab`` passed on that commit. The whole UL64 transform and the eigenvector array are still not
 laid out.
