@@ -539,23 +539,23 @@ touch, is the tightest input of the group. In the shell netlist (``make build/sy
 ``trk_eig_rd_row`` input by 1,869.6 ps to its 387 endpoints (``make build/synth/ul64/cm_eigvec_array/fanout.rpt``).
 
 The unit tests of the transform (``track_model``, ``track_ul64_*``, ``track_ul16*``, twelve tests) and the UL16
-top-level tests ``sound_track_cycles_ul16`` and ``sound_track_warm_ul16`` passed on commit 9691c4a, bit-exact and
-with the same cycle counts, as did ``track_chain_ul16``, ``job_chain_track_ul16``, ``sva_track_ul16``,
+top-level tests ``sound_track_cycles_ul16`` and ``sound_track_warm_ul16`` passed on the RTL of commit 9691c4a,
+bit-exact and with the same cycle counts, as did ``track_chain_ul16``, ``job_chain_track_ul16``, ``sva_track_ul16``,
 ``sva_track_ul64`` and ``sva_track_sound_ul16``. At UL64 ``job_chain_track_ul64`` passed, and
 ``sound_track_cycles_ul64`` passed with the job cycles measured before (11,466 for a warm job of one sweep, 19,404
 for three sweeps and 32,823 for a cold job). The transform's formal proofs (``cm_track_store``, tasks ``unit``,
-``jobs`` and ``reach``) passed, and the mutants M46 to M49 were killed at their new lines. ``make lint``, which reads the bound checkers as well since commit a99f947, and ``make
-elab`` passed on that commit. The whole UL64 transform and the eigenvector array are still not
-laid out.
+``jobs`` and ``reach``) passed, and the mutants M46 to M49 were killed at their new lines. ``make lint``, which
+reads the bound checkers as well since commit a99f947, and ``make elab`` passed on that commit. The whole UL64
+transform and the eigenvector array are still not laid out.
 
-We also laid out the UL16 transform again (``make pnr-cm_track``), whose synthesis now gives 229,776 cells
-(228,383 before). At the default utilization of 45% the global router stopped on congestion with 1,065 gcell edges over
+We also laid out the UL16 transform again (``make pnr-cm_track``), whose synthesis now gives 229,776 cells (228,383
+before). At the default utilization of 45% the global router stopped on congestion with 1,065 gcell edges over
 capacity, in a corner beside the V store that holds the hold buffers and write-back registers behind the row-read
-inputs ``eig_trk_row``, and no cell of the accumulator groups. The same target on the parent commit 5d310cb, run
-in a scratch copy of the tree, passed again with the figures of the Tracking transform table, its global router
-leaving 76 edges over for the detailed router. The groups had moved the placement enough to crowd that corner, so
-``syn/config.mk`` now gives the transform a utilization of 40%. The layout then passed in 7 minutes of wall time
-and 4.5 GB on three cores, and ``make equivalence-cm_track`` proved it equivalent to its RTL in 2 minutes. Its worst
+inputs ``eig_trk_row``, and no cell of the accumulator groups. The same target on the parent commit 5d310cb, run in
+a scratch copy of the tree, passed again with the figures of the Tracking transform table, its global router leaving
+76 edges over for the detailed router. The groups had moved the placement enough to crowd that corner, so
+``syn/config.mk`` now gives the transform a utilization of 40%. The layout then passed in 7 minutes of wall time and
+4.5 GB on three cores, and ``make equivalence-cm_track`` proved it equivalent to its RTL in 2 minutes. Its worst
 setup path is the cold pass-through from ``seq_trk_warm`` to ``trk_jac_load``, from port to port, which the larger
 die lengthens. The worst path between registers, in an accumulator multiplier, has +273.8 ps.
 
