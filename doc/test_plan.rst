@@ -1269,8 +1269,12 @@ reset) that the assertion of ``rst_n`` takes effect at once holds, so the fault 
 now starts the synchronizer released, so that the fall of ``rst_n`` before the first edge reaches every flop at
 once. The entry then passed (the table gives that run), and so did its UL64 twin ``top_full_load_random_state``
 (55 s and 60 CPU seconds). The UL64 testbench now starts the synchronizer released in the same way. Its netlist
-build (``CM_TB_NETLIST``, set in ``dv/gate/tb_top_gate.f``) and its Verilator build leave the synchronizer as the
-draw leaves it, because the netlist has no flop of that name and Verilator is not known to force one by name.
+build (``CM_TB_NETLIST``, set in ``dv/gate/tb_top_gate.f``) leaves the synchronizer as the draw leaves it, because
+the netlist has no flop of that name. Its Verilator build first did the same, but Verilator forces a flop by name
+as well: in a small case with the same synchronizer and ``+verilator+rand+reset+2`` the forced start reset a
+downstream register at the fall of the reset, where without it the register kept its random value up to the first
+clock edge in four of six seeds. The Verilator build now forces the synchronizer too, and the coverage run
+``top_ul16_full_load_larch_random_start`` passed with it (``make coverage-run-top_ul16_full_load_larch_random_start``).
 
 ``top_prb24_trx64`` had earlier run past a 2,400-second limit without a result. Here it passed twice, in 33 s and
 58 s. Run alone with a monitor of the cycle count and of the beats at the ports, it advanced steadily through the
