@@ -46,7 +46,7 @@ run_job = { $(2); } > $(1).log 2>&1; echo $$? > $(1).rc
 
 # LINT
 LINT_VERILATOR = verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$(1))) rtl/lint.vlt \
-  -f $(MACRO_F) -f $(RTL_F)
+  -f $(MACRO_F) -f $(RTL_F) -f $(CHK_F)
 LINT_SLANG = slang -q --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) -f $(MACRO_F) -f $(RTL_F) -f $(CHK_F)
 LINT_RESULTS := $(foreach b,$(BUILDS),$(LINT_DIR)/verilator-$(b).rc $(LINT_DIR)/slang-$(b).rc)
 
@@ -149,6 +149,7 @@ $(TEST_DIR)/%.batch:
 # One test on its own, as a group of one. A batch of one row costs less CPU time than a plain run of the
 # simulator, which starts build threads of its own, and the mutants run their tests this way.
 $(TEST_DIR)/%.rc:
+	@$(if $($*_FILES),,echo "unknown test $*: dv/tests.mk does not define it" >&2; exit 1)
 	@mkdir -p $(@D)
 	@echo "run   $*"
 	@printf '%s\n' '$(call SIM_LANE,$($*_SEED),$($*_ARGS))' > $(TEST_DIR)/$*.lanes

@@ -32,7 +32,9 @@ module cm_track_chk
     input logic                            capture_beat,
     input logic         [BEAT_INDEX_W-1:0] capture_count,
     input logic         [       N_ANT-1:0] seq_trk_mask,
-    input logic signed  [TRK_ENERGY_W-1:0] trk_sel_energy
+    input logic signed  [TRK_ENERGY_W-1:0] trk_sel_energy,
+    input logic         [  ROW_ADDR_W-1:0] inner,
+    input logic         [             5:0] trk_eig_rd_row
 );
 
   localparam int unsigned P = N_ANT / JAC_BLOCK;
@@ -321,6 +323,13 @@ module cm_track_chk
   assert property (seq_trk_warm && $past(seq_trk_warm) |-> $stable(seq_trk_mask))
   else $error("capture mask changed in a warm job");
 
+  // ---------------------------------------------------------------------------
+  // ROW ADDRESS
+  // ---------------------------------------------------------------------------
+  a_rd_row_is_inner :
+  assert property (trk_eig_rd_row == 6'(inner))
+  else $error("row address port %0d differs from the row counter %0d", trk_eig_rd_row, inner);
+
 endmodule
 
 bind cm_track cm_track_chk #(
@@ -352,5 +361,7 @@ bind cm_track cm_track_chk #(
     .capture_beat      (capture_beat),
     .capture_count     (capture_count),
     .seq_trk_mask      (seq_trk_mask),
-    .trk_sel_energy    (trk_sel_energy)
+    .trk_sel_energy    (trk_sel_energy),
+    .inner             (inner),
+    .trk_eig_rd_row    (trk_eig_rd_row)
 );
