@@ -82,6 +82,7 @@ module tb_job_chain;
   logic [2:0] seq_ws_set_d_delay;
   logic [SUBBAND_MAX-1:0] seq_ws_set_mask;
   logic [SUBBAND_MAX-1:0] seq_ws_set_keep;
+  logic seq_ws_bank_wait;  // no weight store in this bench, so the wait is not observed
   logic seq_sel_start;
   logic [SUBBAND_W-1:0] seq_sel_subband;
   logic seq_sel_bank;

@@ -5,7 +5,7 @@ module cm_jacobi_diag_chk #(
     input logic                 clk,
     input logic                 rst_n,
     input logic                 jac_diag_pair_valid_s0,
-    input cm_pkg::cm_jac_pair_t jac_diag_pair_s0,
+    input cm_pkg::cm_jac_cpx_t  jac_diag_pair_b_s0,
     input logic                 diag_jac_rot_valid,
     input cm_pkg::cm_jac_rot_t  diag_jac_rot
 );
@@ -35,7 +35,7 @@ module cm_jacobi_diag_chk #(
   logic   [DIAG_LATENCY-1:0] zero_history;
   logic                      pair_b_zero;
 
-  assign pair_b_zero = jac_diag_pair_s0.b.re == '0 && jac_diag_pair_s0.b.im == '0;
+  assign pair_b_zero = jac_diag_pair_b_s0.re == '0 && jac_diag_pair_b_s0.im == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,7 +86,7 @@ bind cm_jacobi_diag cm_jacobi_diag_chk #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .jac_diag_pair_valid_s0(jac_diag_pair_valid_s0),
-    .jac_diag_pair_s0      (jac_diag_pair_s0),
+    .jac_diag_pair_b_s0      (jac_diag_pair_s0.b),
     .diag_jac_rot_valid    (diag_jac_rot_valid),
     .diag_jac_rot          (diag_jac_rot)
 );

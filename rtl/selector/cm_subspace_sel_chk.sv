@@ -108,8 +108,10 @@ module cm_subspace_sel_chk
     logic   [N_ANT-1:0] taken;
     longint             best_value;
     int                 best_position;
-    taken       = '0;
-    expect_best = 0;
+    taken         = '0;
+    best_position = -1;
+    best_value    = 0;
+    expect_best   = 0;
     expect_mask = '0;
     for (int unsigned rank = 0; rank < N_ANT; rank++) begin
       if (rank < job_count || rank < job_beams) begin

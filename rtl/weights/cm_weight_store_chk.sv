@@ -27,7 +27,7 @@ module cm_weight_store_chk
     input logic      [      N_DIR-1:0]                  released,
     input logic                                         seq_ws_bank_wait,
     input logic                                         ctl_all_ant_change,
-    input cm_alarm_t                                    ws_ctl_alarm,
+    input logic                                         ws_ctl_deadline,
     input logic                                         ws_ctl_superseded,
     input logic      [      N_DIR-1:0]                  pend_live,
     input logic                                         pend_late,
@@ -120,7 +120,7 @@ module cm_weight_store_chk
   assert property (late_set_blocks |=> $stable(active));
 
   a_supersede_alarm :
-  assert property (ws_ctl_superseded |-> ws_ctl_alarm.deadline);
+  assert property (ws_ctl_superseded |-> ws_ctl_deadline);
 
   // ANTENNA COUNT CHANGE
   a_retire_unloads :
@@ -207,7 +207,7 @@ bind cm_weight_store cm_weight_store_chk #(
     .released            (released),
     .seq_ws_bank_wait    (seq_ws_bank_wait),
     .ctl_all_ant_change  (ctl_all_ant_change),
-    .ws_ctl_alarm        (ws_ctl_alarm),
+    .ws_ctl_deadline        (ws_ctl_alarm.deadline),
     .ws_ctl_superseded   (ws_ctl_superseded),
     .pend_live           (pend_live),
     .pend_late           (pend_late),
