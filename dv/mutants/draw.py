@@ -100,7 +100,7 @@ def main():
         unit, count, test, *pattern = spec.split(":")
         count = int(count)
         pattern = pattern[0] if pattern else "*.sv"
-        files = sorted(p for p in (ROOT / "rtl" / unit).glob(pattern) if not p.name.endswith("_chk.sv"))
+        files = sorted(p for p in (ROOT / "rtl" / unit).glob(pattern) if not p.name.endswith(("_chk.sv", "_model.sv")))
         pool = {"control": [], "data": []}
         for path in files:
             fresh = changed_lines(path, since) if since else None
