@@ -621,8 +621,29 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        where each AVG is a new sample covariance of 72 vectors a subband and its noise positions move by 10 to 15
        degrees between occasions.
      - medium
-     - Not fixed. The threshold, the gate or the stimulus of the accuracy target must be decided. The tracking
-       section states the target at ``8N`` snapshots, the floor of the other accuracy runs.
-     - ``track_study_sweep3_sample_2n``, a known failure. To stay clear of it the top-level tracking tests run
-       with ``k = 3`` and on the full band of 273 PRBs at 64 antennas. The loss and no-energy tests need AVG
-       replaced, so they run with ``k = 0`` on the full band in every build.
+     - The captured-energy test replaces the angle test (tracking section, Tracking loss). Noise positions do not
+       enter it, and the ``2N`` floor keeps ``E_prev / E_best`` at 0.9995 or more against the default
+       ``CAPTURE_THR`` of 218.
+     - ``track_study_sweep3_sample_2n`` and its 16- and 32-antenna forms, with no loss. The top-level tracking
+       tests run at ``k = 0`` on 24 PRBs, ``sound_track_stationary_*`` among them.
+   * - X4
+     - The beam count changes between two jobs of a subband. From 4 to 16 on a stationary channel, ``E_prev``
+       covers 4 positions and ``E_best`` 16, so the test trips with nothing moved. From 16 to 4 together with a
+       replaced channel, the two sums match and the loss is missed.
+     - medium
+     - The count ``m`` is stored with the mask, and ``E_best`` sums the ``m`` largest sorted values.
+     - ``sound_track_beams_*``, which changes the beam count from 1 to ``N/4`` and back on a stationary channel
+       with no loss, and down to 1 with a replaced channel, which loses track. All against the reference model.
+   * - X5
+     - The capture test works on the exponential average. At ``k = 1`` a replaced channel makes up half of the
+       first average, and a resolvable stationary channel with few snapshots can look like a replacement.
+     - medium
+     - The default ``CAPTURE_THR`` of 218 comes from the cases of the tracking-loss target (tracking section,
+       Default threshold). A replacement is flagged on its first warm job at ``k = 0`` and at ``k = 1`` with
+       ``L <= N/4``, and never from ``k = 3`` on. Two limits remain open: at ``k = 1`` the flag needs dominant
+       eigenvalues with a spread, and a stationary channel with equal dominant eigenvalues just above
+       ``1 + sqrt(N/K)`` is flagged.
+     - ``track_study_*``, ``track_capture_*`` at 64 and 16 antennas and on 32 antennas of the 64-antenna build,
+       ``sound_track_stationary_*``, ``sound_track_loss_*``, ``sound_track_replaced_k1_*``,
+       ``sound_track_replaced_k3_*`` and ``sound_track_ant32_*``. ``track_capture_stationary_equal_ul16`` is a
+       known failure. The 128-antenna runs are not done.
