@@ -1400,12 +1400,30 @@ expected values that never come from the design. The top-level tracking tests ar
        cycles after the last weight write of every job with energy and never otherwise, and at least one case of
        every decision and clear kind
    * - ``track_study_sweep1_flat``, ``track_study_sweep1_sample``, ``track_study_sweep3_flat``,
-       ``track_study_sweep3_sample``
-     - the job model alone over 256 warm jobs (regression only)
-     - the ``A0`` error of the transform and the unitarity of every stored ``V``
-   * - ``track_study_sweep3_sample_2n``
+       ``track_study_sweep3_sample``, and the same with ``_ul16_`` and ``_ant32_`` after ``track_study``
+     - the job model alone over 256 warm jobs at 64 and 16 antennas and on 32 antennas of the 64-antenna build
+       (regression only)
+     - the ``A0`` error of the transform, the unitarity of every stored ``V`` and no tracking loss at the default
+       ``CAPTURE_THR``
+   * - ``track_study_sweep3_sample_2n`` and its ``_ul16_`` and ``_ant32_`` forms
      - as ``track_study_sweep3_sample`` on a floor of ``2N`` snapshots (regression only)
-     - no tracking loss, which fails as a known failure (design review, W13)
+     - as above (design review, W13)
+   * - ``track_capture_stationary_*``
+     - the job model on a stationary channel drawn from ``2N`` snapshots an occasion at ``k = 0``, its weakest
+       dominant eigenvalue at ``1 + sqrt(N/K)`` over the floor, 32 occasions
+     - no tracking loss
+   * - ``track_capture_replaced_k0_*``, ``track_capture_replaced_k1_*``, ``track_capture_replaced_k3_*``
+     - the job model with the channel replaced at occasion 8, at ``k = 0``, 1 and 3, with named seeds and at
+       three sizes
+     - no loss before the replacement, the first loss on the warm job of the replacement at ``k = 0`` and 1 and
+       none at ``k = 3``
+   * - ``track_capture_stationary_equal_ul16``
+     - as ``track_capture_stationary_ul16`` with four equal dominant eigenvalues 1.75 over the floor
+     - no tracking loss, which fails as a known failure (design review, X5)
+
+The ``track_study_*`` and ``track_capture_*`` runs print ``E_prev / E_best`` of every warm job, and
+``dv/scripts/track_study.py --capture`` derives the default ``CAPTURE_THR`` from their logs (tracking section,
+Default threshold). The UL16 forms of ``track_capture_*`` run in CI.
 
 The covergroup ``cg_track`` (``dv/coverage/cm_track_cov.sv``) is bound into the sequencer and sampled at each
 decision and each clear event. A cold decision counts under the first reason that holds, in the order of the
@@ -1529,13 +1547,17 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - ``sound_track_ant_pending_ul64`` and ``sound_track_ant_pending_trx64``
      - none at the top level, because UL16 ignores ``ANT64``. The antenna change case of ``covariance_ul64`` checks
        the abandon in the covariance store
+   * - ``sound_track_ant32_ul64`` and ``sound_track_ant32_trx64``
+     - none, because UL16 has no 32-antenna run
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
        ``track_chain_sweep3_sample_ul64`` (``TRACK_CHAIN_LONG``)
      - ``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64``, at one and three sweeps over eight warm jobs,
        and ``track_chain_ul16`` over 256 at 16 antennas
-   * - the five ``track_study_*`` runs (``TRACK_STUDY``)
+   * - the 15 ``track_study_*`` runs (``TRACK_STUDY``)
      - none, because the study runs the job model alone. ``track_model`` checks the transform model against real
        arithmetic
+   * - the ``track_capture_*`` runs at 64 antennas and on 32 antennas
+     - their ``_ul16`` forms
    * - ``trx_track_deadline_advance7`` and ``trx_track_deadline_advance8``
      - none, because the DL deadline table is set at 64 antennas and 30 kHz and has no 16-antenna form. Each run
        took 142 to 207 CPU seconds, over the 90 that a new CI test may take
