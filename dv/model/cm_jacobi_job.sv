@@ -73,8 +73,8 @@ class cm_jacobi_job;
     jacobi.load(words);
     jacobi.run(sweeps == 0 ? 16 : sweeps);
     selector.select(jacobi, beams, n_beam_max);
-    warm = 1'b0;
-    loss = 1'b0;
+    warm   = 1'b0;
+    loss   = 1'b0;
     e_prev = 0;
     e_best = 0;
     store_capture(beams);
@@ -84,8 +84,8 @@ class cm_jacobi_job;
   // V is left in jacobi.v_re and jacobi.v_im, as after a cold run. A job with
   // normalizer.no_energy set writes no V back, so the caller keeps the old one.
   // capture_thr is CAPTURE_THR, a fraction over 256.
-  function void run_warm(longint acc_re[], longint acc_im[], int k_forget, int warm_sweeps,
-                         int beams, int capture_thr, longint v_re[][], longint v_im[][]);
+  function void run_warm(longint acc_re[], longint acc_im[], int k_forget, int warm_sweeps, int beams, int capture_thr,
+                         longint v_re[][], longint v_im[][]);
     logic [63:0] words[];
     logic [63:0] a0_words[];
     trace = average.average(acc_re, acc_im, k_forget, restart);

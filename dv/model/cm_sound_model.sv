@@ -737,6 +737,9 @@ class cm_sound_model extends cm_sounding_sink;
       if (flag_writes[w].owner == set && (flag_writes[w].mask & later) != 0) flag_writes.delete(w);
     end
     if (!set.jobs[cut].warm) warm_count[set.jobs[cut].subband] = set.jobs[cut].warm_count_before;
+    // the cut write-back stores no capture mask
+    chain[set.jobs[cut].subband].mask = set.prior.capture_mask[set.jobs[cut].subband];
+    chain[set.jobs[cut].subband].count = set.prior.capture_count[set.jobs[cut].subband];
     set.partial_reports = cut + 1;
     add_clear(cycle, cycle, 4'b1 << set.jobs[cut].subband, "soft reset in the write-back");
   endfunction

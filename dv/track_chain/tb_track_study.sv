@@ -140,19 +140,23 @@ module tb_track_study;
         end
         a0.delete();
         if (warm && occasion <= a0_jobs) cm_track_model::transform(N_ANT, matrix, start_re, start_im, a0);
-        dump_job(fd, $sformatf("%s_%0d", seed, occasion), N_ANT, dominant, warm ? sweeps : ColdSweeps, warm,
-                 job.loss, warm ? move_deg : 0.0, matrix, diag, v_words, a0);
+        dump_job(fd, $sformatf("%s_%0d", seed, occasion), N_ANT, dominant, warm ? sweeps : ColdSweeps, warm, job.loss,
+                 warm ? move_deg : 0.0, matrix, diag, v_words, a0);
       end
     end
     if (fd != 0) $fclose(fd);
 
     // RESULTS
-    $display("%s %s floor, %0d of %0d antennas, L %0d, k %0d, %0d warm jobs of %0d sweeps at %.2f deg: |norm - 1| %.3e, off-diagonal %.3e",
-             seed, floor_kind, antennas, N_ANT, dominant, k_forget, warm_jobs, sweeps, move_deg, norm_worst,
-             coupling_worst);
+    $display(
+        "%s %s floor, %0d of %0d antennas, L %0d, k %0d, %0d warm jobs of %0d sweeps at %.2f deg: |norm - 1| %.3e, off-diagonal %.3e",
+        seed, floor_kind, antennas, N_ANT, dominant, k_forget, warm_jobs, sweeps, move_deg, norm_worst, coupling_worst);
     if (draw > 0)
-      $display("stationary channel of %0d snapshots an occasion, smallest dominant eigenvalue %.3f over the floor, spread %.1f dB",
-               draw, lowest, spread);
+      $display(
+          "stationary channel of %0d snapshots an occasion, smallest dominant eigenvalue %.3f over the floor, spread %.1f dB",
+          draw,
+          lowest,
+          spread
+      );
     $display("capture %s: lowest ratio %.4f at job %0d, CAPTURE_THR %0d (%.4f), %0d losses, first at job %0d", seed,
              ratio_low, ratio_low_job, capture_thr, real'(capture_thr) / 256.0, losses, first_loss);
     if (replace_at >= 0) begin
