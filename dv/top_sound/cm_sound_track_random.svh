@@ -31,7 +31,15 @@
       cfg.track_en = first ? 1'b1 : env.rng.chance(85);
       cfg.restart = 1'b0;
       if (first) cfg.warm_sweeps = 2'(env.rng.range(1, 3));
-      else cfg.warm_sweeps = 2'((int'(cfg.warm_sweeps) + env.rng.range(0, 1)) % 3 + 1);
+      else begin
+        // of the two other counts, one that no warm job has run with yet
+        int previous = int'(cfg.warm_sweeps);
+        int drawn = (previous + env.rng.range(0, 1)) % 3 + 1;
+        int other = 6 - previous - drawn;
+        logic [2:0] seen = warm_sweep_counts();
+        if (seen[drawn-1] && !seen[other-1]) drawn = other;
+        cfg.warm_sweeps = 2'(drawn);
+      end
       foreach (env.sound.warm_count[s]) if (env.sound.warm_count[s] > count) count = env.sound.warm_count[s];
       if (!first && count >= 2 && (env.rng.chance(50) || track_refresh_below == 0)) begin
         cfg.refresh = TRK_REFRESH_W'(env.rng.range(1, count - 1));
@@ -127,8 +135,9 @@
       int pick;
       int first_slot;
       bit force_restart = track_restarts == 0 && (track_commits >= 1 || short_run);
-      // the first commit always changes the warm sweep count, so that warm jobs run with two counts
-      bit rewrite = env.rng.chance(70) || force_restart || track_commits == 0;
+      // warm jobs have run with one sweep count only, so this commit changes it
+      bit force_sweeps = warm_sweep_counts() == (3'b1 << (int'(env.settings.cfg.warm_sweeps) - 1));
+      bit rewrite = env.rng.chance(70) || force_restart || force_sweeps;
       bit has_second;
       bit safe;
       cm_epoch_cfg_t late_value;
@@ -178,7 +187,7 @@
       if (has_second) begin
         late_value = track_shadow2;
         draw_shadow2(late_value, 1'b0);
-        if (track_commits == 0 && offset <= -3 && late_value.warm_sweeps == previous.warm_sweeps)
+        if (force_sweeps && offset <= -3 && late_value.warm_sweeps == previous.warm_sweeps)
           late_value.warm_sweeps = env.settings.cfg.warm_sweeps;
         late_value.restart = env.rng.chance(40) || (force_restart && offset <= -3);
         second = longint'(boundary) + longint'(offset);  // an unsigned sum would zero-extend the offset
@@ -210,6 +219,18 @@
     endtask
 
     // Lost and no-energy jobs of the model that ran, a cut set counting up to its cut
+    // Sweep counts of the warm jobs the model has run, bit c - 1 for count c
+    function logic [2:0] warm_sweep_counts();
+      logic [2:0] counts = '0;
+      foreach (env.sound.sets[i]) begin
+        cm_sound_set set = env.sound.sets[i];
+        int ran = set.completes() ? set.jobs.size() : set.partial_reports;
+        for (int j = 0; j < ran && j < set.jobs.size(); j++)
+          if (set.jobs[j].warm) counts[set.jobs[j].sweeps-1] = 1'b1;
+      end
+      return counts;
+    endfunction
+
     function void model_jobs(output int losses, output int no_energy);
       losses = 0;
       no_energy = 0;
