@@ -579,8 +579,8 @@ occasion with a chance of 70% when the slot before it has none. Per occasion it 
 
 A commit is requested from 1,000 to 40,000 cycles ahead of a boundary at least 8 slots after the previous one. Its
 ``SHADOW2`` write draws ``TRACK_EN``, ``WARM_SWEEPS`` (always a new value), ``REFRESH`` (half the time below the
-largest warm count when that is 2 or more), ``ANGLE_THR`` (715 half the time, else from 1 to 4,095) and
-``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
+largest warm count when that is 2 or more), ``CAPTURE_THR`` (the default of 218 half the time, else from 218 to
+255, from 150 to 218 or from 0 to 100) and ``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
 ``B + 1`` or 5 to 500 cycles ahead, and joins the epoch only from ``B - 3`` or earlier. ``SHADOW2`` is read back
 after each write, in ``B - 1`` and from ``B`` on, against the register as the test keeps it: ``RESTART`` clears
 at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job or occasion in flight is
@@ -595,9 +595,10 @@ decision or its last V word.
 Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
 set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs the
 test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the same
-subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or less.
-Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost job,
-with ``ANGLE_THR`` at 715 or below until then, a silent subband until it has run a no-energy job, a write-back
+subband is cold, and a warm job with energy on a replaced channel loses track when ``CAPTURE_THR`` is 218 or
+more. Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost
+job, with ``CAPTURE_THR`` at 150 or more until then, a new warm sweep count at every commit while the warm jobs have
+run one count only, and a count that no warm job has run yet when there is one, a silent subband until it has run a no-energy job, a write-back
 reset on the first occasions until one lands, a stall from the fourth occasion on, a restart in the first commit of
 a run under 40 slots and a ``REFRESH`` below the count at its first chance. At the end the test prints what was
 drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of two sweep counts, a restart, a
@@ -620,13 +621,15 @@ commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an id
      - 60 each
      - ``make regress``
 
-We ran the CI seed, the three regression seeds and bunting (30 slots) with the final draws on UL16, at most two at
-a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. The CI seed and the
-three regression seeds passed, so the design and the model agree on every report, beam, alarm count and ``SHADOW2``
-read. Bunting showed no mismatch either, but failed its draw counts, because ``TRACK_EN`` was off from slot 11 to
-slot 27 and the run had one warm job.
+With the captured-energy test we ran the CI seed and the three regression seeds on UL16 through their make
+targets, two at a time. The design and the model agree on every report, beam, alarm count and ``SHADOW2`` read in
+all four. The CI seed, kestrel and dunlin pass. Plover fails its draw counts with no ``REFRESH`` below a warm
+count, because commits 3 and 4 turned ``TRACK_EN`` off from slot 23 to slot 40, and is listed as a known failure.
+The three regression seeds gave 134 cold, 60 warm and 19 lost jobs, 20 commits with 7 restarts and 14 channel
+replacements.
 
-The three regression seeds gave:
+Before the captured-energy test, with the angle threshold, the CI seed, the three regression seeds and bunting
+(30 slots) ran with the draws of that release, and the three regression seeds gave:
 
 .. list-table::
    :header-rows: 1
@@ -1038,9 +1041,10 @@ The two tests run the same stimulus and differ only in ``DL_ADVANCE``. We sound 
 ``k = 3``, ``D = 2``, 4 cold and 3 warm sweeps, in symbol 3 of slots 0, 2 and 4. Subband 3 is silent in the first
 occasion, so its V valid flag stays clear, and the occasions run the jobs ``cccc``, ``wwwc`` and ``wwww``. DL
 symbol 5 of slots 2 and 4 to 7 carries a full symbol of DL vectors, and UL data runs in the last symbol before and
-the first two symbols of each go-live slot. ``ANGLE_THR`` is 4095, above the largest rotation of pi/4, because at
-the reset threshold the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe), which
-turned the next job cold and changed the mix. The loss flags are still compared with the model.
+the first two symbols of each go-live slot. ``CAPTURE_THR`` is 0, so that no job can lose track, because with the
+angle test of release 1.1 the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe),
+which turned the next job cold and changed the mix. The loss flags are still compared with the model. The two
+tests were not run again with the captured-energy test.
 
 Besides the checks of every TRX test, each run checks:
 
