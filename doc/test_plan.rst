@@ -1043,8 +1043,8 @@ occasion, so its V valid flag stays clear, and the occasions run the jobs ``cccc
 symbol 5 of slots 2 and 4 to 7 carries a full symbol of DL vectors, and UL data runs in the last symbol before and
 the first two symbols of each go-live slot. ``CAPTURE_THR`` is 0, so that no job can lose track, because with the
 angle test of release 1.1 the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe),
-which turned the next job cold and changed the mix. The loss flags are still compared with the model. The two
-tests were not run again with the captured-energy test.
+which turned the next job cold and changed the mix. The loss flags are still compared with the model. Both tests
+pass with the captured-energy test.
 
 Besides the checks of every TRX test, each run checks:
 
