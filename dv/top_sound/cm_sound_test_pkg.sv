@@ -2553,7 +2553,7 @@ package cm_sound_test_pkg;
       end
     endfunction
 
-    // Occasions every other slot from slot 0 to `last`, with data around each go-live slot
+    // Occasions every other slot from `first` to `last`, with data around each go-live slot
     task track_occasions(int first, int last);
       for (int s = first; s <= last; s += 2) begin
         occasion(s, 3, 1);
