@@ -473,8 +473,15 @@ probes of the testbench (``seq_cov_avg_start``, ``cov_seq_avg_done``, ``tim_seq_
 value. ``sound_track_clear_window`` also hands the averaging start it reads to the model, which then times that
 job from it, because the model's window of a job start is some 400 cycles wide.
 
-On the integrated design every tracking test of UL16 passes, the repeated-eigenvalue dump included (``eigh`` check
-in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
+With the captured-energy test (the design as merged in commit 960dbed) every tracking test of UL16 passes, the
+new cases and the repeated-eigenvalue dump included. On UL64 ``sound_track_stationary``, ``_replaced_k1``,
+``_replaced_k3``, ``_beams``, ``_ant32``, ``_loss``, ``_no_energy`` and ``_ant_change`` pass, and on TRX64
+``sound_track_stationary``, ``_replaced_k1``, ``_replaced_k3``, ``_beams`` and ``_ant32`` pass. The other UL64 and
+TRX64 tracking entries and the UL16 sounding tests outside tracking were not run again. The figures below are
+those of release 1.1.
+
+On the integrated design of release 1.1 every tracking test of UL16 passes, the repeated-eigenvalue dump included
+(``eigh`` check in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
 ``$(BUILD)/test/sound_track_<case>_ul64.rc`` target, and the UL64 repeated-eigenvalue dump passes the ``eigh``
 check in all 12 jobs.
 The measured job cycles, from the averaging start, are:
@@ -639,8 +646,8 @@ occasion with a chance of 70% when the slot before it has none. Per occasion it 
 
 A commit is requested from 1,000 to 40,000 cycles ahead of a boundary at least 8 slots after the previous one. Its
 ``SHADOW2`` write draws ``TRACK_EN``, ``WARM_SWEEPS`` (always a new value), ``REFRESH`` (half the time below the
-largest warm count when that is 2 or more), ``ANGLE_THR`` (715 half the time, else from 1 to 4,095) and
-``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
+largest warm count when that is 2 or more), ``CAPTURE_THR`` (the default of 218 half the time, else from 218 to
+255, from 150 to 218 or from 0 to 100) and ``RESTART``. A second ``SHADOW2`` write follows in cycle ``B - 1`` (25%), ``B - 2``, ``B - 3``, ``B - 4``, ``B``,
 ``B + 1`` or 5 to 500 cycles ahead, and joins the epoch only from ``B - 3`` or earlier. ``SHADOW2`` is read back
 after each write, in ``B - 1`` and from ``B`` on, against the register as the test keeps it: ``RESTART`` clears
 at the boundary unless a write came in ``B - 2`` or ``B - 1``. A soft reset with no job or occasion in flight is
@@ -657,9 +664,10 @@ address phase against the model's window, which runs to the opening of a closed 
 report. Every report header (warm and loss bits included), the eigenvalues, every beam bit for bit, the first beam of every
 set on its cycle, ``ALARM_COUNT[16]`` and ``STATUS`` bit 16 are compared with the model. On the model's jobs the
 test also checks two rules of the tracking section: the job after a lost one or after a cut write-back in the same
-subband is cold, and a warm job with energy on a replaced channel loses track when ``ANGLE_THR`` is 715 or less.
-Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost job,
-with ``ANGLE_THR`` at 715 or below until then, a silent subband until it has run a no-energy job, a write-back
+subband is cold, and a warm job with energy on a replaced channel loses track when ``CAPTURE_THR`` is 218 or
+more. Some draws are forced so that a short run still sees each case: a replacement until the model has run a lost
+job, with ``CAPTURE_THR`` at 150 or more until then, a new warm sweep count at every commit while the warm jobs have
+run one count only, and a count that no warm job has run yet when there is one, a silent subband until it has run a no-energy job, a write-back
 reset on the first occasions until one lands, a stall from the fourth occasion on, a restart in the first commit of
 a run under 40 slots and a ``REFRESH`` below the count at its first chance. At the end the test prints what was
 drawn and fails a run without cold, warm, lost and no-energy jobs, warm jobs of two sweep counts, a restart, a
@@ -682,13 +690,15 @@ commits, a ``REFRESH`` below the count, a second write after ``B - 3`` and an id
      - 60 each
      - ``make regress``
 
-We ran the CI seed, the three regression seeds and bunting (30 slots) with the final draws on UL16, at most two at
-a time, each with the simulator command of its ``dv/tests.mk`` entry and ``+SLOTS`` as given. The CI seed and the
-three regression seeds passed, so the design and the model agree on every report, beam, alarm count and ``SHADOW2``
-read. Bunting showed no mismatch either, but failed its draw counts, because ``TRACK_EN`` was off from slot 11 to
-slot 27 and the run had one warm job.
+With the captured-energy test we ran the CI seed and the three regression seeds on UL16 through their make
+targets, two at a time. The design and the model agree on every report, beam, alarm count and ``SHADOW2`` read in
+all four. The CI seed, kestrel and dunlin pass. Plover fails its draw counts with no ``REFRESH`` below a warm
+count, because commits 3 and 4 turned ``TRACK_EN`` off from slot 23 to slot 40, and is listed as a known failure.
+The three regression seeds gave 134 cold, 60 warm and 19 lost jobs, 20 commits with 7 restarts and 14 channel
+replacements.
 
-The three regression seeds gave:
+Before the captured-energy test, with the angle threshold, the CI seed, the three regression seeds and bunting
+(30 slots) ran with the draws of that release, and the three regression seeds gave:
 
 .. list-table::
    :header-rows: 1
@@ -1114,9 +1124,10 @@ The two tests run the same stimulus and differ only in ``DL_ADVANCE``. We sound 
 ``k = 3``, ``D = 2``, 4 cold and 3 warm sweeps, in symbol 3 of slots 0, 2 and 4. Subband 3 is silent in the first
 occasion, so its V valid flag stays clear, and the occasions run the jobs ``cccc``, ``wwwc`` and ``wwww``. DL
 symbol 5 of slots 2 and 4 to 7 carries a full symbol of DL vectors, and UL data runs in the last symbol before and
-the first two symbols of each go-live slot. ``ANGLE_THR`` is 4095, above the largest rotation of pi/4, because at
-the reset threshold the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe), which
-turned the next job cold and changed the mix. The loss flags are still compared with the model.
+the first two symbols of each go-live slot. ``CAPTURE_THR`` is 0, so that no job can lose track, because with the
+angle test of release 1.1 the first warm job after a cold start of 4 sweeps lost track on subband 2 (seed sloe),
+which turned the next job cold and changed the mix. The loss flags are still compared with the model. Both tests
+pass with the captured-energy test.
 
 Besides the checks of every TRX test, each run checks:
 
@@ -1498,12 +1509,30 @@ expected values that never come from the design. The top-level tracking tests ar
        of every job with energy and never otherwise, and at least one case of every decision and clear kind and of
        each beam count case
    * - ``track_study_sweep1_flat``, ``track_study_sweep1_sample``, ``track_study_sweep3_flat``,
-       ``track_study_sweep3_sample``
-     - the job model alone over 256 warm jobs (regression only)
-     - the ``A0`` error of the transform and the unitarity of every stored ``V``
-   * - ``track_study_sweep3_sample_2n``
+       ``track_study_sweep3_sample``, and the same with ``_ul16_`` and ``_ant32_`` after ``track_study``
+     - the job model alone over 256 warm jobs at 64 and 16 antennas and on 32 antennas of the 64-antenna build
+       (regression only)
+     - the ``A0`` error of the transform, the unitarity of every stored ``V`` and no tracking loss at the default
+       ``CAPTURE_THR``
+   * - ``track_study_sweep3_sample_2n`` and its ``_ul16_`` and ``_ant32_`` forms
      - as ``track_study_sweep3_sample`` on a floor of ``2N`` snapshots (regression only)
-     - no tracking loss, which fails as a known failure (design review, W13)
+     - as above (design review, W13)
+   * - ``track_capture_stationary_*``
+     - the job model on a stationary channel drawn from ``2N`` snapshots an occasion at ``k = 0``, its weakest
+       dominant eigenvalue at ``1 + sqrt(N/K)`` over the floor, 32 occasions
+     - no tracking loss
+   * - ``track_capture_replaced_k0_*``, ``track_capture_replaced_k1_*``, ``track_capture_replaced_k3_*``
+     - the job model with the channel replaced at occasion 8, at ``k = 0``, 1 and 3, with named seeds and at
+       three sizes
+     - no loss before the replacement, the first loss on the warm job of the replacement at ``k = 0`` and 1 and
+       none at ``k = 3``
+   * - ``track_capture_stationary_equal_ul16``
+     - as ``track_capture_stationary_ul16`` with four equal dominant eigenvalues 1.75 over the floor
+     - no tracking loss, which fails as a known failure (design review, X5)
+
+The ``track_study_*`` and ``track_capture_*`` runs print ``E_prev / E_best`` of every warm job, and
+``dv/scripts/track_study.py --capture`` derives the default ``CAPTURE_THR`` from their logs (tracking section,
+Default threshold). The UL16 forms of ``track_capture_*`` run in CI.
 
 The sequencer's tracking rules are stated once, in ``dv/formal/cm_vvalid_sva.sv``. It holds the port model
 ``cm_job_seq_model`` and checks the decision, the counts, the V valid flags, the alarm, the stored mask and count
@@ -1636,13 +1665,17 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - ``sound_track_ant_pending_ul64`` and ``sound_track_ant_pending_trx64``
      - none at the top level, because UL16 ignores ``ANT64``. The antenna change case of ``covariance_ul64`` checks
        the abandon in the covariance store
+   * - ``sound_track_ant32_ul64`` and ``sound_track_ant32_trx64``
+     - none, because UL16 has no 32-antenna run
    * - ``track_chain_sweep1_flat_ul64``, ``track_chain_sweep1_sample_ul64``, ``track_chain_sweep3_flat_ul64`` and
        ``track_chain_sweep3_sample_ul64`` (``TRACK_CHAIN_LONG``)
      - ``track_chain_sweep1_ul64`` and ``track_chain_sweep3_ul64``, at one and three sweeps over eight warm jobs,
        and ``track_chain_ul16`` over 256 at 16 antennas
-   * - the five ``track_study_*`` runs (``TRACK_STUDY``)
+   * - the 15 ``track_study_*`` runs (``TRACK_STUDY``)
      - none, because the study runs the job model alone. ``track_model`` checks the transform model against real
        arithmetic
+   * - the ``track_capture_*`` runs at 64 antennas and on 32 antennas
+     - their ``_ul16`` forms
    * - ``trx_track_deadline_advance7`` and ``trx_track_deadline_advance8``
      - none, because the DL deadline table is set at 64 antennas and 30 kHz and has no 16-antenna form. Each run
        took 142 to 207 CPU seconds, over the 90 that a new CI test may take
