@@ -178,6 +178,18 @@ package cm_model_pkg;
       foreach (weight[b, a]) weight[b][a] = (chosen < 0) ? '0 : bank[subband][live_bank[subband][chosen]][b][a];
     endfunction
 
+    // Change of the antenna count while disabled: both banks of every subband
+    // read zero, so the beams and DL antenna outputs stay zero until the first
+    // set of the new count goes live
+    function void retire();
+      foreach (bank[s, k, b, a]) bank[s][k][b][a] = '0;
+      foreach (active[s]) begin
+        live_slot[s].delete();
+        live_bank[s].delete();
+        dl_from[s].delete();
+      end
+    endfunction
+
     // A set that completes between the DL and the UL boundary of its slot
     // goes live for DL at a later slot than for UL
     function void delay_dl(logic [3:0] mask, int ul_slot, int dl_slot);

@@ -27,6 +27,7 @@ class cm_sound_model extends cm_sounding_sink;
   int skipped;  // occasions skipped for want of a bank (no_bank alarms)
   int job_slack = 64;  // per job, sequencer and selector hand-offs
   int deadlines;  // deadline alarms predicted
+  int superseded;  // late sets abandoned for a later job, each with a deadline alarm
   bit keep_samples;
   string errors[$];
 
@@ -96,54 +97,14 @@ class cm_sound_model extends cm_sounding_sink;
   endfunction
 
   // Antenna count change: AVG invalid, contents never used again. The
-  // setting only changes while the block is disabled, and the store forgets
-  // its newest slot then. UL16 ignores ANT64.
-  function void antenna_change(longint unsigned cycle, longint unsigned disabled = 0);
+  // setting only changes while the block is disabled, so the flush at the
+  // disable has already abandoned every occasion, job and pending set. The
+  // caller retires the active weights. UL16 ignores ANT64.
+  function void antenna_change(longint unsigned cycle);
     forget_slots();
     if (n_build != 64) return;
-    abandon_untaken(disabled == 0 ? cycle : disabled, cycle);
     foreach (chain[s]) chain[s].average.valid = 1'b0;
     add_clear(cycle, cycle, '1, "antenna count change");
-  endfunction
-
-  // The sequencer takes nothing while the block is disabled, so an occasion
-  // still open or not yet taken at the disable is abandoned by the change.
-  // The model has already run those that closed, so they are undone.
-  function void abandon_untaken(longint unsigned disabled, longint unsigned cycle);
-    int first = -1;
-    int skips = skipped;
-    foreach (occasions[i]) begin
-      if (!occasions[i].bank_known) skips += finds_no_bank(occasions[i]);
-      given_up[occasions[i].abs_slot] = 1'b1;
-      $display("model: the antenna count change abandons the open occasion %0d", occasions[i].abs_slot);
-    end
-    occasions.delete();
-    foreach (sets[i]) begin
-      cm_sound_set set = sets[i];
-      if (set.skipped || set.abandoned || set.injected || set.jobs.size() == 0) continue;
-      if (set.jobs[0].start_late < disabled) continue;
-      if (set.jobs[0].start_early < disabled) begin
-        errors.push_back($sformatf(
-                         "occasion %0d may be taken in [%0d, %0d], around the disable in cycle %0d",
-                         set.occasion,
-                         set.jobs[0].start_early,
-                         set.jobs[0].start_late,
-                         disabled
-                         ));
-        continue;
-      end
-      if (first < 0) first = i;
-      set.abandoned = 1'b1;
-      set.abandon_cycle = cycle;
-      set.partial_reports = 0;
-      $display("model: the antenna count change abandons the closed occasion %0d", set.occasion);
-    end
-    if (first >= 0) restore(sets[first].prior);
-    skipped = skips;
-    if (first < 0) return;
-    for (int w = flag_writes.size() - 1; w >= 0; w--)
-    if (flag_writes[w].owner != null && flag_writes[w].owner.abandoned && flag_writes[w].owner.abandon_cycle == cycle)
-      flag_writes.delete(w);
   endfunction
 
   function void forget_slots();
@@ -191,6 +152,129 @@ class cm_sound_model extends cm_sounding_sink;
     sequencer_free_late = 0;
     report_taken = 0;
     report_taken_late = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FLUSH AT A DISABLE
+  // ---------------------------------------------------------------------------
+  // Clearing ENABLE flushes from `cycle` as a soft reset does. Slot numbers
+  // restart at the enable, so the store forgets its newest slot as well.
+  function void disable_flush(longint unsigned cycle);
+    cut_jobs(cycle);
+    soft_reset(cycle);
+    forget_slots();
+  endfunction
+
+  // The set whose jobs a flush in `cycle` cuts keeps the jobs that have
+  // written their V back. A job in its decomposition keeps the AVG of its
+  // averaging pass and loses its report and write-back, a job in its
+  // averaging pass clears AVG valid and V valid, and a job in its write-back
+  // keeps its report and clears V valid. Later jobs never ran.
+  function void cut_jobs(longint unsigned cycle);
+    int first = -1;
+    cm_sound_set set;
+    cm_sound_snapshot after;
+    logic [3:0] cleared = '0;
+    logic [3:0] undone = '0;
+    foreach (sets[i]) begin
+      if (first >= 0 || sets[i].skipped || sets[i].abandoned || sets[i].injected || sets[i].jobs.size() == 0) continue;
+      if (sets[i].jobs[sets[i].jobs.size()-1].wback_late >= cycle) first = i;
+    end
+    if (first < 0) return;
+    set   = sets[first];
+    after = (first + 1 < sets.size()) ? sets[first+1].prior : snapshot();
+    for (int s = 0; s < SUBBAND_MAX; s++) restore_subband(s, after);
+    set.partial_reports = 0;
+    foreach (set.jobs[j]) begin
+      cm_sound_job_result job = set.jobs[j];
+      int s = job.subband;
+      if (job.wback_late < cycle) begin
+        keep_report(set, j, cycle);
+        continue;
+      end
+      undone[s] = 1'b1;
+      restore_subband(s, set.prior);
+      if (job.start_early >= cycle) continue;
+      if (job.loss)
+        errors.push_back($sformatf(
+                         "the flush in cycle %0d cuts %s, whose loss the model cannot place", cycle, job.describe()));
+      if (job.start_late < cycle && job.decide_early > cycle) begin
+        chain[s].average.valid = 1'b0;
+        cleared[s] = 1'b1;
+        $display("model: the flush in cycle %0d cuts the averaging pass of %s", cycle, job.describe());
+      end else if (job.decide_late < cycle && job.done_early > cycle) begin
+        chain[s].average.avg_re = job.avg_re;
+        chain[s].average.avg_im = job.avg_im;
+        chain[s].average.valid = 1'b1;
+        warm_count[s] = job.warm ? job.warm_count : job.warm_count_before;
+        $display("model: the flush in cycle %0d cuts the decomposition of %s", cycle, job.describe());
+      end else if (job.done_late + 1 < cycle && job.wback_early > cycle) begin
+        chain[s].average.avg_re = job.avg_re;
+        chain[s].average.avg_im = job.avg_im;
+        chain[s].average.valid = 1'b1;
+        warm_count[s] = job.warm ? job.warm_count : job.warm_count_before;
+        cleared[s] = 1'b1;
+        keep_report(set, j, cycle);
+        $display("model: the flush in cycle %0d cuts the write-back of %s", cycle, job.describe());
+      end else begin
+        errors.push_back($sformatf(
+                         "the flush in cycle %0d falls between the phases of %s (start [%0d, %0d], decision [%0d, %0d], done [%0d, %0d], write-back [%0d, %0d])",
+                         cycle,
+                         job.describe(),
+                         job.start_early,
+                         job.start_late,
+                         job.decide_early,
+                         job.decide_late,
+                         job.done_early,
+                         job.done_late,
+                         job.wback_early,
+                         job.wback_late
+                         ));
+      end
+    end
+    for (int w = flag_writes.size() - 1; w >= 0; w--)
+    if (flag_writes[w].owner == set && (flag_writes[w].mask & undone) != 0) flag_writes.delete(w);
+
+    // a set that switches nothing is dropped as well
+    for (int i = first; i < sets.size(); i++) begin
+      if (sets[i].skipped || sets[i].abandoned) continue;
+      sets[i].abandoned = 1'b1;
+      sets[i].abandon_cycle = cycle;
+    end
+    if (cleared != 0) begin
+      cm_sound_flag_write write = new();
+      write.early = cycle;
+      write.late  = cycle;
+      write.mask  = cleared;
+      write.value = 1'b0;
+      write.what  = "flush at the disable";
+      flag_writes.push_back(write);
+    end
+  endfunction
+
+  // A record that the writer has not taken by the flush is discarded, and
+  // the records after it as well
+  function void keep_report(cm_sound_set set, int j, longint unsigned cycle);
+    cm_sound_job_result job = set.jobs[j];
+    if (set.partial_reports != j) return;
+    if (job.report_late < cycle) set.partial_reports = j + 1;
+    else if (job.report_early < cycle)
+      errors.push_back($sformatf(
+                       "the flush in cycle %0d falls inside the window [%0d, %0d] in which the writer takes the record of %s",
+                       cycle,
+                       job.report_early,
+                       job.report_late,
+                       job.describe()
+                       ));
+  endfunction
+
+  function void restore_subband(int s, cm_sound_snapshot state);
+    chain[s].average.avg_re = state.avg_re[s];
+    chain[s].average.avg_im = state.avg_im[s];
+    chain[s].average.valid = state.avg_valid[s];
+    warm_count[s] = state.warm_count[s];
+    v_store_re[s] = state.v_re[s];
+    v_store_im[s] = state.v_im[s];
   endfunction
 
   function void abandon_pending(longint unsigned cycle);
@@ -464,11 +548,23 @@ class cm_sound_model extends cm_sounding_sink;
       end
       if (!job.no_energy) begin
         waiting = pending_at(early);
-        if (waiting != null && timing.slot_start(waiting.live_slot) + 1 > early)
-          early = timing.slot_start(waiting.live_slot) + 1;
-        waiting = pending_at(late);
-        if (waiting != null && timing.slot_start(waiting.live_slot) + 150 > late)
-          late = timing.slot_start(waiting.live_slot) + 150;
+        if (waiting != null && waiting.deadline) begin
+          if (pending_at(late) != waiting)
+            errors.push_back($sformatf(
+                             "occasion %0d: the bank request in [%0d, %0d] falls around the late boundary of occasion %0d",
+                             occasion.abs_slot,
+                             early,
+                             late,
+                             waiting.occasion
+                             ));
+          supersede(waiting, set, early, late);
+        end else begin
+          if (waiting != null && timing.slot_start(waiting.live_slot) + 1 > early)
+            early = timing.slot_start(waiting.live_slot) + 1;
+          waiting = pending_at(late);
+          if (waiting != null && timing.slot_start(waiting.live_slot) + 150 > late)
+            late = timing.slot_start(waiting.live_slot) + 150;
+        end
       end
       // and for the writer to take the previous job's report record
       if (early < report_taken + 1) early = report_taken + 1;
@@ -482,6 +578,8 @@ class cm_sound_model extends cm_sounding_sink;
       // the record is offered in the cycle after the last weight write
       report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
       report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
+      job.report_early = report_taken;
+      job.report_late = report_taken_late;
 
       // then the V of a job with energy goes back to the store
       if (!job.no_energy) begin
@@ -522,6 +620,22 @@ class cm_sound_model extends cm_sounding_sink;
                        ));
     if (previous != null && previous.live_slot >= 0 && set.live_slot >= 0 && set.live_slot < previous.live_slot)
       errors.push_back($sformatf("occasion %0d would go live before the previous set", occasion.abs_slot));
+  endfunction
+
+  // A job that needs the bank of a set that has already missed its go-live
+  // slot abandons that whole set and goes on. The supersede counter and the
+  // deadline alarm record it.
+  function void supersede(cm_sound_set late_set, cm_sound_set set, longint unsigned early, longint unsigned late);
+    late_set.superseded = 1'b1;
+    late_set.superseded_by = set;
+    late_set.abandoned = 1'b1;
+    late_set.abandon_cycle = late;
+    late_set.supersede_early = early;
+    late_set.supersede_late = late + SOUND_ALARM_LAG;
+    superseded++;
+    deadlines++;
+    $display("model: occasion %0d supersedes the late set of occasion %0d in [%0d, %0d]", set.source.abs_slot,
+             late_set.occasion, early, late);
   endfunction
 
   // A bank is taken at the first drain beat, and both may still be held
@@ -810,6 +924,16 @@ class cm_sound_model extends cm_sounding_sink;
     end
     restore(sets[first].prior);
     for (int i = first; i < sets.size(); i++) redo.push_back(sets[i]);
+    foreach (sets[i]) begin
+      foreach (redo[r]) begin
+        if (sets[i].superseded && sets[i].superseded_by == redo[r]) begin
+          sets[i].superseded = 1'b0;
+          sets[i].abandoned = 1'b0;
+          sets[i].superseded_by = null;
+          superseded--;
+        end
+      end
+    end
     while (sets.size() > first) void'(sets.pop_back());
     for (int w = flag_writes.size() - 1; w >= 0; w--) begin
       bit owned = 1'b0;
@@ -854,6 +978,10 @@ class cm_sound_model extends cm_sounding_sink;
       if (set.completes() && set.deadline) begin
         deadline_min += (set.alarm_late < cycle);
         deadline_max += (set.alarm_early < cycle);
+      end
+      if (set.superseded) begin
+        deadline_min += (set.supersede_late < cycle);
+        deadline_max += (set.supersede_early < cycle);
       end
       if (set.skipped) begin
         no_bank_min += (set.source.take_late + SOUND_ALARM_LAG < cycle);

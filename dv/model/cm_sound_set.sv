@@ -13,6 +13,8 @@ class cm_sound_job_result;
   logic [CPX_W-1:0] weights[][];  // [beam][antenna]
   longint unsigned done_early;  // last weight write, earliest and latest
   longint unsigned done_late;
+  longint unsigned report_early;  // record taken by the writer
+  longint unsigned report_late;
   longint avg_re[];  // AVG after the pass, for the NumPy check
   longint avg_im[];
 
@@ -102,12 +104,17 @@ class cm_sound_set;
   longint unsigned abandon_cycle;
   int partial_reports;  // jobs of an abandoned set that reported before the reset
   bit reported;  // reports already checked
+  bit superseded;  // late, abandoned whole when a later job needed its bank
+  cm_sound_set superseded_by;
+  longint unsigned supersede_early;  // deadline pulse of the supersede at the control unit
+  longint unsigned supersede_late;
   cm_sound_occasion source;
   cm_sound_snapshot prior;  // model state when it was run
 
   // Sets that pulse their completion on the sequencer port
   function bit completes();
     if (skipped) return 1'b0;
+    if (superseded) return 1'b1;
     return !abandoned || done_late < abandon_cycle;
   endfunction
 
@@ -131,7 +138,7 @@ class cm_sound_set;
 
   function string describe();
     return $sformatf(
-        "occasion %0d, D %0d, mask %b keep %b, done in [%0d, %0d], live at slot %0d, deadline %0b%s",
+        "occasion %0d, D %0d, mask %b keep %b, done in [%0d, %0d], live at slot %0d, deadline %0b%s%s",
         occasion,
         d_delay,
         mask,
@@ -140,7 +147,8 @@ class cm_sound_set;
         done_late,
         live_slot,
         deadline,
-        skipped ? ", skipped for want of a bank" : ""
+        skipped ? ", skipped for want of a bank" : "",
+        superseded ? ", superseded" : ""
     );
   endfunction
 endclass

@@ -24,6 +24,8 @@ package cm_sound_test_pkg;
   localparam int WATCH_FAILURE_LIMIT = 4;  // later reports are shifted, so their failures say nothing new
   localparam int ALARM_NO_BANK = 5;
   localparam int ALARM_DEADLINE = 6;
+  localparam logic [11:0] REG_SUPERSEDED = 12'h0A4;  // count of superseded weight sets
+  localparam int DISABLED_WATCH = 64;  // cycles of a disable in which no port may take a beat
   localparam int HEADER_WARM = 51;
   localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
@@ -56,6 +58,7 @@ package cm_sound_test_pkg;
     int planned[int];  // sounding vectors planned, per absolute slot
     cm_ul_error_e inject[int];  // errors of the next sounding symbol, by vector index
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
+    longint unsigned run_hold;  // occasions are run no earlier, once a realignment is known to the model
     int checks;
     int reports_watched;  // report headers already compared as they were written
     int watch_failures;
@@ -267,6 +270,7 @@ package cm_sound_test_pkg;
       wait_for_slot(abs_slot + 1);
       close = sys.cycle + SOUND_CLOSE_GUARD;
       wait_until(close + 16);
+      if (run_hold > sys.cycle) wait_until(run_hold);
       if (generation != my_generation) return;
       occasion = sound.take_occasion(abs_slot);
       if (occasion == null && sound.abandoned_slot(abs_slot)) begin
@@ -356,6 +360,31 @@ package cm_sound_test_pkg;
       ul_monitor.enabled = 1'b1;
       do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET]);
       $display("soft reset done at cycle %0d", sys.cycle);
+    endtask
+
+    // CTRL.ENABLE cleared in the next cycles. The block flushes from the
+    // cycle after the access phase as at a soft reset, and no UL port may take
+    // a beat while it is disabled. Beats still planned are dropped.
+    task disable_flush(output longint unsigned access);
+      int taken = 0;
+      write_reg(REG_CTRL, 32'h0);
+      access = apb.last_access;
+      generation++;
+      ul_monitor.enabled = 1'b0;
+      model.reset();
+      cut(access, access + 2);
+      sound.disable_flush(access + 1);
+      ul_driver.flush();
+      wait_until(access + 2);
+      repeat (DISABLED_WATCH) begin
+        @(posedge sys.clk);
+        foreach (ul_driver.vif.tready[p]) if (ul_driver.vif.tready[p] !== 1'b0) taken++;
+      end
+      checks++;
+      if (taken != 0)
+        fail($sformatf("UL tready high in %0d port cycles of the disable from cycle %0d", taken, access + 2));
+      model.reset();
+      $display("block disabled, access phase in cycle %0d", access);
     endtask
 
     // Hardware reset in the middle of a run. The models restart from the
@@ -689,7 +718,7 @@ package cm_sound_test_pkg;
 
     // Alarm predictions of the sounding path join the chain model's
     task check_counters();
-      model.events[EVENT_DEADLINE] = 0;
+      model.events[EVENT_DEADLINE] = sound.superseded;
       model.events[EVENT_NO_BANK]  = sound.skipped;
       foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
       super.check_counters();
@@ -727,6 +756,18 @@ package cm_sound_test_pkg;
       end
       return count;
     endfunction
+
+    // The supersede counter against the model's count, and the count the test sets up
+    task check_superseded(int want);
+      logic [31:0] value;
+      read_reg(REG_SUPERSEDED, value);
+      checks += 2;
+      if (sound.superseded != want)
+        fail($sformatf("the model supersedes %0d sets, the test sets up %0d", sound.superseded, want));
+      if (int'(value[15:0]) != sound.superseded)
+        fail($sformatf("SUPERSEDED reads %0d, the model expects %0d", value[15:0], sound.superseded));
+      else $display("SUPERSEDED reads %0d as the model predicts", value[15:0]);
+    endtask
 
     task check_sound_counters();
       // the stimulus keeps the upstream contract, so nothing may be dropped
@@ -1909,7 +1950,7 @@ package cm_sound_test_pkg;
       longint unsigned disabled;
       close_reports();
       disable_block(disabled);
-      set_antennas(ant64, disabled);
+      set_antennas(ant64);
       realign_models();
     endtask
 
@@ -1925,28 +1966,29 @@ package cm_sound_test_pkg;
 
     // Returns the access phase of the CTRL write
     task disable_block(output longint unsigned access);
-      env.ul_monitor.enabled = 1'b0;
-      env.enable(1'b0);
-      access = env.apb.last_access;
-      env.sound.forget_slots();
-      env.wait_cycles(20);
+      env.disable_flush(access);
     endtask
 
-    function void set_antennas(bit ant64, longint unsigned disabled);
+    // The change retires the active weights on the 64-antenna builds, which
+    // UL16 does not do because it ignores ANT64
+    function void set_antennas(bit ant64);
       env.settings.ant64 = ant64;
       if (n_ant_build == 64) begin
         env.ul_driver.n_port_used = ant64 ? 4 : 2;
         env.ul_driver.junk_unused_ports = !ant64;
+        env.model.weights.retire();
       end
-      env.sound.antenna_change(env.sys.cycle, disabled);
+      env.sound.antenna_change(env.sys.cycle);
     endfunction
 
     // Slot numbers restart with the new alignment, and the active banks stay
-    // live. Every job must have ended.
+    // live unless a change of the antenna count has retired them
     function void realign_models();
       for (int s = 0; s < SUBBAND_MAX; s++) begin
+        bit live = env.model.weights.live_slot[s].size() > 0;
         env.model.weights.live_slot[s].delete();
         env.model.weights.live_bank[s].delete();
+        if (!live) continue;
         env.model.weights.live_slot[s].push_back(-1000000);
         env.model.weights.live_bank[s].push_back(env.model.weights.active[s]);
       end
@@ -2267,12 +2309,14 @@ package cm_sound_test_pkg;
 
     // 32 antennas on the 64-antenna build. Occasion 0 has no energy, and the
     // report port stalls from the middle of its first job until after the
-    // disable, so its second job holds the sequencer. Occasion 1 is then
+    // disable, so its second job waits for the writer. Occasion 1 is then
     // closed and not taken, and occasion 2 still open, when the block is
-    // disabled. ANT64 is set once occasion 0 has reported, and the block
-    // enabled. Neither occasion may give a job, and the first 64-antenna
-    // occasion is cold. No set has gone live before it, so data is planned
-    // only from its go-live slot on, where every beam is built from it.
+    // disabled. The flush at the disable cuts the second job, discards the
+    // record that the writer has not taken and abandons both occasions, so no
+    // report is written once the port opens. ANT64 is set and the block
+    // enabled, and the first 64-antenna occasion is cold. No set has gone live
+    // before it, so data is planned only from its go-live slot on, where every
+    // beam is built from it.
     task track_ant_pending();
       longint unsigned disabled;
       longint unsigned stall_from;
@@ -2309,18 +2353,18 @@ package cm_sound_test_pkg;
                env.sound.report_closed_until);
       set = set_of(0);
       env.checks++;
-      if (set == null || set.keep != 4'b0011) begin
-        env.fail("the model runs no occasion 0 without energy");
+      if (set == null || set.keep != 4'b0011 || !set.abandoned || set.reports() != 0) begin
+        env.fail("the model does not abandon occasion 0 without energy, with no report, at the disable");
         return;
       end
-      env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG + 1000);
-      set_antennas(1'b1, disabled);
+      env.wait_until(env.sound.report_closed_until + REPORT_LAG + REPORT_BEATS_LAG + 1000);
       close_reports();
+      set_antennas(1'b1);
       realign_models();
       env.checks += 2;
       set = set_of(1);
-      if (set == null || !set.abandoned) env.fail("the model still runs the closed occasion 1 after the change");
-      if (set_of(2) != null) env.fail("the model still runs the open occasion 2 after the change");
+      if (set == null || !set.abandoned) env.fail("the model still runs the closed occasion 1 after the disable");
+      if (set_of(2) != null) env.fail("the model still runs the open occasion 2 after the disable");
 
       for (int slot = 1; slot <= 2; slot++) env.settings.symbol_table[slot][3] = SYM_UL_DATA;
       env.settings.cfg.d_delay = 3'd2;
