@@ -1350,3 +1350,24 @@ $(foreach t,$(TRACK_RANDOM_LONG),$(eval $(t)_ARGS := $(call SIM_PARAM,N_ANT=16) 
 $(foreach t,sound_track_random_ul16_robin $(TRACK_RANDOM_LONG),$(eval $(t)_FILES := dv/top_sound/tb_sound.f)\
   $(eval $(t)_TOP := tb_sound)$(eval $(t)_SEED := 1))
 REGRESS_ONLY_TESTS += $(TRACK_RANDOM_LONG)
+
+# TOP LEVEL, FLUSH AT A DISABLE AND SUPERSEDED SETS
+# The covariance run and open occasion caught by a disable run on UL16 in CI. A disable in a warm job followed by an
+# ANT64 change needs a 64-antenna build, because UL16 ignores ANT64, so it runs on UL64 and TRX64 in the
+# regression. A set made late by a report port stall and superseded by the next occasion, and one made late by an
+# early frame pulse, run on UL16 in CI and on UL64 and TRX64 in the regression.
+define sound_case
+TESTS += sound_$(1)_$(2)
+sound_$(1)_$(2)_FILES := $(if $(filter trx64,$(2)),dv/top_trx/tb_sound_trx.f,dv/top_sound/tb_sound.f)
+sound_$(1)_$(2)_TOP := $(if $(filter trx64,$(2)),tb_sound_trx,tb_sound)
+sound_$(1)_$(2)_SEED := 1
+sound_$(1)_$(2)_ARGS := $(if $(filter ul16,$(2)),$(call SIM_PARAM,N_ANT=16))$(if $(filter ul64,$(2)),\
+  $(call SIM_PARAM,N_ANT=64)) +TEST=sound_$(1) +SEED=$(3)
+endef
+SUPERSEDE_CASES := supersede_stall late_pulse
+$(eval $(call sound_case,flush_cov,ul16,amber))
+$(foreach b,ul64 trx64,$(eval $(call sound_case,flush_ant_change,$(b),amber)))
+$(foreach b,ul16 ul64 trx64,$(foreach c,$(SUPERSEDE_CASES),$(eval $(call sound_case,$(c),$(b),amber))))
+REGRESS_ONLY_TESTS += sound_flush_ant_change_ul64 sound_flush_ant_change_trx64 \
+  $(foreach c,$(SUPERSEDE_CASES),sound_$(c)_ul64 sound_$(c)_trx64)
+TRX_FULL_TESTS += sound_flush_ant_change_trx64 $(foreach c,$(SUPERSEDE_CASES),sound_$(c)_trx64)

@@ -879,6 +879,10 @@ package cm_sound_test_pkg;
         "sound_track_cycles": track_cycles();
         "sound_track_deadline": track_deadline();
         "sound_track_random": track_random();
+        "sound_flush_cov": flush_cov();
+        "sound_flush_ant_change": flush_ant_change();
+        "sound_late_pulse": supersede(1'b0);
+        "sound_supersede_stall": supersede(1'b1);
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -2375,6 +2379,204 @@ package cm_sound_test_pkg;
       wait_done(3);
       expect_live(0, 2);
       expect_jobs(0, "cc");
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // FLUSH AT A DISABLE
+    // -------------------------------------------------------------------------
+    // Design review S18. Slot 2 sounds in symbols 3 to 5, and ENABLE is
+    // cleared halfway through the first run of symbol 4, when the runs of
+    // symbol 3 have opened occasion 2 and that run is in the MAC array. The block is
+    // enabled again without a soft reset. The flush abandons both, so no run
+    // of the old count drains after the enable, and the occasion of the new
+    // slot 1 goes live at slot 3 from its own vectors.
+    task flush_cov();
+      longint unsigned disabled;
+      longint unsigned caught;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.sounding_at(0, 3);
+      for (int y = 3; y <= 5; y++) env.sounding_at(2, y);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      env.new_channel();
+      occasion(2, 3, 3);
+      caught = env.model.timing.symbol_start(2, 4) + env.settings.lead +
+          2 * SUBCARRIERS_PER_PRB * env.settings.n_prb / int'(env.settings.cfg.n_subband);
+      env.wait_until(caught);
+      env.checks++;
+      if (env.sound.run_vectors.size() == 0 || env.sound.occasions.size() != 1)
+        env.fail($sformatf(
+                 "the disable catches %0d vectors of a run and %0d open occasions, the test wants both",
+                 env.sound.run_vectors.size(),
+                 env.sound.occasions.size()
+                 ));
+      disable_block(disabled);
+      env.checks++;
+      if (env.sound.occasions.size() != 0) env.fail("the model keeps an occasion open across the disable");
+      close_reports();
+      realign_models();
+
+      for (int y = 3; y <= 5; y++) env.settings.symbol_table[2][y] = SYM_UL_DATA;
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      env.sounding_at(1, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(1, 3, 1);
+      data_around(3);
+      wait_done(4);
+      expect_live(0, 2);
+      expect_live(1, 3);
+      env.check_sound_counters();
+    endtask
+
+    // Design review X3. Warm tracking at 64 antennas: occasion 0 is cold and
+    // occasion 2 warm. ENABLE is cleared in the decomposition of the second
+    // job of occasion 2, then ANT64 is cleared and the block enabled. Only the
+    // first job of occasion 2 reports, nothing of it goes live, the beams are
+    // zero until the first 32-antenna set goes live, and its jobs are cold.
+    task flush_ant_change();
+      longint unsigned disabled;
+      longint unsigned cut;
+      cm_sound_set set;
+      cm_sound_job_result job;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      env.wait_until(env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD + 32);
+      expect_live(0, 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      set = set_of(2);
+      if (set == null) return;
+      job = set.jobs[1];
+      cut = (job.decide_late + job.done_early) / 2;
+      $display("flush_ant_change: second job of occasion 2 decides in [%0d, %0d] and is done in [%0d, %0d]",
+               job.decide_early, job.decide_late, job.done_early, job.done_late);
+      env.wait_until(cut);
+      disable_block(disabled);
+      env.checks++;
+      if (!set.abandoned || set.reports() != 1)
+        env.fail($sformatf("the model keeps occasion 2 or gives it %0d reports after the disable", set.reports()));
+      env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG);
+      close_reports();
+      set_antennas(1'b0);
+      realign_models();
+
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      start_traffic();
+      env.wait_for_slot(1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      wait_done(5);
+      expect_live(2, 4);
+      expect_jobs(2, (n_ant_build == 64) ? "cccc" : "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SUPERSEDED SETS
+    // -------------------------------------------------------------------------
+    // Design review X1. Sounding in symbol 1 of every slot at D = 2, on four
+    // subbands at 16 antennas and on two at 64, which leaves the same margin of
+    // about half a slot. The set of occasion 2 is made late, and data in symbol
+    // 13 of every slot shows which set is live. Symbol 0 would close each
+    // occasion with the first drain beat of the next slot, before the guard.
+    //
+    // With the report port stalled from the middle of the first job of
+    // occasion 2 to 2,000 cycles into slot 4, set 2 completes in slot 4. The
+    // first job of occasion 3 then waits for the bank that set 2 holds, so set
+    // 2 is superseded and never goes live, and set 3 and every later set go
+    // live on time. A longer stall would hold the accumulation bank of
+    // occasion 2 past the first drain beat of occasion 4, which would then be
+    // skipped for want of a bank.
+    //
+    // An early frame pulse 20,000 cycles into slot 3 starts slot 4 while the
+    // jobs of occasion 2 run, so set 2 is late as well. The realignment
+    // abandons the open occasion 3 (covariance section), and the next
+    // occasion closes only after set 2 has gone live at slot 5, so nothing is
+    // superseded. The slot that the pulse cuts short carries no data.
+    task supersede(bit by_stall);
+      localparam int LAST = 6;
+      localparam longint unsigned CUT = 20000;
+      localparam longint unsigned STALL_END = 2000;
+      longint unsigned start;
+      int abs_slot;
+      cm_sound_set set;
+      env.settings.cfg.d_delay   = 3'd2;
+      env.settings.cfg.k_forget  = 4'd1;
+      env.settings.cfg.n_subband = (n_ant_build == 64) ? 3'd2 : 3'd4;
+      for (int slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) env.sounding_at(slot, 1);
+      env.new_channel();
+      start_traffic();
+      for (int slot = 0; slot <= 3; slot++) begin
+        occasion(slot, 1, 1);
+        env.new_channel();
+        if (slot >= 1 && !(slot == 3 && !by_stall)) data_symbols(slot, 13, 1);
+      end
+
+      env.wait_for_slot(3);
+      start = env.model.timing.slot_start(3) + CUT;
+      if (by_stall) begin
+        env.sound.report_closed_until = env.model.timing.slot_start(4) + STALL_END;
+        fork
+          begin
+            env.wait_until(env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD + longint'(env.sound.job_cycles(
+                           int'(env.settings.cfg.sweeps))) / 2);
+            env.axi.stalled = 1'b1;
+            env.wait_until(env.sound.report_closed_until - 1);
+            env.axi.stalled = 1'b0;
+          end
+        join_none
+      end else begin
+        // the model runs occasion 2 once it knows the new slot boundary
+        env.run_hold = start + 2;
+        env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+        env.wait_until(start);
+        abs_slot = env.model.timing.abs_slot_at(start) + 1;
+        env.model.timing.align(start, abs_slot);
+        env.realigned = 1'b1;
+        env.model.events[EVENT_PULSE_EARLY]++;
+        for (int i = env.sound.occasions.size() - 1; i >= 0; i--) begin
+          if (env.sound.occasions[i].abs_slot < abs_slot - 1) continue;
+          env.sound.given_up[env.sound.occasions[i].abs_slot] = 1'b1;
+          env.sound.occasions.delete(i);
+        end
+        env.sound.last_opened = null;
+        $display("supersede: early frame pulse starts slot %0d in cycle %0d and abandons the open occasion", abs_slot,
+                 start);
+      end
+
+      for (int slot = 4; slot <= LAST; slot++) begin
+        occasion(slot, 1, 1);
+        env.new_channel();
+        data_symbols(slot, 13, 1);
+      end
+      for (int slot = LAST + 1; slot <= LAST + 2; slot++) data_symbols(slot, 13, 1);
+      wait_done(LAST + 3);
+
+      set = set_of(2);
+      env.checks += 2;
+      if (set == null || !set.deadline || set.superseded != by_stall)
+        env.fail($sformatf("the model does not make set 2 late%s", by_stall ? " and supersede it" : ""));
+      if ((set_of(3) == null) == by_stall) env.fail("the model keeps occasion 3 across the realignment, or loses it");
+      for (int slot = 0; slot <= LAST; slot++) begin
+        if (slot == 2) begin
+          if (!by_stall) expect_live(2, 5);
+        end else if (slot != 3 || by_stall) expect_live(slot, slot + 2);
+      end
+      env.check_superseded(by_stall ? 1 : 0);
       env.check_sound_counters();
     endtask
 
