@@ -346,7 +346,7 @@ class cm_dl_chain;
     out.abs_slot = abs_slot;
     out.n_beam = int'(epoch.cfg.n_beam);
     foreach (out.layer[l]) out.layer[l] = data[CPX_W*l+:CPX_W];
-    ul.weights.select(tag.subband, abs_slot, weight, 1'b1);
+    ul.weights.select(tag.subband, abs_slot, weight);
     out.nonzero = 1'b0;
     for (int a = 0; a < 64; a++) begin
       out.antenna[a] = (a < ul.n_ant()) ? cm_dl_precode::antenna(

@@ -128,7 +128,6 @@ package cm_model_pkg;
     // live sets per subband: first slot and bank
     int live_slot[SUBBAND_MAX][$];
     bit live_bank[SUBBAND_MAX][$];
-    int dl_from[SUBBAND_MAX][int];  // DL go-live slot of a set that is late for DL only, by its UL slot
     int sets_live;
 
     function new();
@@ -141,7 +140,6 @@ package cm_model_pkg;
         active[s] = 1'b0;
         live_slot[s].delete();
         live_bank[s].delete();
-        dl_from[s].delete();
       end
       sets_live = 0;
     endfunction
@@ -167,14 +165,10 @@ package cm_model_pkg;
       return 1'b0;
     endfunction
 
-    // The DL side takes a set that is late for DL only from its DL go-live slot
-    function void select(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64], input bit dl = 1'b0);
+    // UL and DL take a set from the same slot
+    function void select(int subband, int abs_slot, output logic [CPX_W-1:0] weight[BEAM_MAX][64]);
       int chosen = -1;
-      for (int i = 0; i < live_slot[subband].size(); i++) begin
-        int from = live_slot[subband][i];
-        if (dl && dl_from[subband].exists(from)) from = dl_from[subband][from];
-        if (from <= abs_slot) chosen = i;
-      end
+      for (int i = 0; i < live_slot[subband].size(); i++) if (live_slot[subband][i] <= abs_slot) chosen = i;
       foreach (weight[b, a]) weight[b][a] = (chosen < 0) ? '0 : bank[subband][live_bank[subband][chosen]][b][a];
     endfunction
 
@@ -186,14 +180,7 @@ package cm_model_pkg;
       foreach (active[s]) begin
         live_slot[s].delete();
         live_bank[s].delete();
-        dl_from[s].delete();
       end
-    endfunction
-
-    // A set that completes between the DL and the UL boundary of its slot
-    // goes live for DL at a later slot than for UL
-    function void delay_dl(logic [3:0] mask, int ul_slot, int dl_slot);
-      for (int s = 0; s < SUBBAND_MAX; s++) if (mask[s]) dl_from[s][ul_slot] = dl_slot;
     endfunction
 
   endclass

@@ -18,8 +18,6 @@ class cm_trx_env extends cm_sound_env;
   bit ul_errors_allowed;  // a reset test loses UL vectors on purpose
   bit single_layer_qpsk;  // layer 0 at +-8192 on I and Q, for the channel projection
   int dl_checks;
-  cm_sound_set split_sets[$];  // sets late for DL only, with their DL go-live slots
-  int split_dl_slots[$];
 
   // cover points
   cm_dl_error_e cov_dl_error;
@@ -210,7 +208,6 @@ class cm_trx_env extends cm_sound_env;
     cm_sound_occasion occasion;
     cm_sound_set set;
     longint unsigned close;
-    int dl_slot;
     wait_for_slot(abs_slot + 1);
     close = sys.cycle + SOUND_CLOSE_GUARD;
     wait_until(close + 16);
@@ -220,20 +217,15 @@ class cm_trx_env extends cm_sound_env;
       fail($sformatf("the model has no occasion in slot %0d", abs_slot));
       return;
     end
-    foreach (split_sets[i])
-      if (dl.slot_start(split_dl_slots[i]) > close)
-        fail($sformatf("occasion %0d closes while set %0d waits for its DL go-live, which the model does not hold",
-                       abs_slot, split_sets[i].occasion));
     set = sound.run_occasion(occasion, close);
     $display("model: %s", set.describe());
-    dl_slot = judge_dl(set);
+    judge_dl(set);
     if (set.live_slot < 0) return;
     wait_until(dl.slot_start(set.live_slot));
     if (generation != my_generation || set.abandoned) return;
     sound.inject(model.weights, set);
-    if (dl_slot != set.live_slot) model.weights.delay_dl(set.switched(), set.live_slot, dl_slot);
-    $display("model: set of occasion %0d live from slot %0d for UL (cycle %0d) and slot %0d for DL (cycle %0d)",
-             set.occasion, set.live_slot, model.timing.slot_start(set.live_slot), dl_slot, dl.slot_start(dl_slot));
+    $display("model: set of occasion %0d live from slot %0d for UL (cycle %0d) and DL (cycle %0d)", set.occasion,
+             set.live_slot, model.timing.slot_start(set.live_slot), dl.slot_start(set.live_slot));
   endtask
 
   // A set live for DL but not yet for UL is made live for UL in the first
@@ -253,14 +245,15 @@ class cm_trx_env extends cm_sound_env;
 
   // The sounding model judges the deadline and the go-live slot at UL
   // boundaries. TRX64 judges the deadline at the DL boundary of the go-live
-  // slot, and a late set goes live in each direction at the first boundary of
-  // that direction after it completes. A set that completes between the DL
-  // and the UL boundary of a slot is late for DL and goes live for DL one slot
-  // after UL. A DL boundary inside the completion window cannot be predicted.
-  function int judge_dl(cm_sound_set set);
+  // slot, and UL takes a set only after DL has taken it. A late set goes live
+  // at the first DL boundary after it completes and at the UL boundary of the
+  // same slot, so a set that completes between the DL and the UL boundary of
+  // a slot is late in both directions. A DL boundary inside the completion
+  // window cannot be predicted.
+  function void judge_dl(cm_sound_set set);
     int go_live = set.occasion + set.d_delay;
     int dl_slot = go_live;
-    if (set.skipped || set.live_slot < 0) return set.live_slot;
+    if (set.skipped || set.live_slot < 0) return;
     while (dl.slot_start(dl_slot) <= set.done_late) dl_slot++;
     for (int x = go_live; x <= dl_slot; x++)
       if (set.done_early < dl.slot_start(x) && set.done_late >= dl.slot_start(x))
@@ -276,18 +269,10 @@ class cm_trx_env extends cm_sound_env;
       set.alarm_late += SOUND_ALARM_LAG;
     end
     if (dl_slot != set.live_slot) begin
-      split_sets.push_back(set);
-      split_dl_slots.push_back(dl_slot);
-      $display("model: set of occasion %0d is late for DL, live for UL at slot %0d and for DL at slot %0d",
-               set.occasion, set.live_slot, dl_slot);
+      $display("model: set of occasion %0d is late for DL, so it goes live in both directions at slot %0d, not %0d",
+               set.occasion, dl_slot, set.live_slot);
+      set.live_slot = dl_slot;
     end
-    return dl_slot;
-  endfunction
-
-  // DL go-live slot of a set that the model has run
-  function int dl_live_slot(cm_sound_set set);
-    foreach (split_sets[i]) if (split_sets[i] == set) return split_dl_slots[i];
-    return set.live_slot;
   endfunction
 
   function void occasion_trx(int abs_slot, int symbol);

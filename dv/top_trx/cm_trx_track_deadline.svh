@@ -50,10 +50,10 @@
              set.done_late - env.model.timing.slot_start(occasion_slot + 1), occasion_slot + 1,
              occasion_slot + set.d_delay,
              env.dl.slot_start(occasion_slot + set.d_delay) - env.model.timing.slot_start(occasion_slot + 1));
-    if (set.live_slot != ul_slot || env.dl_live_slot(set) != dl_slot || set.deadline != deadline)
+    if (set.live_slot != ul_slot || set.live_slot != dl_slot || set.deadline != deadline)
       env.fail($sformatf(
-               "model puts occasion %0d live at slot %0d for UL and %0d for DL with deadline %0b, the table gives %0d, %0d and %0b",
-               occasion_slot, set.live_slot, env.dl_live_slot(set), set.deadline, ul_slot, dl_slot, deadline));
+               "model puts occasion %0d live at slot %0d in both directions with deadline %0b, the table gives %0d for UL, %0d for DL and %0b",
+               occasion_slot, set.live_slot, set.deadline, ul_slot, dl_slot, deadline));
   endfunction
 
   // The old and the new set must differ, or DL vectors on the wrong one would
@@ -136,7 +136,7 @@
     if (set_of(0) == null || set_of(0).keep != 4'b1000) env.fail("the model does not keep subband 3 in occasion 0");
     expect_directions(0, 2, 2, 1'b0);
     expect_directions(2, 4, 4, 1'b0);
-    expect_directions(4, 6, late ? 7 : 6, late);
+    expect_directions(4, late ? 7 : 6, late ? 7 : 6, late);
     expect_sets_differ(2, 4);
     env.check_set_timing();
 
