@@ -2,25 +2,24 @@
   // LONG DISABLE
   // ---------------------------------------------------------------------------
   // DL symbol 3 of slot 2 ends in a burst that fills the DL ingress, and
-  // CTRL.ENABLE is cleared just after its last take, so the ingress keeps its
-  // vectors through a disable of 2^16 + 32 cycles. The block is then enabled
-  // on a new frame, with or without the soft reset that software owes, and DL
-  // symbols 8 and 9 of slot 0 run on the weights that stayed live.
-  //
-  // Without the soft reset every held vector reaches egress 65,578 to 65,611
-  // cycles after its take, so its wrapped age is 42 to 75 and it is presented
-  // as on time, exactly 2^16 + L_DL cycles after its take and with no alarm.
+  // CTRL.ENABLE is cleared just after its last take. The disable flushes the
+  // held vectors and everything behind them as a soft reset does, and no DL
+  // beat is taken while the block is disabled. After 2^16 + 32 cycles the
+  // block is enabled on a new frame, with or without a soft reset written
+  // while disabled, and DL symbols 8 and 9 of slot 0 run on the weights that
+  // stayed live. No vector taken before the disable may be presented after
+  // the enable, so no stale vector can leave with a wrapped age.
   task long_disable(bit soft_reset);
     localparam longint unsigned DISABLE_CYCLES = 65536 + 32;
     longint unsigned disable_at;
     longint unsigned enable_at;
-    longint unsigned stale_from = 0;
     cm_dl_vector held[$];
     cm_model_epoch epoch;
     logic [31:0] value;
     logic error;
     int guard = 0;
     int stale_seen = 0;
+    int taken_disabled = 0;
 
     env.dl_scoreboard.keep_record = 1'b1;
     live_set();
@@ -39,34 +38,42 @@
       env.fail($sformatf("disable access phase in cycle %0d, wanted %0d", env.apb.last_access, disable_at));
     enable_at = disable_at + DISABLE_CYCLES;
 
-    // the vectors left in the ingress
-    env.wait_until(disable_at + 8);
+    // the flush drops the vectors left in the ingress and those behind the array
+    env.cut(disable_at, disable_at + 2);
+    env.wait_until(disable_at + 2);
+    env.dl_scoreboard.cut(disable_at + 2, 1'b0, env.dl_out.in_progress());
     held = env.dl.offered;
+    env.sound.disable_flush(disable_at + 1);
+    env.dl.reset();
+    env.dl.array_free = '1;
+    env.model.reset();
     env.dl_checks++;
     if (held.size() < DL_PLACES / 2)
       env.fail($sformatf("only %0d DL vectors were held in front of the array", held.size()));
     foreach (held[i]) begin
-      int index = -1;
-      foreach (env.dl_scoreboard.expected[k]) if (env.dl_scoreboard.expected[k] == held[i]) index = k;
-      if (index < 0) begin
-        env.fail($sformatf("held %s is not expected at the output", held[i].describe()));
-      end else if (soft_reset) begin
-        env.dl_scoreboard.expected.delete(index);
-      end else begin
-        held[i].due = held[i].taken + DL_LATENCY + 65536;
-        if (stale_from == 0) stale_from = held[i].due;
-      end
+      foreach (env.dl_scoreboard.expected[k])
+        if (env.dl_scoreboard.expected[k] == held[i])
+          env.fail($sformatf("held %s is still expected at the output after the disable", held[i].describe()));
     end
     $display("%s: disable from cycle %0d, %0d DL vectors held in front of the array, taken in cycles %0d to %0d",
              name, disable_at + 1, held.size(), held[0].taken, held[$].taken);
+    repeat (DL_LATENCY) begin
+      @(posedge env.sys.clk);
+      if (env.dl_driver.vif.tready !== 1'b0) taken_disabled++;
+    end
+    env.dl_checks++;
+    if (taken_disabled != 0) env.fail($sformatf("s_dl_tready high in %0d cycles of the disable", taken_disabled));
 
-    // everything the array took before the disable has left
+    // nothing is left to leave, and the flush has ended
     env.wait_until(disable_at + DL_LATENCY + 200);
     env.dl_checks++;
-    if (env.dl_scoreboard.expected.size() != (soft_reset ? 0 : held.size()))
-      env.fail($sformatf("%0d DL vectors still expected during the disable, %0d held", env.dl_scoreboard.expected.size(),
-                         held.size()));
+    if (env.dl_scoreboard.expected.size() != 0)
+      env.fail($sformatf("%0d DL vectors still expected during the disable", env.dl_scoreboard.expected.size()));
     env.check_dl_counters("during the disable: ");
+    env.read_reg(REG_CTRL, value);
+    env.dl_checks++;
+    if (value[CTRL_SOFT_RESET] || value[CTRL_ENABLE])
+      env.fail($sformatf("CTRL reads %h during the disable, after the flush", value));
 
     if (soft_reset) begin
       env.wait_until(disable_at + DISABLE_CYCLES / 2);
@@ -111,46 +118,23 @@
     env.realigned = 1'b1;
     env.align_frame(env.sys.cycle + 40);
 
-    // a stale vector keeps the due cycle of its wrapped age
-    if (!soft_reset) begin
-      env.wait_until(enable_at + 2 * DL_PLACES + DL_MAC_LATENCY + 4);
-      foreach (held[i]) begin
-        env.dl_checks++;
-        if (held[i].arrival == 0) begin
-          env.fail($sformatf("the model did not take held %s after the enable", held[i].describe()));
-        end else if (held[i].late) begin
-          env.fail($sformatf("held %s reaches egress at cycle %0d with wrapped age %0d, the test wants it on time",
-                             held[i].describe(), held[i].arrival, 16'(held[i].arrival - held[i].taken)));
-        end else begin
-          longint unsigned due = held[i].arrival + DL_LATENCY - 16'(held[i].arrival - held[i].taken);
-          if (due != held[i].due)
-            env.fail($sformatf("held %s: wrapped due cycle %0d, planned %0d", held[i].describe(), due, held[i].due));
-        end
-      end
-    end
-
     env.plan_dl_symbols(0, 8, 2);
     env.wait_for_slot(0);
     env.drain_trx();
 
-    // stale vectors presented, in order and on their wrapped due cycles
+    // no vector taken before the disable is presented after the enable
     foreach (env.dl_scoreboard.record_taken[k]) begin
       if (env.dl_scoreboard.record_taken[k] > disable_at + 1 || env.dl_scoreboard.record_presented[k] < enable_at)
         continue;
-      if (env.dl_scoreboard.record_presented[k] != env.dl_scoreboard.record_taken[k] + DL_LATENCY + 65536)
-        env.fail($sformatf("stale DL vector taken in cycle %0d presented in cycle %0d",
-                           env.dl_scoreboard.record_taken[k], env.dl_scoreboard.record_presented[k]));
+      env.fail($sformatf("stale DL vector taken in cycle %0d presented in cycle %0d",
+                         env.dl_scoreboard.record_taken[k], env.dl_scoreboard.record_presented[k]));
       stale_seen++;
     end
     env.dl_checks++;
-    if (stale_seen != (soft_reset ? 0 : held.size()))
-      env.fail($sformatf("%0d stale DL vectors presented, %0d expected", stale_seen, soft_reset ? 0 : held.size()));
     if (env.dl.late != 0 || env.dl_scoreboard.late_drops != 0 || env.dl_scoreboard.egress_drops != 0)
       env.fail($sformatf("%0d DL vectors late in the model, %0d late and %0d overflow drops predicted", env.dl.late,
                          env.dl_scoreboard.late_drops, env.dl_scoreboard.egress_drops));
-    if (!soft_reset)
-      $display("%s: %0d stale DL vectors presented from cycle %0d, 2^16 + %0d cycles after their take", name,
-               stale_seen, stale_from, DL_LATENCY);
+    $display("%s: %0d stale DL vectors presented after the enable", name, stale_seen);
   endtask
 
   // From disable_at + 1 the scheduler takes nothing. The model arbitrates two
