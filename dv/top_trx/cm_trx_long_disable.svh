@@ -20,6 +20,7 @@
     int guard = 0;
     int stale_seen = 0;
     int taken_disabled = 0;
+    int still_expected = 0;
 
     env.dl_scoreboard.keep_record = 1'b1;
     live_set();
@@ -64,11 +65,11 @@
     env.dl_checks++;
     if (taken_disabled != 0) env.fail($sformatf("s_dl_tready high in %0d cycles of the disable", taken_disabled));
 
-    // nothing is left to leave, and the flush has ended
+    // nothing is left to leave but a vector that the flush may or may not have let out, and the flush has ended
     env.wait_until(disable_at + DL_LATENCY + 200);
+    foreach (env.dl_scoreboard.expected[k]) if (!env.dl_scoreboard.expected[k].optional) still_expected++;
     env.dl_checks++;
-    if (env.dl_scoreboard.expected.size() != 0)
-      env.fail($sformatf("%0d DL vectors still expected during the disable", env.dl_scoreboard.expected.size()));
+    if (still_expected != 0) env.fail($sformatf("%0d DL vectors still expected during the disable", still_expected));
     env.check_dl_counters("during the disable: ");
     env.read_reg(REG_CTRL, value);
     env.dl_checks++;
