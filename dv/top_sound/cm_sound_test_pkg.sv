@@ -366,7 +366,7 @@ package cm_sound_test_pkg;
     // cycle after the access phase as at a soft reset, and no UL port may take
     // a beat while it is disabled. Beats still planned are dropped.
     task disable_flush(output longint unsigned access);
-      int taken = 0;
+      int ready_cycles = 0;
       write_reg(REG_CTRL, 32'h0);
       access = apb.last_access;
       generation++;
@@ -378,11 +378,11 @@ package cm_sound_test_pkg;
       wait_until(access + 2);
       repeat (DISABLED_WATCH) begin
         @(posedge sys.clk);
-        foreach (ul_driver.vif.tready[p]) if (ul_driver.vif.tready[p] !== 1'b0) taken++;
+        foreach (ul_driver.vif.tready[p]) if (ul_driver.vif.tready[p] !== 1'b0) ready_cycles++;
       end
       checks++;
-      if (taken != 0)
-        fail($sformatf("UL tready high in %0d port cycles of the disable from cycle %0d", taken, access + 2));
+      if (ready_cycles != 0)
+        fail($sformatf("UL tready high in %0d port cycles of the disable from cycle %0d", ready_cycles, access + 2));
       model.reset();
       $display("block disabled, access phase in cycle %0d", access);
     endtask
