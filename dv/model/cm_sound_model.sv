@@ -169,7 +169,9 @@ class cm_sound_model extends cm_sounding_sink;
   // written their V back. A job in its decomposition keeps the AVG of its
   // averaging pass and loses its report and write-back, a job in its
   // averaging pass clears AVG valid and V valid, and a job in its write-back
-  // keeps its report and clears V valid. Later jobs never ran.
+  // keeps its report and clears V valid. Later jobs never ran. A job that has
+  // written its weights has offered its record, and the writer has started
+  // its burst, so the report is written even behind a stalled port.
   function void cut_jobs(longint unsigned cycle);
     int first = -1;
     cm_sound_set set;
@@ -189,7 +191,7 @@ class cm_sound_model extends cm_sounding_sink;
       cm_sound_job_result job = set.jobs[j];
       int s = job.subband;
       if (job.wback_late < cycle) begin
-        keep_report(set, j, cycle);
+        set.partial_reports = j + 1;
         continue;
       end
       undone[s] = 1'b1;
@@ -214,7 +216,7 @@ class cm_sound_model extends cm_sounding_sink;
         chain[s].average.valid = 1'b1;
         warm_count[s] = job.warm ? job.warm_count : job.warm_count_before;
         cleared[s] = 1'b1;
-        keep_report(set, j, cycle);
+        set.partial_reports = j + 1;
         $display("model: the flush in cycle %0d cuts the write-back of %s", cycle, job.describe());
       end else begin
         errors.push_back($sformatf(
@@ -250,22 +252,6 @@ class cm_sound_model extends cm_sounding_sink;
       write.what  = "flush at the disable";
       flag_writes.push_back(write);
     end
-  endfunction
-
-  // A record that the writer has not taken by the flush is discarded, and
-  // the records after it as well
-  function void keep_report(cm_sound_set set, int j, longint unsigned cycle);
-    cm_sound_job_result job = set.jobs[j];
-    if (set.partial_reports != j) return;
-    if (job.report_late < cycle) set.partial_reports = j + 1;
-    else if (job.report_early < cycle)
-      errors.push_back($sformatf(
-                       "the flush in cycle %0d falls inside the window [%0d, %0d] in which the writer takes the record of %s",
-                       cycle,
-                       job.report_early,
-                       job.report_late,
-                       job.describe()
-                       ));
   endfunction
 
   function void restore_subband(int s, cm_sound_snapshot state);
@@ -578,8 +564,6 @@ class cm_sound_model extends cm_sounding_sink;
       // the record is offered in the cycle after the last weight write
       report_taken = ((early + 1 < report_closed_until) ? report_closed_until : early + 1) + 1;
       report_taken_late = ((late + 1 < report_closed_until) ? report_closed_until : late + 1) + report_slack;
-      job.report_early = report_taken;
-      job.report_late = report_taken_late;
 
       // then the V of a job with energy goes back to the store
       if (!job.no_energy) begin

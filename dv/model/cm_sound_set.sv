@@ -13,8 +13,6 @@ class cm_sound_job_result;
   logic [CPX_W-1:0] weights[][];  // [beam][antenna]
   longint unsigned done_early;  // last weight write, earliest and latest
   longint unsigned done_late;
-  longint unsigned report_early;  // record taken by the writer
-  longint unsigned report_late;
   longint avg_re[];  // AVG after the pass, for the NumPy check
   longint avg_im[];
 

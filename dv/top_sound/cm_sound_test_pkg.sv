@@ -2315,10 +2315,10 @@ package cm_sound_test_pkg;
     // report port stalls from the middle of its first job until after the
     // disable, so its second job waits for the writer. Occasion 1 is then
     // closed and not taken, and occasion 2 still open, when the block is
-    // disabled. The flush at the disable cuts the second job, discards the
-    // record that the writer has not taken and abandons both occasions, so no
-    // report is written once the port opens. ANT64 is set and the block
-    // enabled, and the first 64-antenna occasion is cold. No set has gone live
+    // disabled. The flush at the disable cuts the second job and abandons both
+    // occasions. The writer has started the burst of the first job's record,
+    // so that report alone is written once the port opens. ANT64 is set and
+    // the block enabled, and the first 64-antenna occasion is cold. No set has gone live
     // before it, so data is planned only from its go-live slot on, where every
     // beam is built from it.
     task track_ant_pending();
@@ -2357,8 +2357,8 @@ package cm_sound_test_pkg;
                env.sound.report_closed_until);
       set = set_of(0);
       env.checks++;
-      if (set == null || set.keep != 4'b0011 || !set.abandoned || set.reports() != 0) begin
-        env.fail("the model does not abandon occasion 0 without energy, with no report, at the disable");
+      if (set == null || set.keep != 4'b0011 || !set.abandoned || set.reports() != 1) begin
+        env.fail("the model does not abandon occasion 0 without energy, with one report, at the disable");
         return;
       end
       env.wait_until(env.sound.report_closed_until + REPORT_LAG + REPORT_BEATS_LAG + 1000);
