@@ -46,6 +46,12 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
 * A no-energy warm job adds one to the count, skips the write-back and keeps the stored ``V``. Its tracking-loss
   flag is the subject of W7.
 
+Release 1.2 was reviewed by a reviewer who had no part in the plan, who worked cases through the captured-energy
+test of tracking loss, the flush on disable and the 128-antenna plan. The rows of the flush on disable and of the
+superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that an early
+frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the occasion
+that would wait for its bank.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -259,7 +265,8 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        presented before its due cycle and the order is kept in every case. This takes a 7-bit tail register and a
        comparator, and it changes nothing under the contracts. Stale vectors cannot be recognized from a 16-bit
        stamp, so the egress section (Due pointer) requires a soft reset before the block is enabled again after
-       a disable of 2^16 cycles or more, and says what happens without it.
+       a disable of 2^16 cycles or more, and says what happens without it. Release 1.2 withdraws that rule,
+       because a disable now flushes every vector in front of egress (X3).
      - ``egress_stale`` (the two beats above and a fresh on-time beat behind them that is due 9 cycles before the
        stale one, each presented in the cycle the stall rule gives), and the playout
        buffer checker, which models each due cycle as the later of the vector's own and the cycle after that of
@@ -379,8 +386,11 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        it: occasions of the new count can be dropped for up to 2^15 slots and an open occasion can be decomposed
        with part of its vectors, with no hang and no torn weight set. Making a disable act as a soft reset for
        the covariance work of the MAC array, the elastic buffer and the store is the better fix and is left open
-       (README, Known issues).
-     - Not covered by a test.
+       (README, Known issues). Release 1.2 makes that fix and withdraws the rule (X3).
+     - ``sound_flush_cov_ul16`` clears ``CTRL.ENABLE`` halfway through a sounding run with an occasion open and
+       enables without a soft reset, so after the flush of X3 the occasion of the new slot 1 must go live at slot
+       3 from its own vectors. On the release 1.1 design the caught run drained as slot 2 of the old count, its
+       jobs reported slot 2, the sounding of slot 1 was dropped and ``underrun`` and ``deadline`` were raised.
    * - S19
      - In the design as first changed for S15 the guard kept counting while the block was disabled, although the
        covariance section says it stops. A slot start with absolute slot 37 in cycle S, a disable from S + 100 to
@@ -538,7 +548,7 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        software rule of a soft reset before the enable is withdrawn. An occasion that the sequencer took before
        the change still runs its remaining jobs from the old accumulation and sets V valid, so software changes
        ``ANT64`` only after the reports of the slots before the disable (tracking section, 32 antennas on the
-       64-antenna build).
+       64-antenna build). Release 1.2 abandons a taken occasion at the disable and withdraws the rule (X3).
      - The antenna change cases of ``covariance_ul64``. A change right after the last drain beats abandons a
        closed and an open occasion with beats still in the pipeline, and a change between the passes of a taken
        occasion lets it finish and abandons the closed one behind it. ``covariance_ul16`` runs the same cases and
@@ -547,7 +557,9 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        ``sound_track_ant_pending_trx64`` (regression) make the change at 32 antennas with a closed occasion that
        the sequencer has not taken and an open one. Neither gives a job or a report, and the first 64-antenna
        occasion is cold. On the design before the fix the closed occasion was decomposed after the enable, and a
-       later warm job lost track.
+       later warm job lost track. Since the flush of X3 the disable itself abandons both occasions and cuts the
+       job that waits for the stalled report writer, so the test expects only the report whose burst had started
+       before the disable.
    * - W9
      - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
        enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
@@ -626,3 +638,55 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
      - ``track_study_sweep3_sample_2n``, a known failure. To stay clear of it the top-level tracking tests run
        with ``k = 3`` and on the full band of 273 PRBs at 64 antennas. The loss and no-energy tests need AVG
        replaced, so they run with ``k = 0`` on the full band in every build.
+   * - X1
+     - Sounding every slot at ``D`` = 2 with four subbands. One set completes late (an early frame pulse cuts a
+       slot short, or the report writer stalls) and waits for the next boundary. The next occasion's first job
+       needs a bank, but one is active and the other pending, so it waits for that boundary, completes after its
+       own go-live slot and is late too. Every later set goes live one slot late, with a deadline alarm in every
+       slot.
+     - high
+     - A job at its bank wait abandons a pending set that is live in no direction and has missed its go-live
+       slot, whole, with a second ``deadline`` pulse and a count in ``SUPERSEDED`` (weights section, Superseding
+       a late set). In TRX64 UL takes a set only after DL, so a set late for DL only is late in both directions.
+     - ``sound_supersede_stall_ul16`` (CI), ``sound_supersede_stall_ul64`` and ``sound_supersede_stall_trx64``
+       (regression) stall the report writer from the first job of occasion 2 into slot 4, so set 2 is late and
+       the first job of occasion 3 supersedes it. ``SUPERSEDED`` must read 1 and ``ALARM_COUNT[6]`` 2, set 2 never
+       goes live, and every later set goes live on its slot. On the release 1.1 design the UL16 run lost the
+       next occasion to ``no_bank``, raised three deadline pulses and differed from the model in 1,152 of 2,304
+       beams, from slot 5 on. With the release 1.2 weight store and control, the UL16, UL64 and TRX64 runs pass.
+       ``sound_late_pulse_*`` makes set 2 late with an early frame pulse instead. The realignment abandons the
+       open occasion 3 (covariance section), so the next occasion closes after set 2 has gone live at slot 5
+       and nothing is superseded. An early pulse cannot therefore give the failing case of this row, and only
+       the stall form tests the fix.
+   * - X3
+     - UL64 with tracking on. The block is disabled 5,000 cycles after an occasion closed and ``ANT64`` is changed
+       at 20,000. The running job and the three not yet started run to the end while the block is disabled, on the
+       accumulation of the old antenna count, set AVG valid and V valid and complete a set, which goes live. A
+       flush at the enable would find nothing left to abandon.
+     - high
+     - Clearing ``CTRL.ENABLE`` starts the soft reset (registers section, Enable and disable). The disable
+       abandons the running job and the jobs not yet run, every occasion, every pending set and every vector in
+       front of egress, and V valid follows the soft reset's rules. No job starts and no data port takes a beat
+       while the block is disabled. A change of ``ANT64`` pulses ``ctl_all_ant_change`` for one cycle, on which
+       the covariance store clears AVG valid and so every V valid flag, and the weight store retires the active
+       weights, so the beams are zero until the first set of the new count is live. The software rules of S12,
+       S18 and W8 are withdrawn.
+     - ``control_ul64``, ``control_trx64`` and ``control_ul16``, with directed disables (alone, with
+       ``SOFT_RESET``, inside a soft reset held by slow units, an enable during the flush, ``ANT64`` both ways)
+       and ``a_disable_request``, ``a_disable_flush`` and ``a_ant_change_pulse`` in the control's checker. The
+       case ``disable_flush`` of ``covariance_ul64`` and ``covariance_ul16``, a disable in mid-pass with a taken
+       and a closed occasion, an ``ANT64`` change while disabled and an occasion of slot 0 after the enable, with
+       ``a_soft_reset_abandon`` and ``a_ant64_pulse`` in the store's checker. The case ``disable_flush`` of
+       ``ingress_cases``. The proof ``cm_vvalid_flush`` (unbounded), in which no job starts and no V valid flag
+       or count moves while the block is disabled. ``sound_flush_ant_change_ul64`` and
+       ``sound_flush_ant_change_trx64`` (regression) disable in the decomposition of the second warm job of an
+       occasion at 64 antennas, clear ``ANT64`` and enable. Only the first job may report, nothing of the
+       occasion goes live, the beams of four symbols before the new set are compared with zero, and the first
+       32-antenna jobs are cold, each bit-exact against the model. The tests of S12 and S18 without a soft reset
+       (``trx_long_disable_no_soft_reset``, its TRX16 twin in CI, and ``sound_flush_cov_ul16``) now expect
+       correct outputs, and every sounding test that disables checks that no UL port takes a beat while
+       disabled. ``sound_ant_change_ul64`` and ``sound_track_ant_change_*`` compare the beams between the change
+       and the first set of the new count with zero, which covers the retire. The project has no UL128 build, so
+       the row's UL128 form is not run. The flush and the retire were each checked against their own RTL, but
+       ``sound_flush_ant_change_*``, which needs both, has not yet run against a design that has both (test
+       plan, CI and the regression).

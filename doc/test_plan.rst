@@ -291,6 +291,31 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   the guard and opens an occasion of one word. The first late drain gives the model's cycles from the data vector
   to the first drain beat, which place the other two. Every report, beam and alarm counter is compared with the
   model, and the test fails unless the model sees exactly these four late drains.
+* ``sound_flush_cov`` (UL16, design review S18) sounds in symbols 3 to 5 of slot 2 and clears ``CTRL.ENABLE``
+  halfway through the first run of symbol 4, when the runs of symbol 3 have opened occasion 2 and that run is in
+  the MAC array. The test fails unless the model holds both at the disable and neither after it. The block is
+  enabled without a soft reset, and the occasion of the new slot 1 must report and go live at slot 3 from its own
+  vectors, bit-exact, with no alarm.
+* ``sound_flush_ant_change`` (UL64 and TRX64 in the regression, design review X3) runs a cold and a warm
+  occasion with tracking at 64 antennas and clears ``CTRL.ENABLE`` halfway between the model's latest decision
+  and earliest last weight write of the second job of the warm occasion. Only its first job may report, and
+  nothing of the occasion goes live. ``ANT64`` is then cleared and the block enabled. The beams of four symbols
+  before the first 32-antenna set goes live are compared with zero, which the nonzero floor does not count as
+  live, and that set's four jobs must be cold. UL16 ignores ``ANT64``, so the test has no 16-antenna form.
+* ``sound_supersede_stall`` (UL16, and UL64 and TRX64 in the regression, design review X1) sounds in symbol 1 of
+  every slot at ``D = 2``, on four subbands at 16 antennas and two at 64, which leaves about half a slot of margin
+  in both. The report port stalls from the middle of the first job of occasion 2 to 2,000 cycles into slot 4, so
+  set 2 completes late and the first job of occasion 3 finds it pending at its bank wait and supersedes it.
+  ``SUPERSEDED`` must read exactly 1, ``ALARM_COUNT[6]`` must hold the late pulse and the supersede pulse, set 2
+  must never go live, and every other set must go live at its occasion plus 2. Data in symbol 13 of every slot
+  shows which set is live. A longer stall holds the accumulation bank of occasion 2 past the first drain beat of
+  occasion 4, which is then skipped for want of a bank.
+* ``sound_late_pulse`` (UL16, and UL64 and TRX64 in the regression) runs the same sounding and makes set 2 late
+  with an early frame pulse 20,000 cycles into slot 3 instead. The realignment abandons the open occasion 3
+  (covariance section), so set 2 goes live at slot 5, one slot late, and ``SUPERSEDED`` must read 0. The sounding
+  model does not model that abandon, so the test removes the open occasion from the model at the pulse. Slot 3,
+  which the pulse cuts short, carries no data. An early pulse alone can never give a superseded set, because the
+  realignment that shortens a slot always abandons the occasion that would wait for the late set's bank.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
@@ -328,10 +353,21 @@ A skipped occasion clears no flag. The model links every occasion to the one the
 it, and a soft reset or a hardware reset breaks the link. An occasion whose predecessor was skipped is marked, and
 all its jobs are cold. Whether an occasion is skipped is known when it closes, which is always before its
 successor is run. A restart committed while the block is disabled is a clear event two cycles after the access
-phase of the ``COMMIT`` write. On a 64-antenna build a change of ``ANT64`` abandons the open occasion and every
-closed occasion whose first job would start after the disable, because the sequencer takes nothing while the block
-is disabled. The model drops the jobs it had computed for them and goes back to its state before the first of
-them. A run fails when the first job of an occasion may start on either side of the disable.
+phase of the ``COMMIT`` write.
+
+A disable flushes as a soft reset does, from the cycle after the access phase of its ``CTRL`` write. The model
+abandons the open run, every occasion and every set not yet live, and forgets the newest slot. Of the set whose
+jobs the flush cuts, the jobs that wrote their V back keep their results, a job in its decomposition keeps the
+AVG of its averaging pass and loses its report and write-back, a job in its averaging pass clears AVG valid and V
+valid, and a job in its write-back keeps its report and clears V valid. A job that has written its weights has
+offered its record, and the writer starts its burst at once, so that report is written even behind a stalled
+port. A run fails when the flush falls between two of these phases. On a 64-antenna build a change of ``ANT64``
+then clears AVG valid and every V valid flag, and it zeroes both weight banks of every subband in the chain model,
+so the beams are zero until the first set of the new count goes live.
+
+A job with energy that reaches its bank wait while the previous set is pending and late supersedes that set. The
+model abandons it whole, counts it for ``SUPERSEDED`` and adds a second ``deadline`` pulse in the window of the
+bank wait. A run fails when the bank wait may fall on either side of the late set's activation.
 
 The model places a warm job between a lower bound (averaging pass, ``N^2`` cycles of the first transform phase,
 ``4(P+1)N`` of the second, the Jacobi sweeps and the selector) and an upper bound that adds the normalizer beats
@@ -386,8 +422,10 @@ Only the UL64 and TRX64 runs of ``sound_track_cycles`` check the one-sweep targe
      - UL64, TRX64
    * - ``sound_track_ant_pending``
      - 32 antennas. A no-energy occasion holds the sequencer while the report port stalls, so at the disable
-       occasion 1 is closed and not taken and occasion 2 is open. ``ANT64`` is set and the block enabled. Neither
-       occasion gives a job or a report, and the first 64-antenna occasion is cold (design review, W8)
+       occasion 1 is closed and not taken and occasion 2 is open. The flush cuts the second job of the no-energy
+       occasion, and only the report of its first job, whose burst the writer has started, is written when the
+       port opens. ``ANT64`` is set and the block enabled. No other job of the old count runs, and the first
+       64-antenna occasion is cold (design review, W8 and X3)
      - UL64 and TRX64 only
    * - ``sound_track_reset_wback``
      - soft reset near the end of the write-back of a warm job's second subband, whose next job is cold
@@ -964,15 +1002,16 @@ Tests
        model that takes DL during the wait predicts the two held vectors on time and fails against the design
    * - ``trx_long_disable_soft_reset``
      - linden
-     - design review S12: DL symbol 3 of slot 2 ends in a burst of 22 vectors, and ``CTRL.ENABLE`` is cleared for
-       2^16 + 32 cycles right after it, with at least 4 DL vectors held in front of the array. The soft reset
-       that software owes comes in the middle of the disable, and none of the held vectors may leave. The block
-       is then enabled on a new frame, and DL symbols 8 and 9 of slot 0 run on the weights that stayed live
+     - design review S12 and X3: DL symbol 3 of slot 2 ends in a burst of 22 vectors, and ``CTRL.ENABLE`` is
+       cleared for 2^16 + 32 cycles right after it, with at least 4 DL vectors held in front of the array. The
+       disable flushes them and every vector behind the array that is not yet presented, ``s_dl_tready`` must
+       stay low, and ``CTRL`` must read 0 once the flush has ended. A soft reset written in the middle of the
+       disable changes nothing. The block is then enabled on a new frame, DL symbols 8 and 9 of slot 0 run on
+       the weights that stayed live, and no vector taken before the disable may be presented
    * - ``trx_long_disable_no_soft_reset``
      - linden
-     - the same without the soft reset: every held vector is presented, in order, 2^16 + ``L_DL`` cycles after
-       its take (its wrapped age is 42 to 75 when it reaches egress, so it counts as on time), bit-exact against
-       the model, with no DL alarm
+     - the same without the soft reset in the disable, which release 1.1 needed. Since the flush no held vector
+       may leave, and the DL outputs must match the model with no DL alarm
    * - ``trx_track_deadline_advance7``
      - sloe
      - the deadline with tracking at ``DL_ADVANCE`` 7 (below). Every set goes live at ``n + 2`` in both directions
@@ -1071,6 +1110,13 @@ from the first DL vector of slot 6 (subcarrier 0 of subband 0, antenna 0 expecte
 ``sound_track_cycles_ul64``, ``sound_track_deadline_ul64``, ``trx_r3_d_lowered`` (whose late set now has its
 alarm window at the DL boundary), ``trx_r3_d_lowered_trx16`` and ``trx_r7_soft_reset_split_trx16`` pass. The other TRX tests and the other UL64 and TRX64 tracking entries were not
 run again.
+
+Release 1.2 makes UL take a set only after DL has taken it, so a set late for DL only is late in both directions
+(weights section, Deadline alarm). The TRX environment now moves such a set's go-live slot to its DL slot for both
+directions, and ``trx_track_deadline_advance8`` expects occasion 4 live at slot 7 in both directions with one
+``deadline`` pulse. On the release 1.1 weight store of this branch the run fails only on the 6,552 UL beams of slot
+6, which that store builds from occasion 4, while the model, the DL comparison (16,380 vectors, no mismatch), the
+report window and ``irq`` agree. ``trx_track_deadline_advance7`` was not run again.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1457,6 +1503,31 @@ After the TRX environment began to judge a set's deadline at the DL boundary, we
 ``trx_long_disable_soft_reset`` and ``trx_long_disable_no_soft_reset`` on commit 66c00fb, each by its
 ``$(BUILD)/test/<name>.rc`` target with three jobs beside a ``make ci``. All twelve passed.
 
+The release 1.2 tests of the flush on disable and of superseded sets were written against the specification
+before the RTL of either change was on this branch, whose RTL is that of release 1.1. We ran each by its
+``make test-NAME`` target, one or two at a time on a shared machine. On this branch the three UL16 CI tests
+``sound_flush_cov_ul16``, ``sound_supersede_stall_ul16`` and ``sound_late_pulse_ul16`` (19 to 29 CPU seconds),
+the TRX16 twins of both long-disable tests, ``sound_flush_ant_change_ul64`` (212 s),
+``trx_track_deadline_advance8`` (224 s), ``sound_ant_change_ul64`` (250 s), ``sound_track_ant_change_ul64`` (211
+s) and ``sound_track_ant_pending_ul64`` (142 s) fail as ``dv/known_failures.txt`` describes, with no model error.
+``sound_track_ant_change_ul16``, ``sound_track_restart_disabled_ul16`` and ``sound_track_restart_settings_ul16``,
+which disable through the flush, pass. To check the tests against the design they are written for, we merged the
+units of each change into a scratch copy of this branch and ran the tests there:
+
+* with the flush on disable of commit 592ca51, ``sound_flush_cov_ul16`` (10 CPU seconds), the TRX16 twins of
+  ``trx_long_disable_no_soft_reset`` (11 s) and ``trx_long_disable_soft_reset`` (15 s) and
+  ``sound_track_ant_pending_ul64`` (138 s) pass,
+* with the supersede, the DL-before-UL order and the retire of commit 06a0552, ``sound_supersede_stall_ul16`` (20
+  s), ``sound_late_pulse_ul16`` (25 s), ``sound_supersede_stall_ul64`` (246 s), ``sound_supersede_stall_trx64``
+  (167 s), ``sound_late_pulse_ul64`` (158 s), ``sound_ant_change_ul64`` (261 s), ``sound_track_ant_change_ul64``
+  (242 s) and ``trx_track_deadline_advance8`` (150 s) pass.
+
+The two changes both edit the control unit, and that merge does not resolve without reading its RTL, so no test
+that needs both has run against a design that has both. ``sound_flush_ant_change_ul64`` and
+``sound_flush_ant_change_trx64`` have therefore not passed anywhere. ``sound_late_pulse_trx64``, the TRX64
+long-disable entries, ``sound_track_ant_change_trx64``, ``sound_track_ant_pending_trx64`` and
+``trx_track_deadline_advance7`` were not run.
+
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
 regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
@@ -1520,5 +1591,10 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - ``trx_track_deadline_advance7`` and ``trx_track_deadline_advance8``
      - none, because the DL deadline table is set at 64 antennas and 30 kHz and has no 16-antenna form. Each run
        took 142 to 207 CPU seconds, over the 90 that a new CI test may take
+   * - ``sound_flush_ant_change_ul64`` and ``sound_flush_ant_change_trx64``
+     - none at the top level, because UL16 ignores ``ANT64``. ``sound_flush_cov_ul16`` checks the flush itself
+   * - ``sound_supersede_stall_ul64``, ``sound_supersede_stall_trx64``, ``sound_late_pulse_ul64`` and
+       ``sound_late_pulse_trx64``
+     - ``sound_supersede_stall_ul16`` and ``sound_late_pulse_ul16``
    * - the other 47 entries of ``make test-trx-full``
      - their UL64 and UL16 entries
