@@ -1506,27 +1506,29 @@ After the TRX environment began to judge a set's deadline at the DL boundary, we
 The release 1.2 tests of the flush on disable and of superseded sets were written against the specification
 before the RTL of either change was on this branch, whose RTL is that of release 1.1. We ran each by its
 ``make test-NAME`` target, one or two at a time on a shared machine. On this branch the three UL16 CI tests
-``sound_flush_cov_ul16``, ``sound_supersede_stall_ul16`` and ``sound_late_pulse_ul16`` (19 to 29 CPU seconds),
+``sound_flush_cov_ul16``, ``sound_supersede_stall_ul16`` and ``sound_late_pulse_ul16`` (11 to 29 CPU seconds),
 the TRX16 twins of both long-disable tests, ``sound_flush_ant_change_ul64`` (212 s),
 ``trx_track_deadline_advance8`` (224 s), ``sound_ant_change_ul64`` (250 s), ``sound_track_ant_change_ul64`` (211
 s) and ``sound_track_ant_pending_ul64`` (142 s) fail as ``dv/known_failures.txt`` describes, with no model error.
-``sound_track_ant_change_ul16``, ``sound_track_restart_disabled_ul16`` and ``sound_track_restart_settings_ul16``,
-which disable through the flush, pass. To check the tests against the design they are written for, we merged the
-units of each change into a scratch copy of this branch and ran the tests there:
+The other 55 UL16 sounding and tracking tests and TRX16 tests of the CI list pass on this branch with the changed
+models, among them ``sound_track_ant_change_ul16``, ``sound_track_restart_disabled_ul16`` and
+``sound_track_restart_settings_ul16``, which disable through the flush. To check the tests against the design they
+are written for, we merged the units of each change into a scratch copy of this branch and ran the tests there:
 
 * with the flush on disable of commit 592ca51, ``sound_flush_cov_ul16`` (10 CPU seconds), the TRX16 twins of
   ``trx_long_disable_no_soft_reset`` (11 s) and ``trx_long_disable_soft_reset`` (15 s) and
   ``sound_track_ant_pending_ul64`` (138 s) pass,
 * with the supersede, the DL-before-UL order and the retire of commit 06a0552, ``sound_supersede_stall_ul16`` (20
   s), ``sound_late_pulse_ul16`` (25 s), ``sound_supersede_stall_ul64`` (246 s), ``sound_supersede_stall_trx64``
-  (167 s), ``sound_late_pulse_ul64`` (158 s), ``sound_ant_change_ul64`` (261 s), ``sound_track_ant_change_ul64``
-  (242 s) and ``trx_track_deadline_advance8`` (150 s) pass.
+  (167 s), ``sound_late_pulse_ul64`` (158 s), ``sound_late_pulse_trx64`` (154 s), ``sound_ant_change_ul64`` (261
+  s), ``sound_track_ant_change_ul64`` (242 s), ``trx_track_deadline_advance8`` (150 s) and the eleven other TRX16
+  twins of the CI list, which judge the DL deadline by the new rule, pass.
 
 The two changes both edit the control unit, and that merge does not resolve without reading its RTL, so no test
 that needs both has run against a design that has both. ``sound_flush_ant_change_ul64`` and
-``sound_flush_ant_change_trx64`` have therefore not passed anywhere. ``sound_late_pulse_trx64``, the TRX64
-long-disable entries, ``sound_track_ant_change_trx64``, ``sound_track_ant_pending_trx64`` and
-``trx_track_deadline_advance7`` were not run.
+``sound_flush_ant_change_trx64`` have therefore not passed anywhere. The TRX64 long-disable entries,
+``sound_track_ant_change_trx64``, ``sound_track_ant_pending_trx64``, ``trx_track_deadline_advance7`` and the TRX64
+tests of the CI list were not run.
 
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
