@@ -46,6 +46,12 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
 * A no-energy warm job adds one to the count, skips the write-back and keeps the stored ``V``. Its tracking-loss
   flag is the subject of W7.
 
+Release 1.2 was reviewed by a reviewer who had no part in the plan, who worked cases through the captured-energy
+test of tracking loss, the flush on disable and the 128-antenna plan. The rows of the flush on disable and of the
+superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that an early
+frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the occasion
+that would wait for its bank.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -381,7 +387,10 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        with part of its vectors, with no hang and no torn weight set. Making a disable act as a soft reset for
        the covariance work of the MAC array, the elastic buffer and the store is the better fix and is left open
        (README, Known issues). Release 1.2 makes that fix and withdraws the rule (X3).
-     - Not covered by a test.
+     - ``sound_flush_cov_ul16`` clears ``CTRL.ENABLE`` halfway through a sounding run with an occasion open and
+       enables without a soft reset, so after the flush of X3 the occasion of the new slot 1 must go live at slot
+       3 from its own vectors. On the release 1.1 design the caught run drained as slot 2 of the old count, its
+       jobs reported slot 2, the sounding of slot 1 was dropped and ``underrun`` and ``deadline`` were raised.
    * - S19
      - In the design as first changed for S15 the guard kept counting while the block was disabled, although the
        covariance section says it stops. A slot start with absolute slot 37 in cycle S, a disable from S + 100 to
@@ -548,7 +557,9 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        ``sound_track_ant_pending_trx64`` (regression) make the change at 32 antennas with a closed occasion that
        the sequencer has not taken and an open one. Neither gives a job or a report, and the first 64-antenna
        occasion is cold. On the design before the fix the closed occasion was decomposed after the enable, and a
-       later warm job lost track.
+       later warm job lost track. Since the flush of X3 the disable itself abandons both occasions and cuts the
+       job that waits for the stalled report writer, so the test expects only the report whose burst had started
+       before the disable.
    * - W9
      - ``RESTART`` is set and committed while ``CTRL.ENABLE`` is clear, for example with other settings before an
        enable. The request completes at once, but the timing unit pulses ``tim_seq_restart`` only for a commit
@@ -640,11 +651,19 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        TRX64 UL takes a set only after DL, so a set late for DL only is late in both directions and can be
        superseded. The weights section argues that sounding every slot inside the deadline table cannot lock into
        lateness in either direction.
-     - The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
+     - ``sound_supersede_stall_ul16`` (CI), ``sound_supersede_stall_ul64`` and ``sound_supersede_stall_trx64``
+       (regression) stall the report writer from the first job of occasion 2 into slot 4, so set 2 is late and
+       the first job of occasion 3 supersedes it. ``SUPERSEDED`` must read 1 and ``ALARM_COUNT[6]`` 2, set 2 never
+       goes live, and every later set goes live on its slot. On the release 1.1 design the UL16 run lost the
+       next occasion to ``no_bank``, raised three deadline pulses and differed from the model in 1,152 of 2,304
+       beams, from slot 5 on. With the release 1.2 weight store and control, the UL16, UL64 and TRX64 runs pass.
+       ``sound_late_pulse_*`` makes set 2 late with an early frame pulse instead. The realignment abandons the
+       open occasion 3 (covariance section), so the next occasion closes after set 2 has gone live at slot 5
+       and nothing is superseded. An early pulse cannot therefore give the failing case of this row, and only
+       the stall form tests the fix. The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
        superseded in a run of sounding every slot, a set late for DL only superseded, a late set live for DL only
        not superseded), ``a_late_set_gives_way``, ``a_supersede_only_late_set`` and ``a_ul_after_dl`` in the
-       store's checker, and the ``ul``, ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``. The top-level
-       test that the review asks for, against the model, has not been run on this design.
+       store's checker, and the ``ul``, ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``.
    * - X3
      - UL64 with tracking on. The block is disabled 5,000 cycles after an occasion closed and ``ANT64`` is changed
        at 20,000. The running job and the three not yet started run to the end while the block is disabled, on the
@@ -667,9 +686,19 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
        disables in ``job_chain_track_ul16`` and ``job_chain_track_ul64``, one in a write-back and one in an
        averaging pass, each followed by 400 idle cycles and the jobs that the bench's V valid model predicts.
        The proof ``cm_vvalid_flush`` (unbounded), in which no job starts and no V valid flag or count moves while
-       the block is disabled. The top-level tests that the review asks for (a disable in mid-job with an antenna
-       count change in warm mode, and the cases of S12 and S18 without a soft reset) are not written on this
-       design, and the retire of the active weights is not covered here.
+       the block is disabled.
+       ``sound_flush_ant_change_ul64`` and
+       ``sound_flush_ant_change_trx64`` (regression) disable in the decomposition of the second warm job of an
+       occasion at 64 antennas, clear ``ANT64`` and enable. Only the first job may report, nothing of the
+       occasion goes live, the beams of four symbols before the new set are compared with zero, and the first
+       32-antenna jobs are cold, each bit-exact against the model. The tests of S12 and S18 without a soft reset
+       (``trx_long_disable_no_soft_reset``, its TRX16 twin in CI, and ``sound_flush_cov_ul16``) now expect
+       correct outputs, and every sounding test that disables checks that no UL port takes a beat while
+       disabled. ``sound_ant_change_ul64`` and ``sound_track_ant_change_*`` compare the beams between the change
+       and the first set of the new count with zero, which covers the retire. The project has no UL128 build, so
+       the row's UL128 form is not run. The flush and the retire were each checked against their own RTL, but
+       ``sound_flush_ant_change_*``, which needs both, has not yet run against a design that has both (test
+       plan, CI and the regression).
    * - X4
      - The beam count changes between two jobs of a subband. From 4 to 16 on a stationary channel, ``E_prev``
        covers 4 positions and ``E_best`` 16, so the test trips with nothing moved. From 16 to 4 together with a

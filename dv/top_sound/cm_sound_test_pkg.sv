@@ -26,6 +26,8 @@ package cm_sound_test_pkg;
   localparam int WATCH_FAILURE_LIMIT = 4;  // later reports are shifted, so their failures say nothing new
   localparam int ALARM_NO_BANK = 5;
   localparam int ALARM_DEADLINE = 6;
+  localparam logic [11:0] REG_SUPERSEDED = 12'h0A4;  // count of superseded weight sets
+  localparam int DISABLED_WATCH = 64;  // cycles of a disable in which no port may take a beat
   localparam int HEADER_WARM = 51;
   localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
@@ -58,6 +60,7 @@ package cm_sound_test_pkg;
     int planned[int];  // sounding vectors planned, per absolute slot
     cm_ul_error_e inject[int];  // errors of the next sounding symbol, by vector index
     longint unsigned soft_reset_access;  // access phase of the last soft-reset write
+    longint unsigned run_hold;  // occasions are run no earlier, once a realignment is known to the model
     int checks;
     int reports_watched;  // report headers already compared as they were written
     int watch_failures;
@@ -269,6 +272,7 @@ package cm_sound_test_pkg;
       wait_for_slot(abs_slot + 1);
       close = sys.cycle + SOUND_CLOSE_GUARD;
       wait_until(close + 16);
+      if (run_hold > sys.cycle) wait_until(run_hold);
       if (generation != my_generation) return;
       occasion = sound.take_occasion(abs_slot);
       if (occasion == null && sound.abandoned_slot(abs_slot)) begin
@@ -358,6 +362,31 @@ package cm_sound_test_pkg;
       ul_monitor.enabled = 1'b1;
       do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET]);
       $display("soft reset done at cycle %0d", sys.cycle);
+    endtask
+
+    // CTRL.ENABLE cleared in the next cycles. The block flushes from the
+    // cycle after the access phase as at a soft reset, and no UL port may take
+    // a beat while it is disabled. Beats still planned are dropped.
+    task disable_flush(output longint unsigned access);
+      int ready_cycles = 0;
+      write_reg(REG_CTRL, 32'h0);
+      access = apb.last_access;
+      generation++;
+      ul_monitor.enabled = 1'b0;
+      model.reset();
+      cut(access, access + 2);
+      sound.disable_flush(access + 1);
+      ul_driver.flush();
+      wait_until(access + 2);
+      repeat (DISABLED_WATCH) begin
+        @(posedge sys.clk);
+        foreach (ul_driver.vif.tready[p]) if (ul_driver.vif.tready[p] !== 1'b0) ready_cycles++;
+      end
+      checks++;
+      if (ready_cycles != 0)
+        fail($sformatf("UL tready high in %0d port cycles of the disable from cycle %0d", ready_cycles, access + 2));
+      model.reset();
+      $display("block disabled, access phase in cycle %0d", access);
     endtask
 
     // Hardware reset in the middle of a run. The models restart from the
@@ -692,7 +721,7 @@ package cm_sound_test_pkg;
 
     // Alarm predictions of the sounding path join the chain model's
     task check_counters();
-      model.events[EVENT_DEADLINE] = 0;
+      model.events[EVENT_DEADLINE] = sound.superseded;
       model.events[EVENT_NO_BANK]  = sound.skipped;
       foreach (sound.sets[i]) if (sound.sets[i].completes() && sound.sets[i].deadline) model.events[EVENT_DEADLINE]++;
       super.check_counters();
@@ -730,6 +759,18 @@ package cm_sound_test_pkg;
       end
       return count;
     endfunction
+
+    // The supersede counter against the model's count, and the count the test sets up
+    task check_superseded(int want);
+      logic [31:0] value;
+      read_reg(REG_SUPERSEDED, value);
+      checks += 2;
+      if (sound.superseded != want)
+        fail($sformatf("the model supersedes %0d sets, the test sets up %0d", sound.superseded, want));
+      if (int'(value[15:0]) != sound.superseded)
+        fail($sformatf("SUPERSEDED reads %0d, the model expects %0d", value[15:0], sound.superseded));
+      else $display("SUPERSEDED reads %0d as the model predicts", value[15:0]);
+    endtask
 
     task check_sound_counters();
       // the stimulus keeps the upstream contract, so nothing may be dropped
@@ -853,6 +894,10 @@ package cm_sound_test_pkg;
         "sound_track_cycles": track_cycles();
         "sound_track_deadline": track_deadline();
         "sound_track_random": track_random();
+        "sound_flush_cov": flush_cov();
+        "sound_flush_ant_change": flush_ant_change();
+        "sound_late_pulse": supersede(1'b0);
+        "sound_supersede_stall": supersede(1'b1);
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -1987,7 +2032,7 @@ package cm_sound_test_pkg;
       longint unsigned disabled;
       close_reports();
       disable_block(disabled);
-      set_antennas(ant64, disabled);
+      set_antennas(ant64);
       realign_models();
     endtask
 
@@ -2003,28 +2048,29 @@ package cm_sound_test_pkg;
 
     // Returns the access phase of the CTRL write
     task disable_block(output longint unsigned access);
-      env.ul_monitor.enabled = 1'b0;
-      env.enable(1'b0);
-      access = env.apb.last_access;
-      env.sound.forget_slots();
-      env.wait_cycles(20);
+      env.disable_flush(access);
     endtask
 
-    function void set_antennas(bit ant64, longint unsigned disabled);
+    // The change retires the active weights on the 64-antenna builds, which
+    // UL16 does not do because it ignores ANT64
+    function void set_antennas(bit ant64);
       env.settings.ant64 = ant64;
       if (n_ant_build == 64) begin
         env.ul_driver.n_port_used = ant64 ? 4 : 2;
         env.ul_driver.junk_unused_ports = !ant64;
+        env.model.weights.retire();
       end
-      env.sound.antenna_change(env.sys.cycle, disabled);
+      env.sound.antenna_change(env.sys.cycle);
     endfunction
 
     // Slot numbers restart with the new alignment, and the active banks stay
-    // live. Every job must have ended.
+    // live unless a change of the antenna count has retired them
     function void realign_models();
       for (int s = 0; s < SUBBAND_MAX; s++) begin
+        bit live = env.model.weights.live_slot[s].size() > 0;
         env.model.weights.live_slot[s].delete();
         env.model.weights.live_bank[s].delete();
+        if (!live) continue;
         env.model.weights.live_slot[s].push_back(-1000000);
         env.model.weights.live_bank[s].push_back(env.model.weights.active[s]);
       end
@@ -2472,12 +2518,14 @@ package cm_sound_test_pkg;
 
     // 32 antennas on the 64-antenna build. Occasion 0 has no energy, and the
     // report port stalls from the middle of its first job until after the
-    // disable, so its second job holds the sequencer. Occasion 1 is then
+    // disable, so its second job waits for the writer. Occasion 1 is then
     // closed and not taken, and occasion 2 still open, when the block is
-    // disabled. ANT64 is set once occasion 0 has reported, and the block
-    // enabled. Neither occasion may give a job, and the first 64-antenna
-    // occasion is cold. No set has gone live before it, so data is planned
-    // only from its go-live slot on, where every beam is built from it.
+    // disabled. The flush at the disable cuts the second job and abandons both
+    // occasions. The writer has started the burst of the first job's record,
+    // so that report alone is written once the port opens. ANT64 is set and
+    // the block enabled, and the first 64-antenna occasion is cold. No set has gone live
+    // before it, so data is planned only from its go-live slot on, where every
+    // beam is built from it.
     task track_ant_pending();
       longint unsigned disabled;
       longint unsigned stall_from;
@@ -2514,18 +2562,18 @@ package cm_sound_test_pkg;
                env.sound.report_closed_until);
       set = set_of(0);
       env.checks++;
-      if (set == null || set.keep != 4'b0011) begin
-        env.fail("the model runs no occasion 0 without energy");
+      if (set == null || set.keep != 4'b0011 || !set.abandoned || set.reports() != 1) begin
+        env.fail("the model does not abandon occasion 0 without energy, with one report, at the disable");
         return;
       end
-      env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG + 1000);
-      set_antennas(1'b1, disabled);
+      env.wait_until(env.sound.report_closed_until + REPORT_LAG + REPORT_BEATS_LAG + 1000);
       close_reports();
+      set_antennas(1'b1);
       realign_models();
       env.checks += 2;
       set = set_of(1);
-      if (set == null || !set.abandoned) env.fail("the model still runs the closed occasion 1 after the change");
-      if (set_of(2) != null) env.fail("the model still runs the open occasion 2 after the change");
+      if (set == null || !set.abandoned) env.fail("the model still runs the closed occasion 1 after the disable");
+      if (set_of(2) != null) env.fail("the model still runs the open occasion 2 after the disable");
 
       for (int slot = 1; slot <= 2; slot++) env.settings.symbol_table[slot][3] = SYM_UL_DATA;
       env.settings.cfg.d_delay = 3'd2;
@@ -2536,6 +2584,204 @@ package cm_sound_test_pkg;
       wait_done(3);
       expect_live(0, 2);
       expect_jobs(0, "cc");
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // FLUSH AT A DISABLE
+    // -------------------------------------------------------------------------
+    // Design review S18. Slot 2 sounds in symbols 3 to 5, and ENABLE is
+    // cleared halfway through the first run of symbol 4, when the runs of
+    // symbol 3 have opened occasion 2 and that run is in the MAC array. The block is
+    // enabled again without a soft reset. The flush abandons both, so no run
+    // of the old count drains after the enable, and the occasion of the new
+    // slot 1 goes live at slot 3 from its own vectors.
+    task flush_cov();
+      longint unsigned disabled;
+      longint unsigned caught;
+      env.settings.cfg.d_delay  = 3'd2;
+      env.settings.cfg.k_forget = 4'd1;
+      env.sounding_at(0, 3);
+      for (int y = 3; y <= 5; y++) env.sounding_at(2, y);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      env.new_channel();
+      occasion(2, 3, 3);
+      caught = env.model.timing.symbol_start(2, 4) + env.settings.lead +
+          2 * SUBCARRIERS_PER_PRB * env.settings.n_prb / int'(env.settings.cfg.n_subband);
+      env.wait_until(caught);
+      env.checks++;
+      if (env.sound.run_vectors.size() == 0 || env.sound.occasions.size() != 1)
+        env.fail($sformatf(
+                 "the disable catches %0d vectors of a run and %0d open occasions, the test wants both",
+                 env.sound.run_vectors.size(),
+                 env.sound.occasions.size()
+                 ));
+      disable_block(disabled);
+      env.checks++;
+      if (env.sound.occasions.size() != 0) env.fail("the model keeps an occasion open across the disable");
+      close_reports();
+      realign_models();
+
+      for (int y = 3; y <= 5; y++) env.settings.symbol_table[2][y] = SYM_UL_DATA;
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      env.sounding_at(1, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(1, 3, 1);
+      data_around(3);
+      wait_done(4);
+      expect_live(0, 2);
+      expect_live(1, 3);
+      env.check_sound_counters();
+    endtask
+
+    // Design review X3. Warm tracking at 64 antennas: occasion 0 is cold and
+    // occasion 2 warm. ENABLE is cleared in the decomposition of the second
+    // job of occasion 2, then ANT64 is cleared and the block enabled. Only the
+    // first job of occasion 2 reports, nothing of it goes live, the beams are
+    // zero until the first 32-antenna set goes live, and its jobs are cold.
+    task flush_ant_change();
+      longint unsigned disabled;
+      longint unsigned cut;
+      cm_sound_set set;
+      cm_sound_job_result job;
+      track_on();
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 3);
+      env.sounding_at(2, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      env.wait_until(env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD + 32);
+      expect_live(0, 2);
+      expect_jobs(0, "cccc");
+      expect_jobs(2, "wwww");
+      set = set_of(2);
+      if (set == null) return;
+      job = set.jobs[1];
+      cut = (job.decide_late + job.done_early) / 2;
+      $display("flush_ant_change: second job of occasion 2 decides in [%0d, %0d] and is done in [%0d, %0d]",
+               job.decide_early, job.decide_late, job.done_early, job.done_late);
+      env.wait_until(cut);
+      disable_block(disabled);
+      env.checks++;
+      if (!set.abandoned || set.reports() != 1)
+        env.fail($sformatf("the model keeps occasion 2 or gives it %0d reports after the disable", set.reports()));
+      env.wait_until(set.done_late + REPORT_LAG + REPORT_BEATS_LAG);
+      close_reports();
+      set_antennas(1'b0);
+      realign_models();
+
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+      start_traffic();
+      env.wait_for_slot(1);
+      data_around(2);
+      occasion(2, 3, 1);
+      data_around(4);
+      wait_done(5);
+      expect_live(2, 4);
+      expect_jobs(2, (n_ant_build == 64) ? "cccc" : "wwww");
+      env.check_sound_counters();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SUPERSEDED SETS
+    // -------------------------------------------------------------------------
+    // Design review X1. Sounding in symbol 1 of every slot at D = 2, on four
+    // subbands at 16 antennas and on two at 64, which leaves the same margin of
+    // about half a slot. The set of occasion 2 is made late, and data in symbol
+    // 13 of every slot shows which set is live. Symbol 0 would close each
+    // occasion with the first drain beat of the next slot, before the guard.
+    //
+    // With the report port stalled from the middle of the first job of
+    // occasion 2 to 2,000 cycles into slot 4, set 2 completes in slot 4. The
+    // first job of occasion 3 then waits for the bank that set 2 holds, so set
+    // 2 is superseded and never goes live, and set 3 and every later set go
+    // live on time. A longer stall would hold the accumulation bank of
+    // occasion 2 past the first drain beat of occasion 4, which would then be
+    // skipped for want of a bank.
+    //
+    // An early frame pulse 20,000 cycles into slot 3 starts slot 4 while the
+    // jobs of occasion 2 run, so set 2 is late as well. The realignment
+    // abandons the open occasion 3 (covariance section), and the next
+    // occasion closes only after set 2 has gone live at slot 5, so nothing is
+    // superseded. The slot that the pulse cuts short carries no data.
+    task supersede(bit by_stall);
+      localparam int LAST = 6;
+      localparam longint unsigned CUT = 20000;
+      localparam longint unsigned STALL_END = 2000;
+      longint unsigned start;
+      int abs_slot;
+      cm_sound_set set;
+      env.settings.cfg.d_delay   = 3'd2;
+      env.settings.cfg.k_forget  = 4'd1;
+      env.settings.cfg.n_subband = (n_ant_build == 64) ? 3'd2 : 3'd4;
+      for (int slot = 0; slot < SLOTS_PER_FRAME_MAX; slot++) env.sounding_at(slot, 1);
+      env.new_channel();
+      start_traffic();
+      for (int slot = 0; slot <= 3; slot++) begin
+        occasion(slot, 1, 1);
+        env.new_channel();
+        if (slot >= 1 && !(slot == 3 && !by_stall)) data_symbols(slot, 13, 1);
+      end
+
+      env.wait_for_slot(3);
+      start = env.model.timing.slot_start(3) + CUT;
+      if (by_stall) begin
+        env.sound.report_closed_until = env.model.timing.slot_start(4) + STALL_END;
+        fork
+          begin
+            env.wait_until(env.model.timing.slot_start(3) + SOUND_CLOSE_GUARD + longint'(env.sound.job_cycles(
+                           int'(env.settings.cfg.sweeps))) / 2);
+            env.axi.stalled = 1'b1;
+            env.wait_until(env.sound.report_closed_until - 1);
+            env.axi.stalled = 1'b0;
+          end
+        join_none
+      end else begin
+        // the model runs occasion 2 once it knows the new slot boundary
+        env.run_hold = start + 2;
+        env.pulse_gen.schedule(start - env.settings.pulse_offset - PULSE_TO_FRAME);
+        env.wait_until(start);
+        abs_slot = env.model.timing.abs_slot_at(start) + 1;
+        env.model.timing.align(start, abs_slot);
+        env.realigned = 1'b1;
+        env.model.events[EVENT_PULSE_EARLY]++;
+        for (int i = env.sound.occasions.size() - 1; i >= 0; i--) begin
+          if (env.sound.occasions[i].abs_slot < abs_slot - 1) continue;
+          env.sound.given_up[env.sound.occasions[i].abs_slot] = 1'b1;
+          env.sound.occasions.delete(i);
+        end
+        env.sound.last_opened = null;
+        $display("supersede: early frame pulse starts slot %0d in cycle %0d and abandons the open occasion", abs_slot,
+                 start);
+      end
+
+      for (int slot = 4; slot <= LAST; slot++) begin
+        occasion(slot, 1, 1);
+        env.new_channel();
+        data_symbols(slot, 13, 1);
+      end
+      for (int slot = LAST + 1; slot <= LAST + 2; slot++) data_symbols(slot, 13, 1);
+      wait_done(LAST + 3);
+
+      set = set_of(2);
+      env.checks += 2;
+      if (set == null || !set.deadline || set.superseded != by_stall)
+        env.fail($sformatf("the model does not make set 2 late%s", by_stall ? " and supersede it" : ""));
+      if ((set_of(3) == null) == by_stall) env.fail("the model keeps occasion 3 across the realignment, or loses it");
+      for (int slot = 0; slot <= LAST; slot++) begin
+        if (slot == 2) begin
+          if (!by_stall) expect_live(2, 5);
+        end else if (slot != 3 || by_stall) expect_live(slot, slot + 2);
+      end
+      env.check_superseded(by_stall ? 1 : 0);
       env.check_sound_counters();
     endtask
 
