@@ -687,6 +687,6 @@ that would wait for its bank.
        correct outputs, and every sounding test that disables checks that no UL port takes a beat while
        disabled. ``sound_ant_change_ul64`` and ``sound_track_ant_change_*`` compare the beams between the change
        and the first set of the new count with zero, which covers the retire. The project has no UL128 build, so
-       the row's UL128 form is not run. The flush and the retire were each checked against their own RTL, but
-       ``sound_flush_ant_change_*``, which needs both, has not yet run against a design that has both (test
-       plan, CI and the regression).
+       the row's UL128 form is not run. ``sound_flush_ant_change_ul64`` and ``_trx64``, which need the flush and
+       the retire together, pass on a merge of these tests with the release 1.2 RTL (test plan, CI and the
+       regression).

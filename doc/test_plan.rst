@@ -1524,11 +1524,21 @@ are written for, we merged the units of each change into a scratch copy of this 
   s), ``sound_track_ant_change_ul64`` (242 s), ``trx_track_deadline_advance8`` (150 s) and the eleven other TRX16
   twins of the CI list, which judge the DL deadline by the new rule, pass.
 
-The two changes both edit the control unit, and that merge does not resolve without reading its RTL, so no test
-that needs both has run against a design that has both. ``sound_flush_ant_change_ul64`` and
-``sound_flush_ant_change_trx64`` have therefore not passed anywhere. The TRX64 long-disable entries,
-``sound_track_ant_change_trx64``, ``sound_track_ant_pending_trx64``, ``trx_track_deadline_advance7`` and the TRX64
-tests of the CI list were not run.
+The two changes both edit the control unit, and their merge does not resolve without reading its RTL. Commit
+d79c112 carries both, with the other release 1.2 work, and this branch merges with it with conflicts in four
+documents only. On that scratch merge all 70 UL16 sounding and tracking tests and TRX16 tests of the CI list pass,
+the three new UL16 tests among them (12 to 16 CPU seconds), and so do:
+
+* ``sound_flush_ant_change_ul64`` (171 s) and ``sound_flush_ant_change_trx64`` (166 s),
+* ``sound_track_ant_pending_ul64`` (127 s) and ``sound_track_ant_pending_trx64`` (151 s),
+* ``sound_ant_change_ul64`` (166 s), ``trx_long_disable_no_soft_reset`` (97 s) and
+  ``trx_long_disable_soft_reset`` (97 s),
+* ``sound_supersede_stall_trx64`` (178 s), ``sound_late_pulse_trx64`` (182 s) and
+  ``trx_track_deadline_advance8`` (180 s).
+
+``sound_late_pulse`` passes there without the realignment call that the sounding model gained with that commit,
+which the test should use in place of its own removal of the open occasion. The TRX64 tests of the CI list were
+not run with the new models.
 
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
