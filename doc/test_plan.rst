@@ -1116,7 +1116,7 @@ Release 1.2 makes UL take a set only after DL has taken it, so a set late for DL
 directions, and ``trx_track_deadline_advance8`` expects occasion 4 live at slot 7 in both directions with one
 ``deadline`` pulse. On the release 1.1 weight store of this branch the run fails only on the 6,552 UL beams of slot
 6, which that store builds from occasion 4, while the model, the DL comparison (16,380 vectors, no mismatch), the
-report window and ``irq`` agree. ``trx_track_deadline_advance7`` was not run again.
+report window and ``irq`` agree. Both tests pass on the release 1.2 weight store (CI and the regression).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1533,8 +1533,8 @@ the three new UL16 tests among them (12 to 16 CPU seconds), and so do:
 * ``sound_track_ant_pending_ul64`` (127 s) and ``sound_track_ant_pending_trx64`` (151 s),
 * ``sound_ant_change_ul64`` (166 s), ``trx_long_disable_no_soft_reset`` (97 s) and
   ``trx_long_disable_soft_reset`` (97 s),
-* ``sound_supersede_stall_trx64`` (178 s), ``sound_late_pulse_trx64`` (182 s) and
-  ``trx_track_deadline_advance8`` (180 s).
+* ``sound_supersede_stall_trx64`` (178 s), ``sound_late_pulse_trx64`` (182 s), ``sound_track_ant_change_trx64``
+  (257 s), ``trx_track_deadline_advance7`` (177 s) and ``trx_track_deadline_advance8`` (180 s).
 
 ``sound_late_pulse`` passes there without the realignment call that the sounding model gained with that commit,
 which the test should use in place of its own removal of the open occasion. The TRX64 tests of the CI list were
