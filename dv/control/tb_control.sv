@@ -166,6 +166,8 @@ module tb_control;
   int            restart_clears;
   int            restart_kept;
   int            superseded_pulses;
+  int            ant_changes;
+  bit            m_ant_change;  // ANT64 changed by the write of the cycle before
 
   task automatic fail(string what);
     errors++;
@@ -179,6 +181,7 @@ module tb_control;
     m_quiet_prior = 0;
     m_n_prb       = 273;
     m_ant64       = 1;
+    m_ant_change  = 0;
     m_superseded  = 0;
     m_scs30       = 1;
     m_dl_advance  = 0;
@@ -361,6 +364,8 @@ module tb_control;
           rd_ptr !== 16'(m_rd_ptr) || ring_clear !== m_ring_clear) begin
         fail("ring outputs");
       end
+      if (ant_change !== m_ant_change)
+        fail($sformatf("ant_change %0b, expected %0b", ant_change, m_ant_change));
       if (cal_valid !== m_cal_valid) fail("calibration write strobe");
       if (m_cal_valid && (cal_antenna !== 6'(m_cal_antenna_out) ||
                           cal_subband !== 2'(m_cal_subband_out) || cal_data !== m_cal_data_out)) begin
@@ -371,6 +376,7 @@ module tb_control;
       next_irq = |(m_status & m_irq_enable);
       m_cal_valid = 0;
       m_ring_clear = 0;
+      m_ant_change = 0;
       for (int index = 0; index < ALARMS; index++) clear_counter[index] = 0;
       clear_superseded = 0;
       next_status = m_status;
@@ -411,6 +417,8 @@ module tb_control;
             end
             'h00C: begin
               m_n_prb = merged[8:0];
+              m_ant_change = (N_ANT == 64) && (merged[12] != m_ant64);
+              if (m_ant_change) ant_changes++;
               m_ant64 = merged[12];
               m_scs30 = merged[16];
               m_dl_advance = merged[27:24];
@@ -1149,6 +1157,7 @@ module tb_control;
     end
     if (busy_refusals == 0) fail("no ring write refused while the report manager was busy");
     if (superseded_pulses < 20) fail($sformatf("only %0d superseded pulses", superseded_pulses));
+    if ((N_ANT == 64) && (ant_changes < 2)) fail($sformatf("only %0d ANT64 changes", ant_changes));
     if (restart_clears < 5 || restart_kept < 2) begin
       fail($sformatf("restart clears %0d and keeps %0d exercised", restart_clears, restart_kept));
     end
