@@ -925,6 +925,12 @@ module tb_job_chain;
     add_step(1'b1, 8, 1, 255, 2, 4'b0011, .n_beam(N_BEAM / 2));
   endfunction
 
+  // The sequencer's idle state is its reset state, encoded 0. The coverage build stops with an internal error on a
+  // reference to the enum item through the hierarchy, so the code is compared instead.
+  function automatic bit seq_idle();
+    return u_seq.state == '0;
+  endfunction
+
   task automatic soft_reset_pulse();
     ctl_all_soft_reset = 1'b1;
     repeat (3) @(negedge clk);
@@ -934,7 +940,7 @@ module tb_job_chain;
     end
     ctl_all_soft_reset = 1'b0;
     repeat (20) @(negedge clk);
-    if (u_seq.state != u_seq.SEQ_IDLE) begin
+    if (!seq_idle()) begin
       $error("work left after soft reset");
       errors++;
     end
@@ -943,7 +949,7 @@ module tb_job_chain;
   // The enable fell in the first cycle of the soft reset. While the block stays disabled no job may start.
   task automatic stay_disabled();
     repeat (400) begin
-      if (u_seq.state != u_seq.SEQ_IDLE || seq_cov_occ_take || seq_cov_avg_start || seq_nrm_start ||
+      if (!seq_idle() || seq_cov_occ_take || seq_cov_avg_start || seq_nrm_start ||
           seq_sel_start || seq_trk_wb_start) begin
         $error("job work while disabled");
         errors++;
@@ -1277,7 +1283,7 @@ module tb_job_chain;
     end
     ctl_all_soft_reset = 1'b0;
     repeat (JAC_CYCLES) @(negedge clk);
-    if (u_seq.state != u_seq.SEQ_IDLE || sel_ws_wr_valid) begin
+    if (!seq_idle() || sel_ws_wr_valid) begin
       $error("work left after soft reset");
       errors++;
     end
@@ -1302,7 +1308,7 @@ module tb_job_chain;
     occasion(18);
     check_job(0, 1'b0, 18, 1'b0);
     repeat (2 * JOB_CYCLES) @(negedge clk);
-    if (sel_ctl_rpt_valid || u_seq.state != u_seq.SEQ_IDLE) begin
+    if (sel_ctl_rpt_valid || !seq_idle()) begin
       $error("a job ran past subband 0 with a subband count of 0");
       errors++;
     end
