@@ -78,7 +78,7 @@ bind cm_vvalid_formal cm_vvalid_flush_sva u_cm_vvalid_flush_sva (
     .seq_nrm_start     (seq_nrm_start),
     .seq_sel_start     (seq_sel_start),
     .seq_trk_wb_start  (seq_trk_wb_start),
-    .job_running       (job_running),
+    .job_running       (u_seq.u_cm_vvalid_sva.job_running),
     .seq_state         (u_seq.state),
     .vvalid            (u_seq.vvalid),
     .count             (u_seq.count)
