@@ -925,10 +925,14 @@ module tb_job_chain;
     add_step(1'b1, 8, 1, 255, 2, 4'b0011, .n_beam(N_BEAM / 2));
   endfunction
 
-  // The sequencer's idle state is its reset state, encoded 0. The coverage build stops with an internal error on a
-  // reference to the enum item through the hierarchy, so the code is compared instead.
+  // Codes of the sequencer's states. The coverage build stops with an internal error on a reference to the enum
+  // item through the hierarchy, so the codes are compared instead.
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_DECOMP = 3'd4;
+  localparam logic [2:0] STATE_BANK = 3'd5;
+
   function automatic bit seq_idle();
-    return u_seq.state == '0;
+    return u_seq.state == STATE_IDLE;
   endfunction
 
   task automatic soft_reset_pulse();
@@ -1264,7 +1268,7 @@ module tb_job_chain;
       end
       begin
         // The bank of subband 1 frees up well after its decomposition
-        wait (u_seq.state == u_seq.SEQ_BANK && u_seq.subband == 2'd1);
+        wait (u_seq.state == STATE_BANK && u_seq.subband == 2'd1);
         repeat (200) @(negedge clk);
         ws_seq_bank_free[1] = 1'b1;
       end
@@ -1273,7 +1277,7 @@ module tb_job_chain;
     // A soft reset during the decomposition of subband 1 abandons the occasion
     occasion(12);
     check_job(0, 1'b0, 12, 1'b0);
-    wait (u_seq.state == u_seq.SEQ_DECOMP && u_seq.subband == 2'd1);
+    wait (u_seq.state == STATE_DECOMP && u_seq.subband == 2'd1);
     repeat (JAC_CYCLES / 2) @(negedge clk);
     ctl_all_soft_reset = 1'b1;
     repeat (3) @(negedge clk);
