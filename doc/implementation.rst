@@ -161,6 +161,19 @@ Unit                Cells   Slack (ps) Estimate (ps) Worst path
 ``cm_job_seq``      759     +995.2     910           ctl_all_soft_reset to seq_ctl_quiet
 =================== ======= ========== ============= ============================================================
 
+Release 1.2 units
+~~~~~~~~~~~~~~~~~
+
+The captured-energy test changed the sequencer, the selector and the transform shell. Each was synthesized at UL64 by
+its own target (``make build/synth/ul64/UNIT/sta.rpt``) on the RTL of that change alone, and met the clock:
+``cm_job_seq`` by 998.6 ps, ``cm_subspace_sel`` by 286.8 ps on the capture product (it was 654.5 ps on the weight
+path before), and the ``cm_track`` shell by 563.5 ps, with its worst path in the energy sum. Splitting the
+selector's 36 x 8 threshold product in two timed worse (247.0 ps), so it stays whole. The accumulator groups of the
+transform were synthesized on their own change (Accumulator groups), so the shell with both changes has not been
+synthesized. The flush and the supersede rule changed ``cm_control``, ``cm_cov_store`` and ``cm_weight_store``,
+which were not synthesized at UL64 or TRX64 again. The TRX16 weight store met the clock by 387.3 ps before layout
+(weights section).
+
 Large units
 ~~~~~~~~~~~
 
@@ -749,8 +762,6 @@ or proved equivalent. A row may name a cheaper test than the one it was drawn wi
 ``dv/mutants/run.sh try ID TEST`` has shown that test to kill it. M02 runs against ``commit_ul``, whose commit-gap
 check fails within seconds, where ``timing_ul`` took about a minute of CPU time. M27 runs against
 ``jacobi_diag_seed_one``, in which the diagonal processor's assertions fail as they did in ``jacobi_core_ul16``.
-M55 runs against ``job_chain_track_ul16``, where the job chain's model and the sequencer's checker both flag the
-missing tracking-loss bit within seconds, in place of ``sound_track_loss_ul16`` at about 50 CPU seconds.
 With three mutants at a time on a loaded machine the 36 rows before M46 took 180 to 190 CPU seconds. M01 and M03
 stay on ``timing_ul`` at about 65 CPU seconds each. No cheaper test kills M01 (``commit_ul``,
 ``timing_trx_hold_lead``, ``sound_pulse_early_ul16`` and ``top_pulse_early`` pass with it), and M03 is waived
@@ -781,6 +792,21 @@ M20's proof on the UL16 covariance store joins the bits of the RAM write data an
 partition each. M25's proof drives the sequencer's soft reset from a register that resets low, as the control unit
 does, because at the sequencer's own ports a soft reset held high through the hardware reset shows the mutant.
 
+The release 1.2 changes added twelve rows, M60 to M71, drawn by ``dv/mutants/draw.py`` with ``--since 5d310cb`` on
+the sequencer, the transform, the selector, the control, the covariance store and the weight store before any of
+them was run. M61 fell on the sequencer checker's port-level model (``cm_job_seq_model.sv``), which the script then
+took for design. It stays in the table, and later draws leave out such model files. Run by ``make mutants`` with
+``ONLY`` set, M60, M61, M63, M64, M66 and M68 to M71 were killed. M67 (the antenna change pulse held at zero)
+survived ``control_ul64`` until the control bench gained a check of ``ctl_all_ant_change`` against every
+``STATIC0`` write, and is killed since. M62 (one accumulator group's stage-4 valid set at reset) and M65 (the
+selector's loss flag raised at a job's start until the compare writes it) survive ``track_ul16``,
+``track_ul16_random_state``, ``selector_ul16`` and ``job_chain_track_ul16``, and no port of the block shows either,
+so both are listed in ``dv/mutants/known_survivors.txt``. No equivalence proof was attempted. M66 and M67 run
+against ``control_ul64``, because ``control_ul16`` is not in the CI list.
+
+M50 and M55 left the table because their lines are gone: the Jacobi array's loss flag went with the angle test, and
+the sequencer's job loss register went because a loss is a clear event of the job's subband and already sets the
+clear-pending bit. M40 and M41 left when the supersede rule rewrote their lines of the weight store.
 M15 and M16 left the table because the weight store's DL rework rewrote their lines, M10 and M11 when the playout
 buffer moved into its own module, and M42 and M43 when the due pointer rewrote their lines of the playout buffer.
 Rows were drawn on the same files in their place.
