@@ -452,10 +452,8 @@ place stimulus, and never give an expected value.
 With the captured-energy test every tracking test of UL16 passes on the design as merged in commit f9358b3, the
 new cases and the repeated-eigenvalue dump included. On UL64 all 19 tracking entries pass, on that commit or on
 960dbed, whose design differs only in how the selector forms its threshold product, and ``sound_track_cycles_ul64``
-measured the same 11,466 and 19,404 cycles as before. On TRX64 ``sound_track_stationary``, ``_replaced_k1``,
-``_replaced_k3``, ``_beams``, ``_ant32``, ``_ant_pending``, ``_loss``, ``_no_energy``, ``_warm``, ``_repeated``,
-``_refresh`` and ``_restart`` pass. The other TRX64 tracking entries and the UL16 sounding tests outside tracking
-were not run again. The figures below are those of release 1.1.
+measured the same 11,466 and 19,404 cycles as before. All 19 TRX64 tracking entries pass as well. The UL16
+sounding tests outside tracking were not run again. The figures below are those of release 1.1.
 
 On the integrated design of release 1.1 every tracking test of UL16 passes, the repeated-eigenvalue dump included
 (``eigh`` check in all 12 jobs), and so do the existing UL16 sounding tests with the changed model. On commit 7a01a43 all 13 UL64 tracking tests pass, each run on its own through its
