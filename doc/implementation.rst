@@ -169,10 +169,20 @@ its own target (``make build/synth/ul64/UNIT/sta.rpt``) on the RTL of that chang
 ``cm_job_seq`` by 998.6 ps, ``cm_subspace_sel`` by 286.8 ps on the capture product (it was 654.5 ps on the weight
 path before), and the ``cm_track`` shell by 563.5 ps, with its worst path in the energy sum. Splitting the
 selector's 36 x 8 threshold product in two timed worse (247.0 ps), so it stays whole. The accumulator groups of the
-transform were synthesized on their own change (Accumulator groups), so the shell with both changes has not been
-synthesized. The flush and the supersede rule changed ``cm_control``, ``cm_cov_store`` and ``cm_weight_store``,
-which were not synthesized at UL64 or TRX64 again. The TRX16 weight store met the clock by 387.3 ps before layout
-(weights section).
+transform were synthesized on their own change (Accumulator groups). On the merged RTL of commit 8ea1efd the same
+targets gave the table below, with recovery on the ideal reset nets left out as before (``cm_control`` -1404.0 ps,
+``cm_cov_store`` -2573.2 ps). The UL64 and TRX64 weight stores, which the supersede rule and the retire changed,
+were not synthesized again. The TRX16 weight store met the clock by 387.3 ps before layout (weights section).
+
+==================== ======= ========== ============= ======================================================================
+Unit                 Cells   Slack (ps) Estimate (ps) Worst path
+==================== ======= ========== ============= ======================================================================
+``cm_track`` (shell) 72,877  +522.8     187           u_energy.term_first_s1 to u_energy.trk_sel_energy[34]
+``cm_control``       4,916   +281.8     44            apb_paddr[5] to ctl_ing_soft_request
+``cm_cov_store``     137,812 +574.7     195           mac_cov_drain_abs_slot[1] to queue_tag[0][0]
+``cm_job_seq``       1,919   +998.6     908           ctl_all_soft_reset to seq_ctl_quiet
+``cm_subspace_sel``  251,690 +286.8     54            job_capture_thr[2] to best_scaled_s3[43]
+==================== ======= ========== ============= ======================================================================
 
 Large units
 ~~~~~~~~~~~
