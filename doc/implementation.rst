@@ -184,6 +184,29 @@ Unit                 Cells   Slack (ps) Estimate (ps) Worst path
 ``cm_subspace_sel``  251,690 +286.8     54            job_capture_thr[2] to best_scaled_s3[43]
 ==================== ======= ========== ============= ======================================================================
 
+Release 1.2 layouts
+~~~~~~~~~~~~~~~~~~~
+
+The UL16 units that release 1.2 changed, and the TRX16 weight store, were laid out again on the RTL of commit 8ea1efd
+by their own targets (``make pnr-UNIT``, ``make pnr-trx16-cm_weight_store``) with two cores each, and each routed
+netlist was proved equal to its RTL (``make equivalence-UNIT``). The report of ``syn/layout_report.py`` gave:
+
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+Layout                       Instances  Unrouted DRC WC setup WC hold WC recovery WC removal BC setup BC hold
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+``ul16/cm_control``          14,233     0        0   +269.2   +41.7   +1519.7     +53.1      +659.5   +19.5
+``ul16/cm_job_seq``          6,132      0        0   +874.9   +26.2   +1713.5     +42.0      +963.3   +21.8
+``ul16/cm_subspace_sel``     180,641    0        0   +450.4   +56.3   +1473.8     +120.2     +751.9   +28.5
+``ul16/cm_weight_store``     161,000    0        0   +957.5   +41.9   +1694.9     +57.6      +1350.5  +26.0
+``ul16/cm_cov_store``        551,903    0        0   +234.2   +36.3   +1033.9     +93.1      +561.0   +15.4
+``ul16/cm_jacobi_proc_pair`` 69,149     0        0   +235.1   +52.1   +1662.5     +52.1      +1490.5  +25.4
+``ul16/cm_jacobi_proc``      362,463    0        0   +375.5   +48.4   +1409.4     +73.6      +1046.1  +26.2
+``trx16/cm_weight_store``    222,331    0        0   +261.2   +27.6   +1222.9     +65.1      +1012.8  +26.9
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+
+Slacks are in ps. BC recovery and removal were positive in every layout, at least +1290.5 ps and +61.9 ps. The UL16
+transform with both of its changes was not laid out again, and neither were the units that release 1.2 left alone.
+
 Large units
 ~~~~~~~~~~~
 
