@@ -311,20 +311,7 @@ package cm_track_chain_pkg;
       end
       for (int i = 0; i < n; i++) for (int t = 0; t < count; t++) trace += y_re[i][t] ** 2 + y_im[i][t] ** 2;
       scale = trace_target / trace;
-      acc_re = new[n * (n + 1) / 2];
-      acc_im = new[n * (n + 1) / 2];
-      for (int r = 0; r < n; r++) begin
-        for (int c = r; c < n; c++) begin
-          real sum_re = 0.0, sum_im = 0.0;
-          int e = cm_jacobi_average::index(n, r, c);
-          for (int t = 0; t < count; t++) begin
-            sum_re += y_re[r][t] * y_re[c][t] + y_im[r][t] * y_im[c][t];
-            sum_im += y_im[r][t] * y_re[c][t] - y_re[r][t] * y_im[c][t];
-          end
-          acc_re[e] = longint'(sum_re * scale);
-          acc_im[e] = (r == c) ? 0 : longint'(sum_im * scale);
-        end
-      end
+      pack_product(y_re, y_im, y_re, y_im, count, scale, acc_re, acc_im);
     endfunction
 
     // Average of the occasion as the covariance store holds it: upper
@@ -357,15 +344,21 @@ package cm_track_chain_pkg;
       end
 
       // R = Y U^H, upper triangle
+      pack_product(y_re, y_im, u_re, u_im, n, scale, acc_re, acc_im);
+    endfunction
+
+    // Upper triangle of A B^H over `inner` terms, scaled and packed by rows as the covariance store holds it
+    function void pack_product(real a_re[][], real a_im[][], real b_re[][], real b_im[][], int inner, real scale,
+                               output longint acc_re[], output longint acc_im[]);
       acc_re = new[n * (n + 1) / 2];
       acc_im = new[n * (n + 1) / 2];
       for (int r = 0; r < n; r++) begin
         for (int c = r; c < n; c++) begin
           real sum_re = 0.0, sum_im = 0.0;
           int e = cm_jacobi_average::index(n, r, c);
-          for (int k = 0; k < n; k++) begin
-            sum_re += y_re[r][k] * u_re[c][k] + y_im[r][k] * u_im[c][k];
-            sum_im += y_im[r][k] * u_re[c][k] - y_re[r][k] * u_im[c][k];
+          for (int k = 0; k < inner; k++) begin
+            sum_re += a_re[r][k] * b_re[c][k] + a_im[r][k] * b_im[c][k];
+            sum_im += a_im[r][k] * b_re[c][k] - a_re[r][k] * b_im[c][k];
           end
           acc_re[e] = longint'(sum_re * scale);
           acc_im[e] = (r == c) ? 0 : longint'(sum_im * scale);

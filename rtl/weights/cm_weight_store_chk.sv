@@ -207,7 +207,7 @@ bind cm_weight_store cm_weight_store_chk #(
     .released            (released),
     .seq_ws_bank_wait    (seq_ws_bank_wait),
     .ctl_all_ant_change  (ctl_all_ant_change),
-    .ws_ctl_deadline        (ws_ctl_alarm.deadline),
+    .ws_ctl_deadline     (ws_ctl_alarm.deadline),
     .ws_ctl_superseded   (ws_ctl_superseded),
     .pend_live           (pend_live),
     .pend_late           (pend_late),
