@@ -50,7 +50,7 @@ One RTL source gives every build through three top-level parameters.
 multiply-accumulators. TRX64 adds the DL layer port, the precode mode of the MAC array, the DL direction of the
 weight store with the calibration table, and the four DL antenna ports (see Downlink). Software reads the build
 parameters from the ``BUILD`` register (offset 0x004: ``N_ANT``, ``N_BEAM`` and ``TRX_EN``) and the identity from
-the ``ID`` register (offset 0x000, 0x434D_0101 for version 1.1), as the register map gives them (Registers).
+the ``ID`` register (offset 0x000, 0x434D_0102 for version 1.2), as the register map gives them (Registers).
 
 We process a 32-antenna run on a 64-antenna build (static setting ``ant64`` cleared) exactly as a 64-antenna run
 whose antennas 32 to 63 are zero. Ports 2 and 3 are then ignored: their ``tready`` stays high while the block is
