@@ -77,7 +77,7 @@
 
 /* SHADOW2 */
 #define CM_SHADOW2_TRACK_EN           0x00000001u
-#define CM_SHADOW2_RESTART            0x00000002u  /* cleared by a commit taken while CTRL_ENABLE is set */
+#define CM_SHADOW2_RESTART            0x00000002u  /* cleared by the commit that carries it */
 #define CM_SHADOW2_WARM_SWEEPS_MASK   0x00000030u
 #define CM_SHADOW2_WARM_SWEEPS_SHIFT  4
 #define CM_SHADOW2_REFRESH_MASK       0x0001FF00u
