@@ -70,7 +70,10 @@ Frame pulse alignment
 A frame pulse in cycle ``t`` asks for a frame start in cycle ``F = t + pulse_offset + 5``. This means that if the
 counters are realigned by that pulse, the published UL position shows slot 0, symbol 0 with
 ``tim_ing_ul_sym_start`` exactly in cycle ``F``. The extra 5 cycles are the input register, the offset counter and
-the two output stages. A new pulse before the previous one has reached its frame start replaces it.
+the two output stages. A new pulse before the previous one has reached its frame start replaces it. A pulse
+counts only if ``ctl_all_enable`` is high in every cycle from ``t`` to ``F - 3``, so the first pulse that counts
+after an enable in access phase cycle ``a`` is in cycle ``a + 1``. A disable that lowers ``ctl_all_enable`` in one
+of these cycles drops the pulse, and no alarm is raised for it.
 
 The first pulse after the enable bit is set starts the counters. In cycle ``F`` the UL position is slot 0, symbol
 0, frame 0 and absolute slot 0, and ``tim_ws_ul_slot_start`` is pulsed. No alarm is raised for it.
@@ -98,7 +101,8 @@ to ``F`` and ``W`` the tolerance window (``PULSE_WINDOW``, 0 to 4,095 cycles).
      - ``pulse_early``
      - forced slot boundary at ``F``, which counts
    * - missing
-     - no pulse (on time, early or late) since the previous check, checked where slot 0 ends
+     - no pulse (on time, early, late or the one that started the counters) since the previous check, checked
+       where slot 0 ends
      - ``pulse_missing``
      - counters keep running
 
@@ -163,7 +167,8 @@ symbol turns out to have:
   taken at least one symbol ahead of the UL boundary, and the lookup already sees it.
 - A pulse can realign the counters into slot 0, symbol 0. For a frame pulse in cycle ``t`` with frame start ``F``
   the hold is high from cycle ``max(t + 4, F - 128)`` to cycle ``F - 1``, whether the pulse turns out on time or
-  not. A pulse that replaces a pending one ends this for the old frame start.
+  not. A pulse in cycle ``t`` that replaces a pending one ends the term of the old frame start after cycle
+  ``t + 3``.
 
 The first term costs at most 128 cycles of DL input a slot, and the second 128 cycles a frame. A pulse is seen only
 ``pulse_offset + 5`` cycles before its frame start, so the lead of a realigned sounding symbol is whole only with a
@@ -172,7 +177,8 @@ delayed by the sounding vectors until it cannot leave in its due cycle is droppe
 ``dl_egress_drop`` (egress section, DL fixed latency and stall rule). The first start of the
 counters has no lead, because the hold is low while ``tim_ing_ul_valid`` is low, but a DL vector taken before it
 fails the tag check and never reaches the array. The tail follows the symbols that were published, whatever
-happened after them.
+happened after them, except after a disable. The hold is low from the cycle after ``ctl_all_enable`` falls, tail
+included, and the flush leaves nothing of the symbol.
 
 Configuration epochs
 ~~~~~~~~~~~~~~~~~~~~
@@ -186,17 +192,21 @@ slot ``s`` uses next when ``s`` is at or after ``next.first_slot`` and cur other
 because the two directions agree on slot numbers.
 
 Because only two epochs are kept, a commit is taken only at a leading boundary that is at least 8 counted leading
-boundaries after the previous commit. A request that comes earlier waits. From the 8th boundary after a commit on, every
-leading boundary without a new commit sets cur equal to next, so a stale epoch can never be chosen after the
-absolute number wraps.
+boundaries after the previous commit. A request that comes earlier waits. While the enable bit is clear the count
+stands as if 8 boundaries had passed, so the first boundary after an enable, which is the start of the counters in
+cycle ``F``, can already take a commit, and its epoch has ``first_slot`` 0. From the 8th boundary after a commit
+on, every leading boundary without a new commit sets cur equal to next, so a stale epoch can never be chosen after
+the absolute number wraps.
 Units must therefore finish all work of a slot within 8 slots.
 
 Let ``B`` be the cycle in which ``tim_ws_<dir>_slot_start`` of the leading direction is pulsed for a boundary.
 
 * A commit request or shadow write whose APB access phase is in cycle ``B - 3`` or earlier is part of the epoch
   committed at ``B``.
-* One whose access phase is in cycle ``B - 2``, ``B - 1`` or ``B`` is not. A request is taken at the next
-  eligible boundary. A shadow write made after the request was taken is committed only by a later request.
+* One whose access phase is in cycle ``B - 2``, ``B - 1`` or ``B`` is not. A request made then is taken at the
+  next eligible boundary, but a ``COMMIT`` write in cycle ``B - 2`` while a request is pending adds none
+  (registers section, Commit). A shadow write made after the request was taken is committed only by a later
+  request.
 * The epoch outputs change in cycle ``B - 1``. ``COMMIT.REQUEST`` reads 0 from cycle ``B``.
 
 Units that keep their own copies of shadowed tables follow the epochs through two one-cycle pulses, both high in
