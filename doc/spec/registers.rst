@@ -20,9 +20,11 @@ cycle. Byte lanes whose ``apb_pstrb`` bit is low keep their value. ``apb_pprot``
   1,
 * ``RING_BASE`` or ``RING_SIZE`` is written while the report manager is busy, that is while a record is offered to
   it (``sel_ctl_rpt_valid``), while it is writing or dropping a record, or while a burst has no response yet,
-* a written field is outside its range as listed below (the check is made on the value after byte-lane merging).
+* a written field is outside its range as listed below, or a ``RING_RD_PTR`` value is not below ``RING_SIZE``
+  (the check is made on the value after byte-lane merging).
 
-Writes to read-only registers are ignored without an error.
+Writes to read-only registers are ignored without an error, except that any write to ``ALARM_COUNT[i]`` or
+``SUPERSEDED`` clears the counter, whatever ``apb_pstrb`` holds.
 
 Register map
 ~~~~~~~~~~~~
@@ -85,11 +87,11 @@ Register map
    * - 0x030
      - ``POSITION``
      - RO
-     - [4:0] UL slot, [11:8] UL symbol, [25:16] frame, [31] running
+     - [4:0] UL slot, [11:8] UL symbol, [25:16] frame, [31] running, as published in the access phase cycle
    * - 0x034
      - ``ABS_SLOT``
      - RO
-     - [15:0] UL absolute slot, [31:16] DL absolute slot (0 in UL builds)
+     - [15:0] UL absolute slot, [31:16] DL absolute slot (0 in UL builds), as published in the access phase cycle
    * - 0x040 + 4i
      - ``ALARM_COUNT[i]``
      - RO, clear on write
@@ -354,7 +356,8 @@ Commit
 
 Writing 1 to ``COMMIT.REQUEST`` asks for the shadow registers (``SHADOW0``, ``SHADOW1``, ``SHADOW2``, ``SYMTAB``
 and, in TRX64, the calibration table) to be committed at a slot boundary. The bit reads 1 until the timing unit
-has taken the request. The section on timing gives the boundary and the cycles.
+has taken the request. A write of 1 while it reads 1 adds no request, except in the cycle in which the timing unit
+completes the request (see Alarms). The section on timing gives the boundary and the cycles.
 
 ``SHADOW2.RESTART`` makes the next job of every subband cold. It is committed like the other shadow fields, and
 the commit that carries it clears it, so a later commit does not restart again. This holds for a commit taken at a
@@ -400,7 +403,8 @@ Enable and disable
 Clearing ``ENABLE`` performs the soft reset's flush. A ``CTRL`` write in access phase cycle ``a`` that writes
 ``ENABLE`` = 0 while it reads 1 is a disable, and it starts a soft reset exactly as a write of ``SOFT_RESET``
 does. Writing ``SOFT_RESET`` = 1 in the same write gives the same single soft reset. A ``CTRL`` write that leaves
-``ENABLE`` at 0 starts nothing.
+``ENABLE`` at 0 starts nothing, unless it writes ``SOFT_RESET`` = 1, which starts a soft reset while the block is
+disabled as well.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +479,8 @@ Calibration table
 
 A write to ``CAL_DATA`` writes the shadow calibration entry of antenna ``CAL_INDEX.ANTENNA`` on subband
 ``CAL_INDEX.SUBBAND`` and then increments the index, antenna first, wrapping from antenna 63 of subband 3 to 0 of
-subband 0. An entry is a complex factor in Q2.14 (I in [15:0], Q in [31:16]), and every entry resets to 1.0
+subband 0. The index steps on every ``CAL_DATA`` write, whatever ``apb_pstrb`` holds.
+An entry is a complex factor in Q2.14 (I in [15:0], Q in [31:16]), and every entry resets to 1.0
 (0x0000_4000). The weight store holds the shadow table and one table per epoch. A commit copies the shadow table
 into the new epoch with the other shadow registers, and while ``CTRL.ENABLE`` is 0 the tables of both epochs follow
 the shadow table. ``CAL_DATA`` reads 0, because the table is not readable over APB without wait states. In the UL
