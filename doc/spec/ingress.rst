@@ -248,9 +248,9 @@ Alarms
 
 Each dropped vector and each short symbol gives exactly one pulse on its alarm bit. When two events of the same
 kind fall in one cycle the second pulse follows one cycle later, so the counters in the control unit count every
-event. Up to 127 events of one kind can wait for their pulse (63 in the UL16 build). Only a flood of more than
-one event of a kind per cycle, sustained for over a hundred cycles, can exceed that, and the excess is then not
-counted. This needs traffic far outside the upstream contract.
+event. Besides the event being pulsed, up to 127 events of one kind can wait for their pulse (63 in the UL16
+build). Only a flood of more than one event of a kind per cycle, sustained for over a hundred cycles, can exceed
+that, and the excess is then not counted. This needs traffic far outside the upstream contract.
 
 .. list-table::
    :header-rows: 1
@@ -264,13 +264,36 @@ counted. This needs traffic far outside the upstream contract.
    * - ``overrun``
      - elastic buffer or a deskew FIFO full
 
+When no earlier event of its kind is waiting, the pulse of an event leaves in the cycle below. A vector is formed
+in cycle ``f`` when its heads are removed together, at the earliest in cycle ``c + 2`` for a port 0 beat taken in
+cycle ``c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulse
+   * - beat taken in cycle ``c`` that finds its deskew FIFO full (``overrun``)
+     - ``c + 2``
+   * - heads removed at deskew in cycle ``d`` without forming a vector (``tag_error`` or ``underrun``)
+     - ``d + 2``
+   * - vector that fails a tag check (``tag_error``)
+     - ``f + 3``
+   * - short symbol found by the vector that starts the next symbol (``underrun``)
+     - ``f + 3`` of that vector
+   * - short symbol found by the timer 16 cycles after ``tim_ing_ul_sym_start`` in cycle ``s`` (``underrun``)
+     - ``s + 18``
+   * - vector that finds the elastic buffer full (``overrun``)
+     - ``f + 4``
+
 Soft reset and hardware reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``ctl_all_soft_reset`` is high ``tready`` is low on every port, the deskew FIFOs, the check state and the
 elastic buffer are emptied, and ``ing_mac_vec_valid`` is low. ``ing_ctl_quiet`` rises in the second cycle of the
-soft reset and stays high until it ends. Vectors in flight are lost without alarms. The first beat taken after a
-soft reset or a hardware reset starts a new symbol at the check.
+soft reset and stays high until it ends. Vectors in flight are lost without alarms. A pulse due in the first
+cycle of the soft reset still leaves, and every later one is lost with the events still waiting. The first beat
+taken after a soft reset or a hardware reset starts a new symbol at the check.
 
 DL input (TRX64)
 ~~~~~~~~~~~~~~~~
