@@ -273,20 +273,43 @@ At 64 antennas ``C_job = 988 + C_jac``, which is 32,754 cycles at 8 sweeps and 4
 record, is longer by the wait. The write-back of tracking follows the last weight write of every job with energy,
 and a warm job has the tracking transform and fewer sweeps in place of ``C_jac`` (tracking section, Cycle counts).
 
+The hand-offs around the jobs take fixed cycles, the same in every build, at every sweep count and for cold, warm
+and no-energy jobs. A job ends with its last V store write, or with the write cycle of its last beam when it has
+no energy and so no write-back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - close of an occasion (covariance section), sequencer idle
+     - ``seq_cov_avg_start`` of its first job
+     - 3
+   * - end of a job
+     - ``seq_cov_avg_start`` of the next job of the occasion
+     - 3
+   * - end of the last job of an occasion
+     - ``seq_cov_avg_start`` of the first job of the next occasion, already closed
+     - 4
+   * - first cycle of ``sel_ctl_rpt_valid``, report writer idle with fewer than 2 bursts outstanding and room in
+       the ring
+     - first cycle of ``m_axi_awvalid``
+     - 1
+
 Activation deadline
 ~~~~~~~~~~~~~~~~~~~
 
 No per-job figure binds. The limit is the activation deadline of ``D`` = 2 with four subbands at 64 antennas and 30
 kHz. An occasion in slot ``n`` closes 2,048 cycles after the UL boundary into slot ``n + 1``, whatever its last
-sounding symbol (covariance section), and its four jobs then run back to back. The set completes 162,931 cycles
-after the close at 10 sweeps in the design before tracking (``sound_sweeps10_ul64``), which is ``4 C_job`` and 163
-cycles. We take the same 163 cycles at the other sweep counts. With tracking, each job but the last adds its
-write-back (below), and the figures here include those of four cold jobs. The UL boundary into slot ``n + 2`` comes
+sounding symbol (covariance section), and its four jobs then run back to back. Each job but the last adds its
+write-back (below), so with the hand-offs above a set of four cold jobs is complete ``4 C_job + 3 C_wb + 12``
+cycles after the close, and the figures here are those of four cold jobs. The UL boundary into slot ``n + 2`` comes
 184,320 cycles after the UL boundary into slot ``n + 1`` and the DL boundary ``DL_ADVANCE x 13,152`` cycles before
 that.
 
-* UL: the set completes by 165,186 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
-  UL at every sweep count.
+* UL: the set completes 165,035 cycles after the UL boundary into ``n + 1`` at 10 sweeps, so ``D`` = 2 holds for
+  UL at every sweep count. ``sound_sweeps10_ul64`` shows its last report address two cycles later.
 * DL in TRX64: ``D`` = 2 holds for ``DL_ADVANCE`` up to the value in the table below, which also gives the margin
   before the DL boundary at that value. 15 kHz slots are twice as long, so ``D`` = 2 holds there at every
   ``DL_ADVANCE``. Fewer subbands complete earlier.
@@ -299,33 +322,33 @@ that.
      - Largest ``DL_ADVANCE`` at 30 kHz
      - Margin
    * - 4
-     - 69,930
+     - 69,779
      - 8
-     - 9,174
+     - 9,325
    * - 5
-     - 85,806
+     - 85,655
      - 7
-     - 6,450
+     - 6,601
    * - 6
-     - 101,682
+     - 101,531
      - 6
-     - 3,726
+     - 3,877
    * - 7
-     - 117,558
+     - 117,407
      - 5
-     - 1,002
+     - 1,153
    * - 8
-     - 133,434
+     - 133,283
      - 3
-     - 11,430
+     - 11,581
    * - 9
-     - 149,310
+     - 149,159
      - 2
-     - 8,706
+     - 8,857
    * - 10
-     - 165,186
+     - 165,035
      - 1
-     - 5,982
+     - 6,133
 
 Outside the table the set completes after the DL boundary into slot ``n + 2``. It raises ``deadline`` and is
 late in both directions, even when it completes before the UL boundary (weights section, Deadline alarm). With
@@ -343,15 +366,15 @@ Deadline with tracking
 Tracking lengthens a set in two ways. Every job with energy adds its write-back ``C_wb``, because the sequencer
 starts the next job only after it. The set is complete with the last weight write of its last job, before that
 job's write-back, so three write-backs lie in its path. A warm job replaces ``C_jac(S)`` with
-``C_trk + C_jac(S_w)``. With the same 163 cycles of hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs
+``C_trk + C_jac(S_w)``. With the same 12 cycles of hand-offs, a set of ``k`` warm and ``4 - k`` cold jobs
 completes
 
-``F(k) = 2,048 + 163 + k C_warm + (4 - k) C_cold - C_wb``
+``F(k) = 2,048 + 12 + k C_warm + (4 - k) C_cold - C_wb``
 
 cycles after the UL boundary into ``n + 1``, with ``C_cold``, ``C_warm`` and ``C_wb`` from the tracking section
 (Cycle counts). For four cold jobs at 10 sweeps this is
-``2,211 + 4 x 40,761 - 69 = 165,186``, which is the last row of the table above, and for four warm jobs of one
-sweep ``2,211 + 4 x 11,466 - 69 = 48,006``. The write-back of the last job delays the first job of the next
+``2,060 + 4 x 40,761 - 69 = 165,035``, which is the last row of the table above, and for four warm jobs of one
+sweep ``2,060 + 4 x 11,466 - 69 = 47,855``. The write-back of the last job delays the first job of the next
 occasion by ``C_wb`` when that occasion is already waiting.
 
 Each subband decides on its own, so every ``k`` from 0 to 4 can occur. All four jobs are cold after a restart or
@@ -372,20 +395,20 @@ complete at:
      - Largest ``DL_ADVANCE`` at 30 kHz
      - Margin
    * - 1
-     - 48,006
+     - 47,855
      - 10
-     - 4,794
+     - 4,945
    * - 2
-     - 63,882
+     - 63,731
      - 9
-     - 2,070
+     - 2,221
    * - 3
-     - 79,758
+     - 79,607
      - 7
-     - 12,498
+     - 12,649
 
 The worst mix is therefore four cold jobs, whose row of the table above holds, except at 4 cold sweeps with 3 warm
-sweeps. There the four warm jobs are worst and complete at 79,758 cycles, so the largest ``DL_ADVANCE`` falls from
+sweeps. There the four warm jobs are worst and complete at 79,607 cycles, so the largest ``DL_ADVANCE`` falls from
 8 to 7. Every mix completes before the UL boundary into ``n + 2``. A job that waits for its weight bank or for the
 report writer is longer by the wait, as before.
 
