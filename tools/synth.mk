@@ -171,6 +171,29 @@ $(SYN_DIR)/ul16/cm_top_whole/netlist.v: $(SYN_INPUTS)
 	DESIGN_NAME=cm_top SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) cm_top $(PARAMS_ul16) \
 	  > $(@D)/gatesyn.log 2>&1
 
+# WHOLE UL16 TIMING
+# The whole UL16 netlist is timed as one design from the top's constraints, so that paths from one
+# unit through another into a third are timed against the period. Besides sta.rpt it writes the
+# worst 50 data paths (worst_paths.rpt) and the worst path of each pair of units (unit_pairs.rpt).
+# The target fails on a negative data setup or hold slack. Recovery and removal are reported but
+# not judged, because the reset net has no buffer tree before layout.
+TOP_TIMING_DIR := $(SYN_DIR)/ul16/cm_top_whole
+TOP_TIMING_REPORTS := $(addprefix $(TOP_TIMING_DIR)/,sta.rpt worst_paths.rpt unit_pairs.rpt)
+
+.PHONY: timing-ul16
+timing-ul16: $(TOP_TIMING_REPORTS)
+	@sed -n '/^setup\|^hold/p' $(TOP_TIMING_DIR)/sta.rpt
+	@echo
+	@cat $(TOP_TIMING_DIR)/unit_pairs.rpt $(TOP_TIMING_DIR)/worst_paths.rpt
+	@awk '/^(setup|hold) data worst_slack/ {seen++; if ($$4 !~ /^-?[0-9.]+$$/ || $$4 < 0) bad = 1} \
+	  END {exit bad || seen != 2}' $(TOP_TIMING_DIR)/sta.rpt
+
+$(TOP_TIMING_REPORTS) &: $(TOP_TIMING_DIR)/netlist.v syn/cm_top.sdc syn/time_netlist.tcl syn/time_top.tcl
+	@DESIGN_NAME=cm_top TIME_NETLIST=$< TIME_SDC=syn/cm_top.sdc TIME_REPORT=$(TOP_TIMING_DIR)/sta.rpt \
+	  TIME_PATHS=$(TOP_TIMING_DIR)/worst_paths.rpt TIME_UNITS=$(TOP_TIMING_DIR)/unit_pairs.rpt \
+	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -threads $(SYN_THREADS) -no_splash -exit syn/time_top.tcl \
+	  > $(TOP_TIMING_DIR)/sta.log 2>&1 || { rm -f $(TOP_TIMING_REPORTS); exit 1; }
+
 # LAYOUT
 # Every UL16 unit and the TRX16 downlink set are laid out alone from syn/config.mk, with the unit
 # named by PNR_UNIT and its build by PNR_BUILD. The netlist and constraints go in as the flow's
