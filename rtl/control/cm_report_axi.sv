@@ -124,6 +124,8 @@ module cm_report_axi
   logic          issue;
   logic          discard;
   logic          full_drop;
+  logic          burst_open;
+  logic          response_owed;
   logic          response;
   logic          last_accepted;
 
@@ -136,7 +138,11 @@ module cm_report_axi
       !ctl_rpt_ring_clear && ring_full;
   assign issue = (state == IDLE) && sel_ctl_rpt_valid && !ctl_all_soft_reset &&
       !ctl_rpt_ring_clear && !ring_full && (outstanding < 2'(OUTSTANDING_MAX));
-  assign response = m_axi_bvalid && m_axi_bready;
+  assign burst_open = (state == ADDR) || (state == DATA);
+  // A response is owed only after the last W beat of a burst. Any other response, such as one the memory still
+  // owed across a hardware reset, is taken and ignored, so it moves neither the count nor the write pointer.
+  assign response_owed = (outstanding > {1'b0, burst_open});
+  assign response = m_axi_bvalid && m_axi_bready && response_owed;
   assign last_accepted = m_axi_wvalid && m_axi_wready && m_axi_wlast;
 
   // ---------------------------------------------------------------------------
@@ -302,9 +308,19 @@ module cm_report_axi
     end
   end
 
-  assign m_axi_wstrb  = '1;
-  assign m_axi_bready = 1'b1;
-  assign unused_bid   = ^m_axi_bid;
+  assign m_axi_wstrb = '1;
+  assign unused_bid  = ^m_axi_bid;
+
+  // ---------------------------------------------------------------------------
+  // WRITE RESPONSE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_bready <= 1'b0;
+    end else begin
+      m_axi_bready <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ALARMS

@@ -10,6 +10,7 @@ module cm_report_axi_chk (
     input logic        m_axi_wready,
     input logic [63:0] m_axi_wdata,
     input logic        m_axi_wlast,
+    input logic        m_axi_bready,
     input logic        sel_ctl_rpt_valid,
     input logic        ctl_sel_rpt_ready,
     input logic        ctl_all_soft_reset,
@@ -40,6 +41,9 @@ module cm_report_axi_chk (
 
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2'd2);
+
+  a_no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_bready);
 
   // RECORD HANDSHAKE AND SOFT RESET
   a_ready_only_with_record :
