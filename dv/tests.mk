@@ -372,6 +372,21 @@ report_ring_FILES := dv/control/tb_report_ring.f
 report_ring_TOP := tb_report_ring
 report_ring_SEED := 1
 
+# Hardware reset of the report manager while the memory, not reset with it, owes a write response
+TESTS += report_ring_reset_in report_ring_reset_after report_ring_reset_burst
+report_ring_reset_in_FILES := dv/control/tb_report_ring.f
+report_ring_reset_in_TOP := tb_report_ring
+report_ring_reset_in_SEED := 1
+report_ring_reset_in_ARGS := +reset_response=in
+report_ring_reset_after_FILES := dv/control/tb_report_ring.f
+report_ring_reset_after_TOP := tb_report_ring
+report_ring_reset_after_SEED := 1
+report_ring_reset_after_ARGS := +reset_response=after
+report_ring_reset_burst_FILES := dv/control/tb_report_ring.f
+report_ring_reset_burst_TOP := tb_report_ring
+report_ring_reset_burst_SEED := 1
+report_ring_reset_burst_ARGS := +reset_response=burst
+
 TESTS += commit_ul commit_trx
 commit_ul_FILES := dv/control/tb_commit.f
 commit_ul_TOP := tb_commit

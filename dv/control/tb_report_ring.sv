@@ -1,4 +1,5 @@
-// Ring register writes against the report manager: refusals while it is busy and the fullness decision cycle.
+// Ring register writes against the report manager: refusals while it is busy, the fullness decision cycle, and
+// a hardware reset while the memory still owes a write response.
 module tb_report_ring;
   import cm_pkg::*;
 
@@ -14,12 +15,23 @@ module tb_report_ring;
   localparam int ADDR_RING_RD_PTR = 'h09C;
   localparam logic [31:0] BASE_FIRST = 32'h8000_0000;
   localparam logic [31:0] BASE_SECOND = 32'h8001_0000;
+  localparam logic [31:0] BASE_RESET = 32'h1000_0000;
+  localparam int RESET_RING_SIZE = 8;
+  localparam int WAIT_LIMIT = 200;  // cycles before a wait counts as a hang
+
+  // When the memory presents the response it owes across a hardware reset
+  typedef enum {
+    IN_RESET,  // first cycle of the reset, held until taken
+    AFTER_RESET,  // first cycle after the internal reset ends
+    IN_NEXT_BURST  // while the first burst after the reset waits for its address handshake
+  } owed_response_e;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
   logic clk;
   logic rst_n;
+  logic core_rst_n;
   logic psel, penable, pwrite;
   logic [11:0] paddr;
   logic [31:0] pwdata;
@@ -44,6 +56,12 @@ module tb_report_ring;
   logic [ 1:0] awburst;
   logic [63:0] wdata;
 
+  cm_reset_sync u_reset_sync (
+      .clk        (clk),
+      .async_rst_n(rst_n),
+      .sync_rst_n (core_rst_n)
+  );
+
   cm_control #(
       .N_ANT      (N_ANT),
       .N_BEAM     (4),
@@ -52,7 +70,7 @@ module tb_report_ring;
       .N_QUIET    (N_QUIET)
   ) u_control (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (core_rst_n),
       .apb_psel            (psel),
       .apb_penable         (penable),
       .apb_pwrite          (pwrite),
@@ -97,7 +115,7 @@ module tb_report_ring;
       .N_ANT(N_ANT)
   ) u_report (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (core_rst_n),
       .ctl_all_soft_reset (soft_reset),
       .ctl_rpt_ring_base  (ring_base),
       .ctl_rpt_ring_size  (ring_size),
@@ -142,12 +160,15 @@ module tb_report_ring;
   // AXI SUBORDINATE AND RECORD SOURCE
   // ---------------------------------------------------------------------------
   // The sequence drives on the falling edge. The subordinate answers from flops, one cycle after
-  // its allow bits, so that no answer races the sequence.
+  // its allow bits, so that no answer races the sequence. In the reset cases the memory is not reset
+  // with the block, and the sequence raises bvalid itself to place the owed response exactly.
   longint cycle = 0;
   int errors = 0;
   int checks = 0;
   bit aw_allow;
   bit b_allow;
+  bit memory_runs;  // not reset with the block
+  bit b_manual;  // bvalid driven by the sequence
   int responses_due;
   longint aw_addresses[$];
   int drops_seen;
@@ -168,7 +189,7 @@ module tb_report_ring;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) begin
+    if (!rst_n && !memory_runs) begin
       awready <= 1'b0;
       bvalid  <= 1'b0;
     end else begin
@@ -182,8 +203,14 @@ module tb_report_ring;
       if (rpt_alarm.report_drop) drops_seen++;
       if (rec_valid && rec_ready) record_taken = 1'b1;
       awready <= aw_allow;
-      bvalid  <= b_allow && responses_due > 0;
+      if (!b_manual) bvalid <= b_allow && responses_due > 0;
+      else if (bvalid && bready) bvalid <= 1'b0;
     end
+  end
+
+  // No response is taken while the writer or the synchronizer ahead of it is in reset
+  always @(posedge clk) begin
+    if ((!rst_n || !core_rst_n) && bready !== 1'b0) fail("m_axi_bready high in reset");
   end
 
   assign wready = 1'b1;
@@ -254,32 +281,115 @@ module tb_report_ring;
     end
   endtask
 
+  task automatic set_up_ring(logic [31:0] base, int size, string what);
+    apb_write(ADDR_RING_BASE, base, 1'b0, {what, ": RING_BASE"});
+    apb_write(ADDR_RING_SIZE, 32'(size), 1'b0, {what, ": RING_SIZE"});
+    expect_read(ADDR_RING_SIZE, 32'(size), {what, ": RING_SIZE read back"});
+  endtask
+
   // ---------------------------------------------------------------------------
-  // MAIN SEQUENCE
+  // HARDWARE RESET WITH A RESPONSE OWED
   // ---------------------------------------------------------------------------
-  initial begin
+  task automatic wait_response_taken(int seen_before, string what);
+    int waited = 0;
+    while (bvalid && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    b_manual = 1'b0;
+    check(responses_seen == seen_before + 1, {what, ": owed response not taken once"});
+  endtask
+
+  task automatic reset_with_response_owed(int low_cycles, owed_response_e when);
+    string what;
+    int seen_before;
+    int addresses_before;
+    int waited;
+    what = $sformatf("%0d-cycle reset, response %s", low_cycles, when.name());
+
+    // one report into slot 0 of a new ring, its response held back
+    set_up_ring(BASE_RESET, RESET_RING_SIZE, what);
+    b_manual = 1'b1;
+    bvalid = 1'b0;
+    addresses_before = aw_addresses.size();
+    offer_record();
+    waited = 0;
+    while (responses_due == 0 && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(responses_due == 1, {what, ": report before the reset not written"});
+    check(aw_addresses.size() == addresses_before + 1 && aw_addresses[$] == longint'(BASE_RESET),
+          {what, ": report before the reset not in slot 0"});
+    repeat (3) @(negedge clk);
+    check(!rec_valid, {what, ": record not taken after its last beat"});
+
+    // the reset, with the memory still owing the response
+    seen_before = responses_seen;
+    rst_n = 1'b0;
+    if (when == IN_RESET) bvalid = 1'b1;
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    while (!core_rst_n) @(negedge clk);
+    if (when == AFTER_RESET) bvalid = 1'b1;
+    if (when != IN_NEXT_BURST) wait_response_taken(seen_before, what);
+
+    // a stray response moves nothing
+    repeat (2) @(negedge clk);
+    check(quiet && !busy, {what, ": writer not quiet after the reset"});
+    expect_read(ADDR_RING_WR_PTR, 32'd0, {what, ": RING_WR_PTR after the reset"});
+
+    // the writer carries on: two bursts go out with their responses held, and a third record waits
+    set_up_ring(BASE_RESET, RESET_RING_SIZE, {what, ", after the reset"});
+    b_allow = 1'b0;
+    addresses_before = aw_addresses.size();
+    for (int report = 0; report < 3; report++) begin
+      offer_record();
+      if (report == 0 && when == IN_NEXT_BURST) begin
+        aw_allow = 1'b0;
+        waited = 0;
+        while (!awvalid && waited < WAIT_LIMIT) begin
+          @(negedge clk);
+          waited++;
+        end
+        bvalid = 1'b1;
+        wait_response_taken(seen_before, what);
+        aw_allow = 1'b1;
+      end
+      waited = 0;
+      while (rec_valid && waited < WAIT_LIMIT / 4) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    check(aw_addresses.size() == addresses_before + 2, $sformatf(
+          "%s: %0d bursts with responses held, expected 2", what, aw_addresses.size() - addresses_before));
+    check(rec_valid, {what, ": third record taken with two bursts outstanding"});
+    expect_read(ADDR_RING_WR_PTR, 32'd0, {what, ": RING_WR_PTR with no response yet"});
+
+    // the responses let the third report out, and every report is acknowledged
+    b_allow = 1'b1;
+    waited = 0;
+    while (busy && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!busy && quiet, {what, ": writer busy after the responses"});
+    check(aw_addresses.size() == addresses_before + 3, {what, ": third report not written"});
+    for (int slot = 0; slot < 3 && addresses_before + slot < aw_addresses.size(); slot++) begin
+      check(aw_addresses[addresses_before+slot] == longint'(BASE_RESET) + slot * SLOT_BYTES, $sformatf(
+            "%s: burst to %08x, expected slot %0d", what, aw_addresses[addresses_before+slot], slot));
+    end
+    expect_read(ADDR_RING_WR_PTR, 32'd3, {what, ": RING_WR_PTR after three reports"});
+    check(responses_due == 0, {what, ": responses still due"});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RING REGISTER WRITES
+  // ---------------------------------------------------------------------------
+  task automatic ring_register_writes();
     int drops_before;
     int addresses_before;
-    logic [31:0] data;
-    logic error;
-
-    rst_n = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    rec_valid = 1'b0;
-    rec_header = '0;
-    rec_eigen = '0;
-    aw_allow = 1'b1;
-    b_allow = 1'b1;
-    responses_due = 0;
-    drops_seen = 0;
-    responses_seen = 0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
 
     // IDLE MANAGER: ring writes are taken
     apb_write(ADDR_RING_BASE, BASE_FIRST, 1'b0, "RING_BASE while idle");
@@ -363,11 +473,53 @@ module tb_report_ring;
     wait_idle();
     check(drops_seen == drops_before, "record dropped after RING_RD_PTR made room");
     check(aw_addresses[$] == longint'(BASE_SECOND) + SLOT_BYTES, "record not in slot 1");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    string reset_case;
+
+    if (!$value$plusargs("reset_response=%s", reset_case)) reset_case = "";
+    if (reset_case != "" && reset_case != "in" && reset_case != "after" && reset_case != "burst") begin
+      $fatal(1, "unknown reset case %s", reset_case);
+    end
+    memory_runs = (reset_case != "");
+    b_manual = 1'b0;
+    awready = 1'b0;
+    bvalid = 1'b0;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    rec_valid = 1'b0;
+    rec_header = '0;
+    rec_eigen = '0;
+    aw_allow = 1'b1;
+    b_allow = 1'b1;
+    responses_due = 0;
+    drops_seen = 0;
+    responses_seen = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    if (reset_case == "") begin
+      ring_register_writes();
+    end else begin
+      for (int low_cycles = 1; low_cycles <= 4; low_cycles++) begin
+        reset_with_response_owed(low_cycles, reset_case == "in" ? IN_RESET :
+                                 reset_case == "after" ? AFTER_RESET : IN_NEXT_BURST);
+      end
+    end
 
     repeat (10) @(negedge clk);
     check(responses_due == 0, "responses still due at the end");
-    $display("tb_report_ring N_ANT=%0d: %0d bursts, %0d drops, %0d checks", N_ANT,
-             aw_addresses.size(), drops_seen, checks);
+    $display("tb_report_ring N_ANT=%0d: %0d bursts, %0d drops, %0d responses, %0d checks", N_ANT,
+             aw_addresses.size(), drops_seen, responses_seen, checks);
     if (errors == 0) $display("TEST PASSED tb_report_ring checks=%0d", checks);
     else begin
       $display("TEST FAILED tb_report_ring errors=%0d", errors);
