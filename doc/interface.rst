@@ -64,10 +64,15 @@ There is one clock, ``clk``, at 368.64 MHz (2.713 ns), three times the 122.88 Ms
 carrier. All ports are synchronous to its rising edge. ``rst_n`` is an asynchronous active-low reset. Its
 assertion takes effect at once and its release is synchronized inside the block over two clock edges. Every
 output is at its reset value while the internal reset is asserted. No port accepts a transfer while the logic
-behind it is in reset: every ``tready`` is low and ``pready`` is low during reset (APB accesses wait). The soft
-reset in the control register is the other reset, and clearing the enable bit starts one as well. Both are
+behind it is in reset: every ``tready``, ``pready`` and ``m_axi_bready`` is low during reset (APB accesses wait).
+The soft reset in the control register is the other reset, and clearing the enable bit starts one as well. Both are
 described with the registers and keep the register contents. Every ``s_ul_tready`` and ``s_dl_tready`` is low from the cycle after the access phase of the write that
 starts it until the first cycle after it ends.
+
+A hardware reset abandons a report burst in flight. The memory system behind the AXI4 port need not be reset with
+the block, and a write response that it still owes is taken after the reset and ignored. A burst whose W beats the
+reset cut cannot be ended, because AXI4 cannot abandon a burst, so the memory port must be reset with the block
+whenever the reset can fall inside a burst (registers section, Report ring).
 
 Top-level ports
 ---------------

@@ -503,6 +503,15 @@ a ring write never meets a burst or a write response, and every burst goes to th
 record offered in the cycle after the access phase of an accepted ``RING_SIZE`` write waits one cycle and is then
 written into slot 0 of the new ring.
 
+A hardware reset abandons a burst in flight and clears ``RING_WR_PTR`` with the other ring registers.
+``m_axi_bready`` is low while the manager is in reset and in the first cycle after it. From then on the manager
+takes every write response, but counts it only while a burst whose last W beat it has sent still waits for its
+response. Any other response, such as the one the memory owed for a burst written before the reset, is ignored. It
+does not advance ``RING_WR_PTR``, frees no place among the 2 outstanding bursts and raises no alarm. A response owed
+across the reset must therefore arrive before the last W beat of the first burst after the reset. A burst whose W
+beats the reset cut leaves the memory waiting for beats that never come, so the memory port must be reset with the
+block if a hardware reset can fall between the address handshake of a burst and its last W beat.
+
 The manager looks at an offered record in each cycle in which it is idle, and drops the record if the ring is full
 in that cycle. It uses ``RING_RD_PTR`` as it was at the start of the cycle. A ``RING_RD_PTR`` write whose access
 phase falls in that cycle therefore makes no room for the record, which is dropped with ``report_drop`` if the
