@@ -48,6 +48,7 @@ module tb_control;
   logic [5:0] cal_antenna;
   logic [SUBBAND_W-1:0] cal_subband;
   logic [31:0] cal_data;
+  logic [3:0] cal_strobe;
   logic [31:0] ring_base;
   logic [15:0] ring_size, rd_ptr, wr_ptr;
   logic ring_clear;
@@ -96,6 +97,7 @@ module tb_control;
       .ctl_ws_cal_antenna  (cal_antenna),
       .ctl_ws_cal_subband  (cal_subband),
       .ctl_ws_cal_data     (cal_data),
+      .ctl_ws_cal_strobe   (cal_strobe),
       .ctl_rpt_ring_base   (ring_base),
       .ctl_rpt_ring_size   (ring_size),
       .ctl_rpt_rd_ptr      (rd_ptr),
@@ -150,6 +152,7 @@ module tb_control;
   int            m_cal_antenna_out;
   int            m_cal_subband_out;
   bit     [31:0] m_cal_data_out;
+  bit     [ 3:0] m_cal_strobe_out;
   bit            m_ring_clear;
 
   longint        cycle;
@@ -168,6 +171,13 @@ module tb_control;
   int            superseded_pulses;
   int            ant_changes;
   bit            m_ant_change;  // ANT64 changed by the write of the cycle before
+
+  // Calibration entries as the specification has them after each CAL_DATA write, and as the weight store
+  // would hold them from the writes that leave the control
+  localparam bit [31:0] CAL_ONE = 32'h0000_4000;
+  bit     [31:0] cal_expected[SUBBAND_MAX][64];
+  bit     [31:0] cal_received[SUBBAND_MAX][64];
+  int            cal_writes_out;
 
   task automatic fail(string what);
     errors++;
@@ -215,7 +225,12 @@ module tb_control;
     m_cal_antenna_out = 0;
     m_cal_subband_out = 0;
     m_cal_data_out = '0;
+    m_cal_strobe_out = '0;
     m_ring_clear = 0;
+    foreach (cal_expected[subband, antenna]) begin
+      cal_expected[subband][antenna] = CAL_ONE;
+      cal_received[subband][antenna] = CAL_ONE;
+    end
   endtask
 
   function automatic int count_offset(int alarm);
@@ -271,6 +286,15 @@ module tb_control;
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // A write of the entry byte by byte, apart from the mask above
+  function automatic bit [31:0] write_lanes(bit [31:0] entry, bit [31:0] data, bit [3:0] strobe);
+    bit [31:0] result = entry;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strobe[lane]) result[8*lane+:8] = data[8*lane+:8];
+    end
+    return result;
   endfunction
 
   // Whether a write is refused, from the specification's PSLVERR list
@@ -366,10 +390,18 @@ module tb_control;
       end
       if (ant_change !== m_ant_change)
         fail($sformatf("ant_change %0b, expected %0b", ant_change, m_ant_change));
-      if (cal_valid !== m_cal_valid) fail("calibration write strobe");
-      if (m_cal_valid && (cal_antenna !== 6'(m_cal_antenna_out) ||
-                          cal_subband !== 2'(m_cal_subband_out) || cal_data !== m_cal_data_out)) begin
-        fail("calibration write");
+      if (cal_valid !== m_cal_valid) fail("calibration write valid");
+      if (m_cal_valid && (cal_antenna !== 6'(m_cal_antenna_out) || cal_subband !== 2'(m_cal_subband_out) ||
+                          cal_strobe !== m_cal_strobe_out ||
+                          (cal_data & strobe_mask(m_cal_strobe_out)) !==
+                          (m_cal_data_out & strobe_mask(m_cal_strobe_out)))) begin
+        fail($sformatf("calibration write %08x strobes %04b, expected %08x strobes %04b", cal_data, cal_strobe,
+                       m_cal_data_out, m_cal_strobe_out));
+      end
+      if (cal_valid === 1'b1) begin
+        cal_received[cal_subband][cal_antenna] = write_lanes(cal_received[cal_subband][cal_antenna], cal_data,
+                                                             cal_strobe);
+        cal_writes_out++;
       end
 
       // APB ACCESS OF THIS CYCLE
@@ -456,7 +488,10 @@ module tb_control;
               m_cal_valid = TRX_EN;
               m_cal_antenna_out = m_cal_antenna;
               m_cal_subband_out = m_cal_subband;
-              m_cal_data_out = data_masked;
+              m_cal_data_out = pwdata;
+              m_cal_strobe_out = pstrb;
+              cal_expected[m_cal_subband][m_cal_antenna] = write_lanes(
+                  cal_expected[m_cal_subband][m_cal_antenna], pwdata, pstrb);
               m_cal_antenna = (m_cal_antenna + 1) % 64;
               if (m_cal_antenna == 0) m_cal_subband = (m_cal_subband + 1) % 4;
             end
@@ -600,6 +635,20 @@ module tb_control;
     if (data !== expected) fail($sformatf("%s: read %08x, expected %08x", what, data, expected));
   endtask
 
+  // Every entry as the writes that left the control would leave it in the weight store. UL builds send none.
+  task automatic check_cal_entries(string what);
+    idle(2);
+    foreach (cal_expected[subband, antenna]) begin
+      bit [31:0] expected = TRX_EN ? cal_expected[subband][antenna] : CAL_ONE;
+      if (cal_received[subband][antenna] !== expected) begin
+        fail($sformatf("%s: entry %0d of subband %0d %08x, expected %08x", what, antenna, subband,
+                       cal_received[subband][antenna], expected));
+      end
+    end
+    if (!TRX_EN && cal_writes_out != 0) fail($sformatf("%s: %0d calibration writes in a UL build", what,
+                                                       cal_writes_out));
+  endtask
+
   function automatic int random_offset();
     int choice = $urandom_range(0, 9);
     if (choice < 6) begin
@@ -679,6 +728,7 @@ module tb_control;
     errors      = 0;
     cycle       = 0;
     checking    = 1'b0;
+    cal_writes_out = 0;
     accesses    = 0;
     slverrs     = 0;
     races       = 0;
@@ -1088,6 +1138,23 @@ module tb_control;
     apb_write('h080, 32'h0000_033E);
     repeat (5) apb_write('h084, $urandom(), 4'($urandom()));
     expect_read('h080, 32'h0000_0003, "calibration index wraps");
+
+    // 64 full entries, then each rewritten with some byte lanes only, the chosen masks first
+    begin
+      automatic bit [3:0] chosen[] = '{4'h0, 4'h1, 4'h3, 4'h8, 4'hC, 4'h2, 4'h4, 4'h6, 4'h9, 4'hE};
+      automatic int partial_writes = 0;
+      apb_write('h080, 32'h0);
+      for (int antenna = 0; antenna < 64; antenna++) apb_write('h084, $urandom());
+      apb_write('h080, 32'h0);
+      for (int antenna = 0; antenna < 64; antenna++) begin
+        automatic bit [3:0] strobe = (antenna < chosen.size()) ? chosen[antenna] : 4'($urandom());
+        if (strobe != 4'hF) partial_writes++;
+        apb_write('h084, $urandom(), strobe);
+      end
+      expect_read('h080, 32'h0000_0100, "calibration index after 128 writes from 0");
+      check_cal_entries("calibration entries rewritten with byte strobes");
+      if (partial_writes < 50) fail($sformatf("only %0d entries rewritten with a lane kept", partial_writes));
+    end
     for (int slot = 0; slot < 20; slot++) apb_write('h100 + 4 * slot, $urandom());
 
     // -------------------------------------------------------------------------
@@ -1121,6 +1188,8 @@ module tb_control;
         apb_read(offset, data);
       end
     end
+
+    check_cal_entries("calibration entries after random traffic");
 
     // -------------------------------------------------------------------------
     // Reset in the middle of traffic, then an access right after it

@@ -85,6 +85,7 @@ module tb_report_ring;
       .ctl_ws_cal_antenna  (),
       .ctl_ws_cal_subband  (),
       .ctl_ws_cal_data     (),
+      .ctl_ws_cal_strobe   (),
       .ctl_rpt_ring_base   (ring_base),
       .ctl_rpt_ring_size   (ring_size),
       .ctl_rpt_rd_ptr      (rd_ptr),

@@ -87,6 +87,7 @@ module cm_shadow_write_formal
       .ctl_ws_cal_antenna  (),
       .ctl_ws_cal_subband  (),
       .ctl_ws_cal_data     (),
+      .ctl_ws_cal_strobe   (),
       .ctl_rpt_ring_base   (),
       .ctl_rpt_ring_size   (),
       .ctl_rpt_rd_ptr      (),

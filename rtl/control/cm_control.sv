@@ -47,6 +47,7 @@ module cm_control
     output logic [5:0] ctl_ws_cal_antenna,
     output logic [SUBBAND_W-1:0] ctl_ws_cal_subband,
     output logic [31:0] ctl_ws_cal_data,
+    output logic [3:0] ctl_ws_cal_strobe,
     // report ring
     output logic [31:0] ctl_rpt_ring_base,
     output logic [15:0] ctl_rpt_ring_size,
@@ -625,18 +626,21 @@ module cm_control
     end
   end
 
+  // The strobes go with the data because the weight store holds the entry and merges its lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_ws_cal_wr_valid <= 1'b0;
       ctl_ws_cal_antenna  <= '0;
       ctl_ws_cal_subband  <= '0;
       ctl_ws_cal_data     <= '0;
+      ctl_ws_cal_strobe   <= '0;
     end else begin
       ctl_ws_cal_wr_valid <= wr_cal_data && TRX_EN;
       if (wr_cal_data) begin
         ctl_ws_cal_antenna <= cal_antenna_q;
         ctl_ws_cal_subband <= cal_subband_q;
-        ctl_ws_cal_data    <= merge(32'd0, apb_pwdata, byte_mask);
+        ctl_ws_cal_data    <= apb_pwdata;
+        ctl_ws_cal_strobe  <= apb_pstrb;
       end
     end
   end

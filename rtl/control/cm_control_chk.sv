@@ -23,7 +23,10 @@ module cm_control_chk
     input logic               irq,
     input logic [ALARM_N-1:0] alarm_in,
     input logic [ALARM_N-1:0] status_q,
-    input logic [ALARM_N-1:0] irq_enable_q
+    input logic [ALARM_N-1:0] irq_enable_q,
+    input logic               ctl_ws_cal_wr_valid,
+    input logic [       31:0] ctl_ws_cal_data,
+    input logic [        3:0] ctl_ws_cal_strobe
 );
 
   // APB
@@ -143,6 +146,28 @@ module cm_control_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_tim_epoch_cfg.warm_sweeps != '0 && ctl_tim_epoch_cfg.refresh != '0 &&
         ctl_tim_epoch_cfg.refresh <= TRK_REFRESH_W'(256));
+
+  // CALIBRATION WRITES
+  // Reference decode of a CAL_DATA write. The write that leaves carries the strobes of the access and the bytes
+  // of its strobed lanes.
+  localparam logic [11:0] CAL_DATA_ADDRESS = 12'h084;
+
+  logic        cal_written;
+  logic [31:0] cal_lanes;
+
+  assign cal_written = apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == CAL_DATA_ADDRESS;
+  assign cal_lanes = {{8{ctl_ws_cal_strobe[3]}}, {8{ctl_ws_cal_strobe[2]}}, {8{ctl_ws_cal_strobe[1]}},
+                      {8{ctl_ws_cal_strobe[0]}}};
+
+  a_cal_write_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ws_cal_wr_valid |-> $past(cal_written));
+
+  a_cal_write_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_ws_cal_wr_valid |-> ctl_ws_cal_strobe == $past(apb_pstrb) &&
+        ((ctl_ws_cal_data ^ $past(apb_pwdata)) & cal_lanes) == '0)
+  else $error("calibration write %08x with strobes %04b, from %08x with %04b", $sampled(ctl_ws_cal_data),
+              $sampled(ctl_ws_cal_strobe), $past(apb_pwdata), $past(apb_pstrb));
 
   a_commit_clears_on_done :
   assert property (@(posedge clk) disable iff (!rst_n)
