@@ -34,6 +34,10 @@ Ports
      - in
      - 1, 6, 2, 32
      - write one entry of the shadow calibration table (Q2.14, I in [15:0], Q in [31:16])
+   * - ``ctl_ws_cal_strobe``
+     - in
+     - 4
+     - byte lanes of the entry that the write updates, the ``apb_pstrb`` of the ``CAL_DATA`` write
    * - ``mac_ws_rd_valid``, ``mac_ws_rd_subband``, ``mac_ws_rd_abs_slot``, ``mac_ws_rd_half``
      - in
      - 1, 2, 16, 1
@@ -327,7 +331,9 @@ Calibration table
 
 In TRX64 the store keeps one Q2.14 complex coefficient per antenna and subband in three tables: the shadow table,
 which takes the register writes, and the tables of the next and the current configuration epoch. Every entry of
-all three resets to 1.0 (``0x0000_4000``). A write to an antenna at or above ``N_ANT`` is ignored.
+all three resets to 1.0 (``0x0000_4000``). A write updates the byte lanes of the entry whose bit of
+``ctl_ws_cal_strobe`` is set, and the other lanes keep their value. A write to an antenna at or above ``N_ANT`` is
+ignored.
 
 .. list-table::
    :header-rows: 1
@@ -416,10 +422,11 @@ times over. The same properties run as SVA in ``sva_weights`` and ``sva_weights_
 
 The unit tests compare every read, weights and calibration, against a model in the testbench that is written from
 the rules above. In TRX64 each read takes a random direction, calibration entries are written at random in every
-cycle class, and epochs are committed and retired under traffic. Three copies of the store with a planted fault were run once
-against the benches: one that keeps the late set fails ``weights_ul16`` with read mismatches and
-``a_late_set_gives_way``, one that does not retire fails it with read mismatches and ``a_retire_unloads``, and one
-that lets UL take a set before DL fails ``weights_trx64`` with read mismatches and ``a_ul_after_dl``.
+cycle class, a third of them with random byte strobes, and epochs are committed and retired under traffic.
+Three copies of the store with a planted fault were run once against the benches: one that keeps the late set
+fails ``weights_ul16`` with read mismatches and ``a_late_set_gives_way``, one that does not retire fails it with
+read mismatches and ``a_retire_unloads``, and one that lets UL take a set before DL fails ``weights_trx64`` with
+read mismatches and ``a_ul_after_dl``.
 
 .. list-table::
    :header-rows: 1
@@ -433,7 +440,8 @@ that lets UL take a set before DL fails ``weights_trx64`` with read mismatches a
        soft reset whose first cycle carries the UL go-live pulse, a late set superseded by the next job in a run
        of sounding every slot (one ``SUPERSEDED`` pulse, two ``deadline`` pulses, every later set on time), a
        late set followed by a job without energy (not superseded), an ``ANT64`` change while disabled with a set
-       pending (every read zero until the next set, a kept subband zero after it), slot number wrap
+       pending (every read zero until the next set, a kept subband zero after it), slot number wrap, calibration
+       writes with byte strobes (every read still 1.0)
    * - ``weights_trx64``, ``weights_trx64_random_state``, ``sva_weights_trx64``
      - TRX64
      - the same in both directions, a set completed on the DL go-live pulse (live in both directions one slot
@@ -442,7 +450,8 @@ that lets UL take a set before DL fails ``weights_trx64`` with read mismatches a
        set late for DL (abandoned), a set late for DL only superseded by the next job with the UL vectors of its
        slot on the previous set, the same set with no job after it (live in both directions one slot late), a job
        that waits while a late set is live for DL only (not superseded, its own set late), a DL pulse back to an
-       entered slot and repeated, calibration commits while reads run
+       entered slot and repeated, calibration commits while reads run, every entry written whole and then
+       rewritten with the strobes 0x0, 0x1, 0x3, 0x8, 0xC or a random mask and read back after the commit
    * - ``weights_busy_ul16``, ``weights_busy_trx64``
      - UL16, TRX64
      - every slot at ``D = 2`` with a read in every cycle and both idle inputs low, so that only reads of the

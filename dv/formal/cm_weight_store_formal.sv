@@ -86,6 +86,7 @@ module cm_weight_store_formal
       .ctl_ws_cal_antenna   ('0),
       .ctl_ws_cal_subband   ('0),
       .ctl_ws_cal_data      ('0),
+      .ctl_ws_cal_strobe    ('0),
       .mac_ws_rd_valid      (mac_ws_rd_valid),
       .mac_ws_rd_subband    (mac_ws_rd_subband),
       .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),

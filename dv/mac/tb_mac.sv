@@ -186,6 +186,7 @@ module tb_mac;
       .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
       .ctl_ws_cal_subband   (ctl_ws_cal_subband),
       .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .ctl_ws_cal_strobe    ('1),
       .mac_ws_rd_valid      (mac_ws_rd_valid),
       .mac_ws_rd_subband    (mac_ws_rd_subband),
       .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),

@@ -40,6 +40,13 @@ module tb_weights;
   } occasion_t;
 
   typedef struct {
+    int unsigned         subband;
+    int unsigned         antenna;
+    cpx_t                data;
+    logic [CPX_W/8-1:0]  strobe;
+  } cal_write_t;
+
+  typedef struct {
     bit          valid;
     cm_dir_e     dir;
     int unsigned subband;
@@ -66,6 +73,7 @@ module tb_weights;
   logic      [            5:0]                       ctl_ws_cal_antenna;
   logic      [  SUBBAND_W-1:0]                       ctl_ws_cal_subband;
   logic      [      CPX_W-1:0]                       ctl_ws_cal_data;
+  logic      [    CPX_W/8-1:0]                       ctl_ws_cal_strobe;
   logic                                              mac_ws_rd_valid;
   logic      [  SUBBAND_W-1:0]                       mac_ws_rd_subband;
   logic      [ ABS_SLOT_W-1:0]                       mac_ws_rd_abs_slot;
@@ -116,6 +124,7 @@ module tb_weights;
       .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
       .ctl_ws_cal_subband   (ctl_ws_cal_subband),
       .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .ctl_ws_cal_strobe    (ctl_ws_cal_strobe),
       .mac_ws_rd_valid      (mac_ws_rd_valid),
       .mac_ws_rd_subband    (mac_ws_rd_subband),
       .mac_ws_rd_abs_slot   (mac_ws_rd_abs_slot),
@@ -357,6 +366,22 @@ module tb_weights;
   int unsigned cal_reads_split;  // reads while the two tables of their subband differ
   int unsigned cal_entries_set;  // calibration entries compared that were not 1.0
 
+  // Entries of the strobe case as its own writes leave them, with the mask of each rewrite and the reads
+  // compared with them by that mask
+  cpx_t        strobe_expected[SUBBAND_MAX][N_ANT];
+  logic [3:0]  strobe_used[SUBBAND_MAX][N_ANT];
+  bit          strobe_check;
+  int unsigned strobe_reads[16];
+
+  // A write of the entry byte by byte: lanes whose strobe is low keep their value
+  function automatic cpx_t write_lanes(cpx_t entry, cpx_t data, logic [CPX_W/8-1:0] strobe);
+    cpx_t result = entry;
+    for (int lane = 0; lane < CPX_W / 8; lane++) begin
+      if (strobe[lane]) result[8*lane+:8] = data[8*lane+:8];
+    end
+    return result;
+  endfunction
+
   task automatic cal_reset();
     foreach (model_shadow[subband, antenna]) begin
       model_shadow[subband][antenna] = CAL_ONE;
@@ -404,6 +429,19 @@ module tb_weights;
           errors++;
         end
         if (read_s2.cal[col] != CAL_ONE) cal_entries_set++;
+        if (strobe_check) begin
+          int   antenna;
+          cpx_t expected;
+          antenna  = read_s2.half * N_COL + col;
+          expected = TRX_EN ? strobe_expected[read_s2.subband][antenna] : CAL_ONE;
+          if (ws_mac_cal[col] !== expected) begin
+            $error("%s read of subband %0d: entry %0d rewritten with strobes %04b is %h, expected %h",
+                   read_s2.dir.name(), read_s2.subband, antenna, strobe_used[read_s2.subband][antenna],
+                   ws_mac_cal[col], expected);
+            errors++;
+          end
+          strobe_reads[strobe_used[read_s2.subband][antenna]]++;
+        end
       end
       reads_checked++;
       if (read_s2.dir == DIR_DL) dl_reads_checked++;
@@ -415,7 +453,8 @@ module tb_weights;
       shadow_before = model_shadow;
       next_before   = model_next;
       if (ctl_ws_cal_wr_valid && ctl_ws_cal_antenna < N_ANT) begin
-        model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna] = ctl_ws_cal_data;
+        model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna] = write_lanes(
+            model_shadow[ctl_ws_cal_subband][ctl_ws_cal_antenna], ctl_ws_cal_data, ctl_ws_cal_strobe);
       end
       if (!ctl_all_enable) begin
         model_next = shadow_before;
@@ -460,15 +499,26 @@ module tb_weights;
 
   always @(negedge rst_n) cal_reset();
 
-  // Random calibration writes in every cycle class, enabled or not.
+  // Random calibration writes in every cycle class, enabled or not, a third of them with random strobes.
+  // Queued writes go first.
   int unsigned cal_write_percent;
+  cal_write_t  cal_queue[$];
 
   always @(negedge clk) begin
-    if (rst_n && $urandom_range(0, 99) < cal_write_percent) begin
+    if (rst_n && cal_queue.size() != 0) begin
+      cal_write_t write;
+      write = cal_queue.pop_front();
+      ctl_ws_cal_wr_valid <= 1'b1;
+      ctl_ws_cal_antenna  <= 6'(write.antenna);
+      ctl_ws_cal_subband  <= 2'(write.subband);
+      ctl_ws_cal_data     <= write.data;
+      ctl_ws_cal_strobe   <= write.strobe;
+    end else if (rst_n && $urandom_range(0, 99) < cal_write_percent) begin
       ctl_ws_cal_wr_valid <= 1'b1;
       ctl_ws_cal_antenna  <= 6'($urandom_range(0, 63));
       ctl_ws_cal_subband  <= 2'($urandom_range(0, 3));
       ctl_ws_cal_data     <= $urandom;
+      ctl_ws_cal_strobe   <= ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hF;
     end else begin
       ctl_ws_cal_wr_valid <= 1'b0;
     end
@@ -685,6 +735,86 @@ module tb_weights;
     $fatal(1, "watchdog: test did not finish");
   end
 
+  // CALIBRATION WRITES WITH BYTE STROBES
+  // Every entry is written whole and then rewritten with some lanes only, and the reads of the committed
+  // tables are compared with the bench's own merge. The masks 0x0, 0x1, 0x3, 0x8 and 0xC fall in every group
+  // of eight antennas, so that every half row holds each of them. A UL build must still read 1.0.
+  function automatic bit strobe_tables_committed();
+    foreach (strobe_expected[subband, antenna]) begin
+      if (model_next[subband][antenna] != strobe_expected[subband][antenna] ||
+          model_cur[subband][antenna] != strobe_expected[subband][antenna]) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic strobe_case();
+    logic [3:0]  chosen[5] = '{4'h0, 4'h1, 4'h3, 4'h8, 4'hC};
+    int unsigned write_percent;
+    int unsigned slots;
+    int unsigned random_masks;
+
+    write_percent = cal_write_percent;
+    cal_write_percent = 0;
+    foreach (strobe_expected[subband, antenna]) begin
+      cal_write_t write;
+      write.subband = subband;
+      write.antenna = antenna;
+      write.data    = $urandom;
+      write.strobe  = 4'hF;
+      strobe_expected[subband][antenna] = write.data;
+      cal_queue.push_back(write);
+    end
+    foreach (strobe_expected[subband, antenna]) begin
+      cal_write_t write;
+      write.subband = subband;
+      write.antenna = antenna;
+      write.data    = $urandom;
+      write.strobe  = (antenna % 8 < 5) ? chosen[antenna%8] : 4'($urandom);
+      strobe_used[subband][antenna] = write.strobe;
+      strobe_expected[subband][antenna] = write_lanes(strobe_expected[subband][antenna], write.data,
+                                                      write.strobe);
+      cal_queue.push_back(write);
+    end
+    while (cal_queue.size() != 0) @(negedge clk);
+    @(negedge clk);
+
+    // A commit, then a retire or a second commit, so both epoch tables hold the rewritten entries
+    slots = 0;
+    while (TRX_EN && !strobe_tables_committed() && slots < 40) begin
+      commit_wanted = 1;
+      run_slots(current_slot + 1);
+      slots++;
+    end
+    if (TRX_EN && !strobe_tables_committed()) begin
+      $error("rewritten calibration entries not committed within %0d slots", slots);
+      errors++;
+    end
+
+    strobe_reads = '{default: 0};
+    strobe_check = 1;
+    run_slots(current_slot + 3);
+    strobe_check = 0;
+    foreach (chosen[index]) begin
+      if (strobe_reads[chosen[index]] == 0) begin
+        $error("no entry rewritten with strobes %04b read back", chosen[index]);
+        errors++;
+      end
+    end
+    random_masks = 0;
+    foreach (strobe_reads[mask]) begin
+      if (!(mask inside {4'h0, 4'h1, 4'h3, 4'h8, 4'hC}) && strobe_reads[mask] != 0) random_masks++;
+    end
+    if (random_masks < 4) begin
+      $error("entries of only %0d other masks read back", random_masks);
+      errors++;
+    end
+    $display("byte strobes: %0d entries read back, %0d of mask 0x0, %0d other masks", strobe_reads.sum(),
+             strobe_reads[0], random_masks);
+    cal_write_percent = write_percent;
+  endtask
+
   // RESULT
   task automatic finish_test(bit calibration_run);
     if (reads_checked == 0) begin
@@ -751,6 +881,8 @@ module tb_weights;
     ctl_ws_cal_antenna = '0;
     ctl_ws_cal_subband = '0;
     ctl_ws_cal_data = '0;
+    ctl_ws_cal_strobe = '0;
+    strobe_check = 0;
     mac_ws_rd_valid = 1'b0;
     mac_ws_rd_dir = DIR_UL;
     tim_ws_ul_slot_valid = 1'b0;
@@ -1137,6 +1269,9 @@ module tb_weights;
       run_sequencer();
     join
     check_alarms("slot number wrap");
+
+    strobe_case();
+    check_alarms("calibration writes with byte strobes");
 
     finish_test(1);
   end

@@ -138,6 +138,7 @@ module cm_top
   logic [5:0] ctl_ws_cal_antenna;
   logic [SUBBAND_W-1:0] ctl_ws_cal_subband;
   logic [31:0] ctl_ws_cal_data;
+  logic [3:0] ctl_ws_cal_strobe;
   logic [31:0] ctl_rpt_ring_base;
   logic [15:0] ctl_rpt_ring_size;
   logic [15:0] ctl_rpt_rd_ptr;
@@ -360,6 +361,7 @@ module cm_top
       .ctl_ws_cal_antenna  (ctl_ws_cal_antenna),
       .ctl_ws_cal_subband  (ctl_ws_cal_subband),
       .ctl_ws_cal_data     (ctl_ws_cal_data),
+      .ctl_ws_cal_strobe   (ctl_ws_cal_strobe),
       .ctl_rpt_ring_base   (ctl_rpt_ring_base),
       .ctl_rpt_ring_size   (ctl_rpt_ring_size),
       .ctl_rpt_rd_ptr      (ctl_rpt_rd_ptr),
@@ -517,6 +519,7 @@ module cm_top
       .ctl_ws_cal_antenna   (ctl_ws_cal_antenna),
       .ctl_ws_cal_subband   (ctl_ws_cal_subband),
       .ctl_ws_cal_data      (ctl_ws_cal_data),
+      .ctl_ws_cal_strobe    (ctl_ws_cal_strobe),
       .tim_ws_ul_slot_valid (tim_ws_ul_slot_start),
       .tim_ws_ul_abs_slot   (tim_ws_ul_abs_slot),
       .tim_ws_dl_slot_start (tim_ws_dl_slot_start),

@@ -25,6 +25,7 @@ module cm_weight_store
     input  logic      [            5:0]                       ctl_ws_cal_antenna,
     input  logic      [  SUBBAND_W-1:0]                       ctl_ws_cal_subband,
     input  logic      [      CPX_W-1:0]                       ctl_ws_cal_data,
+    input  logic      [    CPX_W/8-1:0]                       ctl_ws_cal_strobe,
     // MAC READS
     input  logic                                              mac_ws_rd_valid,
     input  logic      [  SUBBAND_W-1:0]                       mac_ws_rd_subband,
@@ -428,11 +429,14 @@ module cm_weight_store
         assign entry_write = ctl_ws_cal_wr_valid && ctl_ws_cal_subband == SUBBAND_W'(subband)
             && ctl_ws_cal_antenna == 6'(antenna);
 
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            cal_shadow[subband][antenna] <= CAL_ONE;
-          end else if (entry_write) begin
-            cal_shadow[subband][antenna] <= ctl_ws_cal_data;
+        // One enable per byte lane
+        for (genvar lane = 0; lane < CPX_W / 8; lane++) begin : g_cal_lane
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cal_shadow[subband][antenna][8*lane+:8] <= CAL_ONE[8*lane+:8];
+            end else if (entry_write && ctl_ws_cal_strobe[lane]) begin
+              cal_shadow[subband][antenna][8*lane+:8] <= ctl_ws_cal_data[8*lane+:8];
+            end
           end
         end
       end
@@ -487,6 +491,7 @@ module cm_weight_store
         ctl_ws_cal_antenna,
         ctl_ws_cal_subband,
         ctl_ws_cal_data,
+        ctl_ws_cal_strobe,
         mac_ws_rd_dir,
         mac_ws_dl_idle,
         tim_ws_dl_slot_start,
