@@ -477,9 +477,10 @@ pulse can fall in any cycle of a disable, the flush included. UL16 ignores ``ANT
 Calibration table
 ~~~~~~~~~~~~~~~~~
 
-A write to ``CAL_DATA`` writes the shadow calibration entry of antenna ``CAL_INDEX.ANTENNA`` on subband
-``CAL_INDEX.SUBBAND`` and then increments the index, antenna first, wrapping from antenna 63 of subband 3 to 0 of
-subband 0. The index steps on every ``CAL_DATA`` write, whatever ``apb_pstrb`` holds.
+A write to ``CAL_DATA`` writes the byte lanes selected by ``apb_pstrb`` into the shadow calibration entry of
+antenna ``CAL_INDEX.ANTENNA`` on subband ``CAL_INDEX.SUBBAND`` and then increments the index, antenna first,
+wrapping from antenna 63 of subband 3 to 0 of subband 0. The index steps on every ``CAL_DATA`` write, whatever
+``apb_pstrb`` holds.
 An entry is a complex factor in Q2.14 (I in [15:0], Q in [31:16]), and every entry resets to 1.0
 (0x0000_4000). The weight store holds the shadow table and one table per epoch. A commit copies the shadow table
 into the new epoch with the other shadow registers, and while ``CTRL.ENABLE`` is 0 the tables of both epochs follow
