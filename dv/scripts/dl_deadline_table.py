@@ -1,14 +1,22 @@
 #!/usr/bin/env python3
-"""Recompute the DL deadline tables of the selector section and the mixes at 4 cold and 3 warm sweeps."""
+"""Check the DL deadline tables of the selector section and list the mixes at 4 cold and 3 warm sweeps."""
 
+import re
 import sys
+from pathlib import Path
+
+SELECTOR = Path(__file__).resolve().parents[2] / "doc" / "spec" / "selector.rst"
 
 SLOT = 184_320  # 30 kHz slot
 SYMBOL = 13_152  # normal symbol
 ADVANCE_MAX = 13
 CLOSE = 2_048  # UL boundary into n + 1 to the occasion close
-HANDOFFS = 163  # per set, sequencer and selector hand-offs
 SUBBANDS = 4
+
+# Hand-offs of the selector section (Job cycle count)
+CLOSE_TO_FIRST_JOB = 3  # close to the first averaging start
+JOB_TO_NEXT_JOB = 3  # end of a job to the next averaging start
+HANDOFFS = CLOSE_TO_FIRST_JOB + (SUBBANDS - 1) * JOB_TO_NEXT_JOB
 
 JOB_FIXED = 988  # C_avg + C_load + C_sel
 JACOBI_8 = 31_766
@@ -16,21 +24,41 @@ SWEEP = 3_969
 TRANSFORM = 6_426  # C_trk
 WRITE_BACK = 69  # C_wb
 
-# (sweeps, complete, largest DL_ADVANCE, margin) as printed
-COLD_ROWS = [
-    (4, 69_930, 8, 9_174),
-    (5, 85_806, 7, 6_450),
-    (6, 101_682, 6, 3_726),
-    (7, 117_558, 5, 1_002),
-    (8, 133_434, 3, 11_430),
-    (9, 149_310, 2, 8_706),
-    (10, 165_186, 1, 5_982),
-]
-WARM_ROWS = [
-    (1, 48_006, 10, 4_794),
-    (2, 63_882, 9, 2_070),
-    (3, 79_758, 7, 12_498),
-]
+
+def number(text):
+    return int(text.strip().strip("`").replace(",", ""))
+
+
+def list_tables(path):
+    """Rows of every list-table of an RST file, each row a list of cell texts."""
+    tables = []
+    rows = None
+    for line in path.read_text().splitlines():
+        if line.strip() == ".. list-table::":
+            rows = []
+            tables.append(rows)
+            continue
+        if rows is None:
+            continue
+        if line and not line.startswith(" "):
+            rows = None
+            continue
+        cell = re.match(r"\s*(\* )?- (.*)", line)
+        if cell:
+            if cell.group(1) or not rows:
+                rows.append([])
+            rows[-1].append(cell.group(2).strip())
+        elif rows and line.strip():
+            rows[-1][-1] += " " + line.strip()
+    return tables
+
+
+def printed_rows(tables, first_header):
+    """(sweeps, complete, largest DL_ADVANCE, margin) of the table whose first header cell is given."""
+    for rows in tables:
+        if rows and rows[0][0] == first_header:
+            return [tuple(number(cell) for cell in row) for row in rows[1:]]
+    raise SystemExit(f"no table headed '{first_header}' in {SELECTOR}")
 
 
 def jacobi(sweeps):
@@ -81,8 +109,14 @@ def check(title, rows, done_of):
 
 
 def main():
-    errors = check("Four cold jobs", COLD_ROWS, lambda s: complete(0, s, 1))
-    errors += check("Four warm jobs", WARM_ROWS, lambda s: complete(SUBBANDS, 8, s))
+    tables = list_tables(SELECTOR)
+    cold_rows = printed_rows(tables, "Sweeps")
+    warm_rows = printed_rows(tables, "Warm sweeps")
+
+    print(f"hand-offs per set: {HANDOFFS}")
+    print()
+    errors = check("Four cold jobs", cold_rows, lambda s: complete(0, s, 1))
+    errors += check("Four warm jobs", warm_rows, lambda s: complete(SUBBANDS, 8, s))
 
     # the only pairing where a warm job is longer than a cold one
     longer = [(s, w) for s in range(4, 11) for w in range(1, 4) if warm(w) > cold(s)]
