@@ -324,8 +324,11 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   with an early frame pulse 20,000 cycles into slot 3 instead. The realignment abandons the open occasion 3
   (covariance section), so set 2 goes live at slot 5, one slot late, and ``SUPERSEDED`` must read 0. The sounding
   model does not model that abandon, so the test removes the open occasion from the model at the pulse. Slot 3,
-  which the pulse cuts short, carries no data. An early pulse alone can never give a superseded set, because the
-  realignment that shortens a slot always abandons the occasion that would wait for the late set's bank.
+  which the pulse cuts short, carries no data. At ``D`` = 2 an early pulse alone cannot give a superseded set,
+  because the realignment that shortens the slot also abandons the occasion that would wait for the late set's
+  bank. At ``D`` of 3 or 4 the pulse comes a slot or more after that occasion's own slot, when the occasion can
+  already be closed, and its first job then supersedes the late set with ``SUPERSEDED`` 1 and two ``deadline``
+  pulses (weights section, Superseding a late set). No test runs that case.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
@@ -1137,10 +1140,10 @@ Deadline with tracking at the DL limit
 
 At 64 antennas and 30 kHz a warm job of 3 sweeps (19,404 cycles) is longer than a cold job of 4 sweeps (16,947),
 the only such pairing in the programmable ranges. A set of ``k`` warm and ``4 - k`` cold jobs then completes
-``69,930 + 2,457 k`` cycles after the UL boundary into ``n + 1`` (selector section, Deadline with tracking), and
+``69,779 + 2,457 k`` cycles after the UL boundary into ``n + 1`` (selector section, Deadline with tracking), and
 the DL boundary into ``n + 2`` comes ``184,320 - 13,152 DL_ADVANCE`` cycles after it. ``dv/scripts/dl_deadline_table.py``
-recomputes both deadline tables of the selector section from the job counts, agrees with every printed row, and
-lists the mixes:
+recomputes both deadline tables of the selector section from the job counts and the hand-offs, compares them with
+the rows printed there, fails on any difference, and lists the mixes:
 
 .. list-table::
    :header-rows: 1
@@ -1150,13 +1153,13 @@ lists the mixes:
      - ``DL_ADVANCE`` 7 (boundary at 92,256)
      - ``DL_ADVANCE`` 8 (boundary at 79,104)
    * - 3
-     - 77,301
-     - meets by 14,955
-     - meets by 1,803
+     - 77,150
+     - meets by 15,106
+     - meets by 1,954
    * - 4
-     - 79,758
-     - meets by 12,498
-     - misses by 654
+     - 79,607
+     - meets by 12,649
+     - misses by 503
 
 The two tests run the same stimulus and differ only in ``DL_ADVANCE``. We sound the full band of 273 PRBs with
 ``k = 3``, ``D = 2``, 4 cold and 3 warm sweeps, in symbol 3 of slots 0, 2 and 4. Subband 3 is silent in the first
@@ -1204,10 +1207,9 @@ its eight cores. Earlier runs of the same stimulus at a lower load took 147 and 
      - 16,380
      - 207
 
-The design completes the four warm jobs before the 79,758 cycles of the selector section. The address phase of
-the last report, which follows the last weight write, comes 79,609 cycles after the UL boundary. Most of the 163
-cycles of hand-offs that the section takes from the 10-sweep measurement are absent here, so the miss at
-``DL_ADVANCE`` 8 is at most 505 cycles rather than 654.
+The address phase of the last report comes 79,609 cycles after the UL boundary. That is the set completion of
+the selector section (79,607 cycles) and the two cycles from the last weight write to ``m_axi_awvalid`` (selector
+section, Report and Job cycle count), so the set misses the DL boundary at ``DL_ADVANCE`` 8 by 503 cycles.
 
 The DL comparison tells the two sets apart. With the model's DL delay removed, the run at ``DL_ADVANCE`` 8 fails
 from the first DL vector of slot 6 (subcarrier 0 of subband 0, antenna 0 expected I -10802 Q -9819 from occasion
