@@ -48,9 +48,11 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
 
 Release 1.2 was reviewed by a reviewer who had no part in the plan, who worked cases through the captured-energy
 test of tracking loss, the flush on disable and the 128-antenna plan. The rows of the flush on disable and of the
-superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that an early
-frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the occasion
-that would wait for its bank.
+superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that at ``D`` = 2
+an early frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the
+occasion that would wait for its bank. At ``D`` of 3 or 4 the pulse comes a slot or more after that occasion's own
+slot, when the occasion can already be closed, so an early pulse can make a set superseded there (weights section,
+Superseding a late set).
 
 .. list-table::
    :header-rows: 1
@@ -659,8 +661,8 @@ that would wait for its bank.
        beams, from slot 5 on. With the release 1.2 weight store and control, the UL16, UL64 and TRX64 runs pass.
        ``sound_late_pulse_*`` makes set 2 late with an early frame pulse instead. The realignment abandons the
        open occasion 3 (covariance section), so the next occasion closes after set 2 has gone live at slot 5
-       and nothing is superseded. An early pulse cannot therefore give the failing case of this row, and only
-       the stall form tests the fix. The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
+       and nothing is superseded. At ``D`` = 2 an early pulse cannot therefore give the failing case of this row,
+       and only the stall form tests the fix. The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
        superseded in a run of sounding every slot, a set late for DL only superseded, a late set live for DL only
        not superseded), ``a_late_set_gives_way``, ``a_supersede_only_late_set`` and ``a_ul_after_dl`` in the
        store's checker, and the ``ul``, ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``.
