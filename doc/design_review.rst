@@ -54,6 +54,9 @@ occasion that would wait for its bank. At ``D`` of 3 or 4 the pulse comes a slot
 slot, when the occasion can already be closed, so an early pulse can make a set superseded there (weights section,
 Superseding a late set).
 
+X6 to X9 are faults found in the 1.2 RTL and in the port budgets of its unit constraints, each with its mend and
+the test or run that covers it.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 30 27
@@ -722,3 +725,49 @@ Superseding a late set).
        ``sound_track_stationary_*``, ``sound_track_loss_*``, ``sound_track_replaced_k1_*``,
        ``sound_track_replaced_k3_*`` and ``sound_track_ant32_*``. ``track_capture_stationary_equal_ul16`` is a
        known failure. The 128-antenna runs are not done.
+   * - X6
+     - A ``CTRL`` write of 0 whose access phase is cycle ``F - 3``, ``F`` being the frame start of a frame pulse,
+       or ``B - 3`` before a natural slot boundary ``B``. ``ctl_all_enable`` falls in ``F - 2``, and in cycle
+       ``F`` the timing unit published ``tim_ws_ul_slot_start`` and ``tim_ing_ul_sym_start`` with
+       ``tim_ing_ul_valid`` low, which stopped the simulation on the timing checker's
+       ``a_slot_start_is_symbol_zero``. The stage-1 event flags were not gated with the enable as the valid flags
+       were, so an event registered in the last enabled cycle reached the outputs after the valid flag had fallen.
+     - medium
+     - The stage-1 event flags are gated with the enable, as the valid flags are. Once a disable has stopped the
+       counters no symbol or slot start is published, and the events and the valid flags change together.
+     - ``TBD-timing`` (timing unit bench) and ``TBD-top-disable`` (top-level disable tests).
+   * - X7
+     - A hardware reset while the memory system, which is not reset with the block, still owes the write response
+       of a report burst. ``m_axi_bready`` was tied high, so the writer took the response while in reset. A
+       response that came after the reset belonged to no burst, but the writer counted it, and its outstanding
+       count went from 0 to 3. No burst was issued again, ``rpt_ctl_busy`` stayed high and ring register writes
+       got ``PSLVERR``. The next report record was never taken, so the job after it never began its beam
+       schedule, and a soft reset could not end because the writer never reported quiet. Only another hardware
+       reset with the memory idle recovered the block.
+     - high
+     - ``m_axi_bready`` comes from a flop reset low, so it is low in reset and in the first cycle after it. A
+       response is counted only while a burst whose last W beat was sent waits for it, and any other response is
+       taken and ignored (registers section, Report ring).
+     - ``report_ring_reset_in``, ``report_ring_reset_after`` and ``report_ring_reset_burst``, which hold the
+       response of one report and hold ``rst_n`` low for 1 to 4 cycles with a memory that is not reset with the
+       block. The owed response comes from the first cycle of the reset, from the first cycle after it, or while
+       the first burst after the reset waits for its address handshake. The response must be taken once and
+       outside reset, and the next three reports must land in slots 0 to 2. All three failed on the writer before
+       the mend. The bench checks ``m_axi_bready`` low in reset in every run, and the writer's checker asserts it.
+   * - X8
+     - A ``CAL_DATA`` write with ``apb_pstrb`` not all set cleared the byte lanes of the shadow calibration entry
+       whose strobe was low, which the registers section says keep their value.
+     - medium
+     - The strobes go with the data to the weight store, which merges the entry per byte lane.
+     - ``TBD-cal``.
+   * - X9
+     - Every unit was synthesized with an input delay and an output delay of 30% of the period on its ports, so
+       a unit could spend 70% of the period on each side of a unit boundary. A path from a register of one unit
+       into a register of the next could therefore take 1.4 periods and still pass the timing of both units.
+     - medium
+     - The output delay is 80% of the period and the input delay 30%. The part of a path left in the driving unit
+       (20%) and in the receiving unit (70%) then adds up to the period with 10% for the wire. The whole UL16
+       netlist is also timed as one design from the top's constraints.
+     - ``make synth``, ``make pnr`` and ``make timing-ul16`` (whole UL16 netlist, slow corner, ideal clocks, no
+       wires): no path between units fails, worst setup slack between units +809.9 ps, worst slack overall
+       +250.5 ps.
