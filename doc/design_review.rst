@@ -48,9 +48,14 @@ fixed-point study of the job model then showed W13. Four cases gave no fault:
 
 Release 1.2 was reviewed by a reviewer who had no part in the plan, who worked cases through the captured-energy
 test of tracking loss, the flush on disable and the 128-antenna plan. The rows of the flush on disable and of the
-superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that an early
-frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the occasion
-that would wait for its bank.
+superseded late set are X3 and X1. A working of the X1 stimulus through the specification showed that at ``D`` = 2
+an early frame pulse alone cannot supersede a set, because the realignment that makes the set late abandons the
+occasion that would wait for its bank. At ``D`` of 3 or 4 the pulse comes a slot or more after that occasion's own
+slot, when the occasion can already be closed, so an early pulse can make a set superseded there (weights section,
+Superseding a late set).
+
+X6 to X9 are faults found in the 1.2 RTL and in the port budgets of its unit constraints, each with its mend and
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -659,8 +664,8 @@ that would wait for its bank.
        beams, from slot 5 on. With the release 1.2 weight store and control, the UL16, UL64 and TRX64 runs pass.
        ``sound_late_pulse_*`` makes set 2 late with an early frame pulse instead. The realignment abandons the
        open occasion 3 (covariance section), so the next occasion closes after set 2 has gone live at slot 5
-       and nothing is superseded. An early pulse cannot therefore give the failing case of this row, and only
-       the stall form tests the fix. The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
+       and nothing is superseded. At ``D`` = 2 an early pulse cannot therefore give the failing case of this row,
+       and only the stall form tests the fix. The supersede cases of ``weights_ul16``, ``weights_ul64``, ``weights_trx64`` and their SVA runs (a late set
        superseded in a run of sounding every slot, a set late for DL only superseded, a late set live for DL only
        not superseded), ``a_late_set_gives_way``, ``a_supersede_only_late_set`` and ``a_ul_after_dl`` in the
        store's checker, and the ``ul``, ``trx`` and ``trx_bounds`` tasks of ``cm_weight_store``.
@@ -720,3 +725,49 @@ that would wait for its bank.
        ``sound_track_stationary_*``, ``sound_track_loss_*``, ``sound_track_replaced_k1_*``,
        ``sound_track_replaced_k3_*`` and ``sound_track_ant32_*``. ``track_capture_stationary_equal_ul16`` is a
        known failure. The 128-antenna runs are not done.
+   * - X6
+     - A ``CTRL`` write of 0 whose access phase is cycle ``F - 3``, ``F`` being the frame start of a frame pulse,
+       or ``B - 3`` before a natural slot boundary ``B``. ``ctl_all_enable`` falls in ``F - 2``, and in cycle
+       ``F`` the timing unit published ``tim_ws_ul_slot_start`` and ``tim_ing_ul_sym_start`` with
+       ``tim_ing_ul_valid`` low, which stopped the simulation on the timing checker's
+       ``a_slot_start_is_symbol_zero``. The stage-1 event flags were not gated with the enable as the valid flags
+       were, so an event registered in the last enabled cycle reached the outputs after the valid flag had fallen.
+     - medium
+     - The stage-1 event flags are gated with the enable, as the valid flags are. Once a disable has stopped the
+       counters no symbol or slot start is published, and the events and the valid flags change together.
+     - ``TBD-timing`` (timing unit bench) and ``TBD-top-disable`` (top-level disable tests).
+   * - X7
+     - A hardware reset while the memory system, which is not reset with the block, still owes the write response
+       of a report burst. ``m_axi_bready`` was tied high, so the writer took the response while in reset. A
+       response that came after the reset belonged to no burst, but the writer counted it, and its outstanding
+       count went from 0 to 3. No burst was issued again, ``rpt_ctl_busy`` stayed high and ring register writes
+       got ``PSLVERR``. The next report record was never taken, so the job after it never began its beam
+       schedule, and a soft reset could not end because the writer never reported quiet. Only another hardware
+       reset with the memory idle recovered the block.
+     - high
+     - ``m_axi_bready`` comes from a flop reset low, so it is low in reset and in the first cycle after it. A
+       response is counted only while a burst whose last W beat was sent waits for it, and any other response is
+       taken and ignored (registers section, Report ring).
+     - ``report_ring_reset_in``, ``report_ring_reset_after`` and ``report_ring_reset_burst``, which hold the
+       response of one report and hold ``rst_n`` low for 1 to 4 cycles with a memory that is not reset with the
+       block. The owed response comes from the first cycle of the reset, from the first cycle after it, or while
+       the first burst after the reset waits for its address handshake. The response must be taken once and
+       outside reset, and the next three reports must land in slots 0 to 2. All three failed on the writer before
+       the mend. The bench checks ``m_axi_bready`` low in reset in every run, and the writer's checker asserts it.
+   * - X8
+     - A ``CAL_DATA`` write with ``apb_pstrb`` not all set cleared the byte lanes of the shadow calibration entry
+       whose strobe was low, which the registers section says keep their value.
+     - medium
+     - The strobes go with the data to the weight store, which merges the entry per byte lane.
+     - ``TBD-cal``.
+   * - X9
+     - Every unit was synthesized with an input delay and an output delay of 30% of the period on its ports, so
+       a unit could spend 70% of the period on each side of a unit boundary. A path from a register of one unit
+       into a register of the next could therefore take 1.4 periods and still pass the timing of both units.
+     - medium
+     - The output delay is 80% of the period and the input delay 30%. The part of a path left in the driving unit
+       (20%) and in the receiving unit (70%) then adds up to the period with 10% for the wire. The whole UL16
+       netlist is also timed as one design from the top's constraints.
+     - ``make synth``, ``make pnr`` and ``make timing-ul16`` (whole UL16 netlist, slow corner, ideal clocks, no
+       wires): no path between units fails, worst setup slack between units +809.9 ps, worst slack overall
+       +250.5 ps.
