@@ -65,7 +65,7 @@ crosses a slot boundary. ``+FIRST_SYMBOL=n`` and ``+SYMBOLS=n`` move and size th
 Every report that the occasion writes is compared in full with the model (header, exponent and eigenvalues), except
 in the report error tests. The address phase of a set's last report must come within the model's completion window
 of that set, widened by 64 cycles for the hand-off from the last weight write to the report manager, which the
-specification does not fix. This times the set completion at the AXI4 port. The set must go live at slot 2.
+model does not time to the cycle. This times the set completion at the AXI4 port. The set must go live at slot 2.
 
 Tests
 -----
@@ -344,8 +344,8 @@ later beats of its slot. It fails the run when the first drain beat of an
 occasion lies within 24 cycles of a soft reset, because it does not follow a soft reset through the drain
 registers of the MAC array to the cycle.
 
-The sounding model knows the job timing only to a window, because the specification leaves the hand-offs between
-jobs open. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
+The sounding model knows the job timing only to a window, because it does not time the hand-offs between jobs to
+the cycle. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
 the MAC section and the chain model's scheduler timing, within 24 cycles either way. When a bank release falls
 inside that window, the model cannot tell whether the occasion is skipped, and the run fails with a model error.
 
