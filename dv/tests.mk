@@ -634,6 +634,8 @@ TESTS += sound_accuracy_ul16 \
   sound_ingress_errors_ul16 \
   sound_soft_reset_newest_ul16 \
   sound_late_drain_ul16 \
+  sound_reset_response_in_reset_ul16 \
+  sound_reset_response_after_ul16 \
   sound_random_ul16_amber \
   sound_random_ul16_damson \
   sound_random_ul16_fig \
@@ -702,6 +704,14 @@ sound_full_scale_ul16_TOP := tb_sound
 sound_full_scale_ul16_SEED := 1
 sound_full_scale_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_full_scale +SEED=amber +DUMP=$(BUILD)/test/sound_full_scale_ul16.dump
 sound_full_scale_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_full_scale_ul16.dump
+sound_reset_response_in_reset_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_response_in_reset_ul16_TOP := tb_sound
+sound_reset_response_in_reset_ul16_SEED := 1
+sound_reset_response_in_reset_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_response_in_reset +SEED=wren
+sound_reset_response_after_ul16_FILES := dv/top_sound/tb_sound.f
+sound_reset_response_after_ul16_TOP := tb_sound
+sound_reset_response_after_ul16_SEED := 1
+sound_reset_response_after_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_response_after +SEED=hornbeam
 sound_reset_hw_avg_ul16_FILES := dv/top_sound/tb_sound.f
 sound_reset_hw_avg_ul16_TOP := tb_sound
 sound_reset_hw_avg_ul16_SEED := 1

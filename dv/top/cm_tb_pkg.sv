@@ -104,6 +104,8 @@ package cm_tb_pkg;
     longint unsigned probe_at;  // one probe vector in this cycle
     bit probe_hold;  // a probe vector in every cycle until one is taken
     longint unsigned probe_taken;
+    longint unsigned offer_from;  // a probe vector in every cycle from here to offer_until, taken or not
+    longint unsigned offer_until;
 
     function new(virtual cm_ul_if vif, virtual cm_sys_if sys, cm_tb_rng rng, int n_port);
       this.vif = vif;
@@ -174,7 +176,8 @@ package cm_tb_pkg;
           probe_hold  = 1'b0;
           probe_taken = sys.cycle;
         end
-        if ((probe_at != 0 && sys.cycle + 1 == probe_at) || probe_hold) begin
+        if ((probe_at != 0 && sys.cycle + 1 == probe_at) || probe_hold ||
+            (sys.cycle + 1 >= offer_from && sys.cycle + 1 <= offer_until)) begin
           present_probe();
           continue;
         end
@@ -650,6 +653,10 @@ package cm_tb_pkg;
     bit stalled;  // awready, wready and bvalid held low
     longint unsigned stall_cycles;  // cycles with awvalid or wvalid high while stalled
     longint unsigned address_cycles[$];  // first cycle each burst's awvalid was seen
+    bit hold_response;  // bvalid held low until the test presents the response
+    bit presenting;  // bvalid high, response not yet taken
+    longint unsigned last_beat_cycles[$];  // cycle of each burst's wlast transfer
+    longint unsigned response_cycles[$];  // cycle of each response transfer
     virtual cm_sys_if sys;
 
     function new(virtual cm_axi_wr_if vif, cm_tb_rng rng);
@@ -665,10 +672,24 @@ package cm_tb_pkg;
       $error("AXI4 report port: %s", text);
     endfunction
 
+    // The oldest response owed, raised now and held until taken. The memory
+    // is not reset with the block, so this may fall in the block's reset.
+    function void present_owed();
+      hold_response = 1'b0;
+      if (responses.size() == 0 || presenting) begin
+        fail("no response owed to present");
+        return;
+      end
+      vif.bvalid <= 1'b1;
+      vif.bid <= responses[0];
+      vif.bresp <= 2'b00;
+      presenting = 1'b1;
+    endfunction
+
     task run();
       int beat = 0;
-      bit presenting = 1'b0;
       bit address_waiting = 1'b0;
+      presenting = 1'b0;
       vif.awready <= 1'b0;
       vif.wready <= 1'b0;
       vif.bvalid <= 1'b0;
@@ -716,6 +737,7 @@ package cm_tb_pkg;
             if (vif.wlast != (beat == int'(bursts[0].len)))
               fail($sformatf("wlast %0b on beat %0d of %0d", vif.wlast, beat, bursts[0].len + 1));
             if (beat == int'(bursts[0].len)) begin
+              last_beat_cycles.push_back(sys.cycle);
               responses.push_back(bursts[0].id);
               void'(bursts.pop_front());
               beat = 0;
@@ -727,6 +749,7 @@ package cm_tb_pkg;
 
         // response
         if (vif.bvalid && vif.bready === 1'b1) begin
+          response_cycles.push_back(sys.cycle);
           void'(responses.pop_front());
           outstanding--;
           bursts_done++;
@@ -734,7 +757,7 @@ package cm_tb_pkg;
           presenting = 1'b0;
         end
         if (stalled && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1)) stall_cycles++;
-        if (!presenting && !stalled && responses.size() > 0 && rng.chance(ready_percent)) begin
+        if (!presenting && !stalled && !hold_response && responses.size() > 0 && rng.chance(ready_percent)) begin
           vif.bvalid <= 1'b1;
           vif.bid <= responses[0];
           vif.bresp <= rng.chance(error_percent) ? 2'b10 : 2'b00;

@@ -133,6 +133,7 @@ package cm_tb_test_pkg;
     int failures;
     int counters_checked;
     int ring_slots = RING_SLOTS;
+    logic [31:0] ring_base = RING_BASE;
     logic last_error;
 
     // cover points
@@ -307,7 +308,7 @@ package cm_tb_test_pkg;
       static1[27:16] = 12'(settings.pulse_window);
       write_reg(REG_STATIC0, static0);
       write_reg(REG_STATIC1, static1);
-      write_reg(REG_RING_BASE, RING_BASE);
+      write_reg(REG_RING_BASE, ring_base);
       write_reg(REG_RING_SIZE, 32'(ring_slots));
       model.ant64 = settings.ant64;
       model.n_prb = settings.n_prb;

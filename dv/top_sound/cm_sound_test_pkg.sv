@@ -28,6 +28,7 @@ package cm_sound_test_pkg;
   localparam int ALARM_DEADLINE = 6;
   localparam logic [11:0] REG_SUPERSEDED = 12'h0A4;  // count of superseded weight sets
   localparam int DISABLED_WATCH = 64;  // cycles of a disable in which no port may take a beat
+  localparam int SOFT_RESET_LIMIT = 4000;  // cycles an idle block may take to end a soft reset
   localparam int HEADER_WARM = 51;
   localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
@@ -340,10 +341,11 @@ package cm_sound_test_pkg;
     // Soft reset with its access phase in the next cycles, or in cycle `at`,
     // then wait for the bit to clear. The ingress model loses what is in
     // flight and follows the port again once tready has fallen.
-    task soft_reset(longint unsigned at = 0);
+    task soft_reset(longint unsigned at = 0, longint unsigned limit = 0);
       logic [31:0] value;
       logic error;
       int guard = 0;
+      longint unsigned begun;
       if (at == 0) write_reg(REG_CTRL, 32'h3);
       else begin
         apb.write_at(at, REG_CTRL, 32'h3, error);
@@ -360,7 +362,12 @@ package cm_sound_test_pkg;
       if (guard >= 100) fail("tready did not fall in soft reset");
       model.reset();
       ul_monitor.enabled = 1'b1;
-      do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET]);
+      begun = sys.cycle;
+      do read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET] && (limit == 0 || sys.cycle < begun + limit));
+      if (value[CTRL_SOFT_RESET]) begin
+        fail($sformatf("soft reset from cycle %0d still running at cycle %0d", soft_reset_access + 1, sys.cycle));
+        return;
+      end
       $display("soft reset done at cycle %0d", sys.cycle);
     endtask
 
@@ -405,9 +412,117 @@ package cm_sound_test_pkg;
       wait_cycles(4);
     endtask
 
+    // Hardware reset of `length` cycles, called in the cycle before the one
+    // that drops rst_n, with a write response owed by the memory. The release
+    // takes two edges, so the internal reset covers the cycles with rst_n low
+    // and the two after them. In each of those cycles a UL beat, an APB access
+    // phase and, when in_reset is set, the response are offered, and no ready
+    // may be high. In the first cycle after the internal reset (`released`)
+    // the response is presented when in_reset is clear, pready must still be
+    // low, and the disabled block takes no beat.
+    task reset_owed_response(int length, bit in_reset, output longint unsigned first,
+                             output longint unsigned released);
+      logic [31:0] value;
+      logic error;
+      int accesses = apb.accesses;
+      string seen = "";
+      string missing = "";
+
+      generation++;
+      ul_monitor.enabled = 1'b0;
+      ul_driver.flush();
+      first = sys.cycle + 2;
+      released = first + length + 2;
+      ul_driver.offer_from = first;
+      ul_driver.offer_until = released;
+      fork
+        apb.access(1'b0, REG_RING_WR_PTR, 32'h0, 4'h0, value, error, 1'b1);
+      join_none
+
+      // rst_n falls after the next edge
+      @(posedge sys.clk);
+      sys.rst_n <= 1'b0;
+      if (in_reset) axi.present_owed();
+      cov_reset_kind = 2;
+      cg_reset.sample();
+
+      while (sys.cycle < released) begin
+        bit internal;
+        @(posedge sys.clk);
+        internal = sys.cycle < released;
+        for (int p = 0; p < ul_driver.n_port; p++) begin
+          if (ul_driver.vif.tvalid[p] !== 1'b1) missing = {missing, $sformatf(" s_ul_tvalid[%0d] in %0d", p, sys.cycle)};
+          if (ul_driver.vif.tready[p] !== 1'b0) seen = {seen, $sformatf(" s_ul_tready[%0d] in %0d", p, sys.cycle)};
+        end
+        if (apb.vif.psel !== 1'b1 || apb.vif.penable !== 1'b1)
+          missing = {missing, $sformatf(" APB access phase in %0d", sys.cycle)};
+        if (apb.vif.pready !== 1'b0) seen = {seen, $sformatf(" apb_pready in %0d", sys.cycle)};
+        if (internal) begin
+          if (in_reset && axi.vif.bvalid !== 1'b1 && axi.response_cycles.size() == 0)
+            missing = {missing, $sformatf(" m_axi_bvalid in %0d", sys.cycle)};
+          if (axi.vif.bready !== 1'b0) seen = {seen, $sformatf(" m_axi_bready in %0d", sys.cycle)};
+          if (axi.vif.awvalid !== 1'b0 || axi.vif.wvalid !== 1'b0)
+            seen = {seen, $sformatf(" awvalid or wvalid in %0d", sys.cycle)};
+        end
+        if (sys.cycle == first + length - 1) sys.rst_n <= 1'b1;
+        if (sys.cycle == released - 1 && !in_reset) axi.present_owed();
+      end
+      checks += 2;
+      if (missing != "") fail($sformatf("no transfer offered during the reset:%s", missing));
+      if (seen != "") fail($sformatf("ready high in reset or in the first cycle after it:%s", seen));
+
+      // the access held across the reset completes once pready rises
+      while (apb.accesses == accesses && sys.cycle < released + 64) @(posedge sys.clk);
+      checks++;
+      if (apb.accesses == accesses) fail("the APB access held across the reset never completed");
+      else if (apb.last_access != released + 1 || error !== 1'b0 || value[15:0] !== 16'h0)
+        fail($sformatf(
+             "RING_WR_PTR read held across the reset: access phase ended in %0d, error %b, value %h; expected %0d, 0, 0",
+             apb.last_access,
+             error,
+             value,
+             released + 1
+             ));
+      foreach (axi.response_cycles[i]) begin
+        checks++;
+        if (axi.response_cycles[i] >= first && axi.response_cycles[i] < released)
+          fail($sformatf("write response taken in cycle %0d, while the block was in reset", axi.response_cycles[i]));
+      end
+
+      model.reset();
+      model.weights.reset();
+      model.epochs.delete();
+      model.last_commit_valid = 1'b0;
+      model.timing.aligned = 1'b0;
+      sound.hardware_reset(first);
+      cut(first, first);
+      model.clear_counts();
+      $display("hardware reset from cycle %0d for %0d cycles, internal reset released for cycle %0d", first, length,
+               released);
+    endtask
+
     // -------------------------------------------------------------------------
     // CHECKS
     // -------------------------------------------------------------------------
+    // Report i since the ring was last set up lies in slot i mod RING_SIZE,
+    // and RING_WR_PTR has advanced once for each of them
+    task check_ring();
+      cm_sound_job_result jobs[$];
+      cm_sound_set owners[$];
+      expected_reports(jobs, owners);
+      checks++;
+      if (axi.burst_addresses.size() != jobs.size())
+        fail($sformatf("%0d reports in the ring, the model expects %0d", axi.burst_addresses.size(), jobs.size()));
+      foreach (axi.burst_addresses[i]) begin
+        logic [31:0] want = ring_base + 32'(512 * (i % ring_slots));
+        checks++;
+        if (axi.burst_addresses[i] != want)
+          fail($sformatf("report %0d written at %h, its slot is at %h", i, axi.burst_addresses[i], want));
+      end
+      checks++;
+      expect_read(REG_RING_WR_PTR, 32'(jobs.size() % ring_slots), 32'hFFFF, "RING_WR_PTR after the reports");
+    endtask
+
     // The report of a job leaves after its last weight write, or once a
     // closed port opens, so the address phase of a set's last report times
     // the set completion at the port
@@ -856,6 +971,8 @@ package cm_sound_test_pkg;
         "sound_reset_hw_jacobi": reset_hardware(1'b1);
         "sound_reset_soft_avg": reset_soft(1'b0);
         "sound_reset_soft_jacobi": reset_soft(1'b1);
+        "sound_reset_response_in_reset": reset_response(1'b1);
+        "sound_reset_response_after": reset_response(1'b0);
         "sound_pulse_late": pulse_case(0);
         "sound_pulse_early": pulse_case(1);
         "sound_pulse_missing": pulse_case(2);
@@ -1236,6 +1353,58 @@ package cm_sound_test_pkg;
       wait_done(8);
       expect_live(0, 2);
       expect_live(5, 7);
+      env.check_sound_counters();
+    endtask
+
+    // The memory takes the report burst of occasion 0 and holds its response.
+    // A few cycles after the last W beat the block is reset, and the memory,
+    // which stays out of the reset, presents the response in the first cycle
+    // of the reset or in the first cycle after the internal reset. The block
+    // is set up again on a new ring position and must report, go live and
+    // end a soft reset as if no response had been owed. The gap and the reset
+    // length come from the seed.
+    task reset_response(bit in_reset);
+      cm_tb_rng draw = new(cm_tb_rng::hash_name({seed_name, " reset"}));
+      int gap = draw.range(3, 6);
+      int length = draw.range(1, 4);
+      longint unsigned last_beat;
+      longint unsigned first;
+      longint unsigned released;
+      env.ring_base = 32'h1000_0000;
+      env.ring_slots = 8;
+      env.settings.cfg.n_subband = 3'd1;
+      env.settings.cfg.d_delay = 3'd2;
+      env.sounding_at(0, 3);
+      env.new_channel();
+      env.axi.hold_response = 1'b1;
+      start_traffic();
+      occasion(0, 3, 1);
+      while (env.axi.last_beat_cycles.size() == 0 && env.sys.cycle < env.model.timing.slot_start(3))
+        @(posedge env.sys.clk);
+      env.checks++;
+      if (env.axi.last_beat_cycles.size() == 0) begin
+        env.fail("occasion 0 wrote no report before slot 3");
+        return;
+      end
+      last_beat = env.axi.last_beat_cycles[0];
+      $display("report burst of occasion 0 ended in cycle %0d, reset %0d cycles later for %0d cycles", last_beat,
+               gap, length);
+      close_reports();
+      env.wait_until(last_beat + gap - 2);
+      env.reset_owed_response(length, in_reset, first, released);
+
+      // the owed response must not move the ring
+      env.checks += 3;
+      env.expect_read(REG_RING_WR_PTR, 32'h0, 32'hFFFF, "RING_WR_PTR after the reset");
+      start_traffic();
+      env.expect_read(REG_RING_BASE, env.ring_base, 32'hFFFF_FE00, "RING_BASE after the setup");
+      env.expect_read(REG_RING_SIZE, 32'(env.ring_slots), 32'hFFFF, "RING_SIZE after the setup");
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      env.check_ring();
+      env.soft_reset(0, SOFT_RESET_LIMIT);
       env.check_sound_counters();
     endtask
 
