@@ -635,9 +635,10 @@ TESTS += sound_accuracy_ul16 \
   sound_soft_reset_newest_ul16 \
   sound_late_drain_ul16 \
   sound_reset_response_in_reset_ul16_wren \
-  sound_reset_response_in_reset_ul16_magpie \
+  sound_reset_response_in_reset_ul16_heron \
   sound_reset_response_after_ul16_hornbeam \
-  sound_reset_response_after_ul16_siskin \
+  sound_reset_response_after_ul16_lapwing \
+  sound_reset_burst_cut_ul16_curlew \
   sound_random_ul16_amber \
   sound_random_ul16_damson \
   sound_random_ul16_fig \
@@ -706,13 +707,15 @@ sound_full_scale_ul16_TOP := tb_sound
 sound_full_scale_ul16_SEED := 1
 sound_full_scale_ul16_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_full_scale +SEED=amber +DUMP=$(BUILD)/test/sound_full_scale_ul16.dump
 sound_full_scale_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/test/sound_full_scale_ul16.dump
-# The seeds draw resets of 1 and 4 cycles with the response in the reset, and of 3 and 2 cycles with it after
-$(foreach t,in_reset_ul16_wren in_reset_ul16_magpie after_ul16_hornbeam after_ul16_siskin,\
-  $(eval sound_reset_response_$(t)_FILES := dv/top_sound/tb_sound.f)\
-  $(eval sound_reset_response_$(t)_TOP := tb_sound)\
-  $(eval sound_reset_response_$(t)_SEED := 1)\
-  $(eval sound_reset_response_$(t)_ARGS := $(call SIM_PARAM,N_ANT=16) \
-    +TEST=sound_reset_response_$(firstword $(subst _ul16_, ,$(t))) +SEED=$(lastword $(subst _, ,$(t)))))
+# A write response owed across a hardware reset, and a report burst cut by one. The seeds of the owed response
+# draw resets of 1 and 4 cycles with the response in the reset and of 3 and 2 cycles with it after, and one
+# OKAY and one SLVERR response in each case.
+RESET_PORT_TESTS := response_in_reset_ul16_wren response_in_reset_ul16_heron response_after_ul16_hornbeam \
+  response_after_ul16_lapwing burst_cut_ul16_curlew
+$(foreach t,$(RESET_PORT_TESTS),$(eval sound_reset_$(t)_FILES := dv/top_sound/tb_sound.f)\
+  $(eval sound_reset_$(t)_TOP := tb_sound)$(eval sound_reset_$(t)_SEED := 1)\
+  $(eval sound_reset_$(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_$(firstword $(subst _ul16_, ,$(t))) \
+    +SEED=$(lastword $(subst _, ,$(t)))))
 sound_reset_hw_avg_ul16_FILES := dv/top_sound/tb_sound.f
 sound_reset_hw_avg_ul16_TOP := tb_sound
 sound_reset_hw_avg_ul16_SEED := 1

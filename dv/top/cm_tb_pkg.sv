@@ -655,6 +655,9 @@ package cm_tb_pkg;
     longint unsigned address_cycles[$];  // first cycle each burst's awvalid was seen
     bit hold_response;  // bvalid held low until the test presents the response
     bit presenting;  // bvalid high, response not yet taken
+    bit reset_request;  // the memory is reset at the next edge, with every burst and response it holds
+    int beat;  // W beats of the oldest burst so far
+    bit address_waiting;
     longint unsigned last_beat_cycles[$];  // cycle of each burst's wlast transfer
     longint unsigned response_cycles[$];  // cycle of each response transfer
     virtual cm_sys_if sys;
@@ -674,7 +677,7 @@ package cm_tb_pkg;
 
     // The oldest response owed, raised now and held until taken. The memory
     // is not reset with the block, so this may fall in the block's reset.
-    function void present_owed();
+    function void present_owed(logic [1:0] resp);
       hold_response = 1'b0;
       if (responses.size() == 0 || presenting) begin
         fail("no response owed to present");
@@ -682,21 +685,35 @@ package cm_tb_pkg;
       end
       vif.bvalid <= 1'b1;
       vif.bid <= responses[0];
-      vif.bresp <= 2'b00;
+      vif.bresp <= resp;
       presenting = 1'b1;
     endfunction
 
-    task run();
-      int beat = 0;
-      bit address_waiting = 1'b0;
+    function void clear();
+      bursts.delete();
+      responses.delete();
+      outstanding = 0;
+      beat = 0;
+      address_waiting = 1'b0;
       presenting = 1'b0;
+      hold_response = 1'b0;
+      stalled = 1'b0;
       vif.awready <= 1'b0;
       vif.wready <= 1'b0;
       vif.bvalid <= 1'b0;
       vif.bid <= '0;
       vif.bresp <= '0;
+    endfunction
+
+    task run();
+      clear();
       forever begin
         @(posedge vif.clk);
+        if (reset_request) begin
+          reset_request = 1'b0;
+          clear();
+          continue;
+        end
 
         // address
         if (vif.awvalid === 1'b1 && !address_waiting && sys.rst_n === 1'b1) address_cycles.push_back(sys.cycle);

@@ -33,6 +33,13 @@ package cm_sound_test_pkg;
   localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
 
+  // What the memory behind the report port does across a hardware reset
+  typedef enum int {
+    OWED_IN_RESET,  // owes a response and raises it in the first cycle of the reset
+    OWED_AFTER,  // owes a response and raises it in the first cycle after the internal reset
+    MEMORY_RESET  // is reset with the block in the middle of a burst
+  } cm_port_reset_e;
+
   typedef enum int {
     CHANNEL_LOW_RANK,
     CHANNEL_REPEATED,
@@ -412,19 +419,19 @@ package cm_sound_test_pkg;
       wait_cycles(4);
     endtask
 
-    // Hardware reset of `length` cycles, called in the cycle before the one
-    // that drops rst_n, with a write response owed by the memory. The release
-    // takes two edges, so the internal reset covers the cycles with rst_n low
-    // and the two after them. In each of those cycles a UL beat, an APB access
-    // phase and, when in_reset is set, the response are offered, and no ready
-    // may be high. In the first cycle after the internal reset (`released`)
-    // the response is presented when in_reset is clear, pready must still be
-    // low, and the disabled block takes no beat.
-    task reset_owed_response(int length, bit in_reset, output longint unsigned first,
-                             output longint unsigned released);
+    // Hardware reset of `length` cycles, called two cycles before the first
+    // cycle with rst_n low. The release takes two edges, so the internal
+    // reset covers the cycles with rst_n low and the two after them. In each
+    // of those cycles a UL beat, an APB access phase and any owed response
+    // are offered, and no ready may be high. In the first cycle after the
+    // internal reset (`released`) bready and pready must still be low and the
+    // disabled block takes no beat.
+    task reset_report_port(int length, cm_port_reset_e mode, logic [1:0] owed_resp, output longint unsigned first,
+                           output longint unsigned released);
       logic [31:0] value;
       logic error;
       int accesses = apb.accesses;
+      int responses = axi.response_cycles.size();
       string seen = "";
       string missing = "";
 
@@ -442,7 +449,8 @@ package cm_sound_test_pkg;
       // rst_n falls after the next edge
       @(posedge sys.clk);
       sys.rst_n <= 1'b0;
-      if (in_reset) axi.present_owed();
+      if (mode == OWED_IN_RESET) axi.present_owed(owed_resp);
+      if (mode == MEMORY_RESET) axi.reset_request = 1'b1;
       cov_reset_kind = 2;
       cg_reset.sample();
 
@@ -457,15 +465,15 @@ package cm_sound_test_pkg;
         if (apb.vif.psel !== 1'b1 || apb.vif.penable !== 1'b1)
           missing = {missing, $sformatf(" APB access phase in %0d", sys.cycle)};
         if (apb.vif.pready !== 1'b0) seen = {seen, $sformatf(" apb_pready in %0d", sys.cycle)};
+        if (axi.vif.bready !== 1'b0) seen = {seen, $sformatf(" m_axi_bready in %0d", sys.cycle)};
         if (internal) begin
-          if (in_reset && axi.vif.bvalid !== 1'b1 && axi.response_cycles.size() == 0)
+          if (mode == OWED_IN_RESET && axi.vif.bvalid !== 1'b1 && axi.response_cycles.size() == responses)
             missing = {missing, $sformatf(" m_axi_bvalid in %0d", sys.cycle)};
-          if (axi.vif.bready !== 1'b0) seen = {seen, $sformatf(" m_axi_bready in %0d", sys.cycle)};
           if (axi.vif.awvalid !== 1'b0 || axi.vif.wvalid !== 1'b0)
             seen = {seen, $sformatf(" awvalid or wvalid in %0d", sys.cycle)};
         end
         if (sys.cycle == first + length - 1) sys.rst_n <= 1'b1;
-        if (sys.cycle == released - 1 && !in_reset) axi.present_owed();
+        if (sys.cycle == released - 1 && mode == OWED_AFTER) axi.present_owed(owed_resp);
       end
       checks += 2;
       if (missing != "") fail($sformatf("no transfer offered during the reset:%s", missing));
@@ -485,8 +493,9 @@ package cm_sound_test_pkg;
              ));
       foreach (axi.response_cycles[i]) begin
         checks++;
-        if (axi.response_cycles[i] >= first && axi.response_cycles[i] < released)
-          fail($sformatf("write response taken in cycle %0d, while the block was in reset", axi.response_cycles[i]));
+        if (axi.response_cycles[i] >= first && axi.response_cycles[i] <= released)
+          fail($sformatf("write response taken in cycle %0d, in reset or in the first cycle after it",
+                         axi.response_cycles[i]));
       end
 
       model.reset();
@@ -971,8 +980,9 @@ package cm_sound_test_pkg;
         "sound_reset_hw_jacobi": reset_hardware(1'b1);
         "sound_reset_soft_avg": reset_soft(1'b0);
         "sound_reset_soft_jacobi": reset_soft(1'b1);
-        "sound_reset_response_in_reset": reset_response(1'b1);
-        "sound_reset_response_after": reset_response(1'b0);
+        "sound_reset_response_in_reset": reset_response(OWED_IN_RESET);
+        "sound_reset_response_after": reset_response(OWED_AFTER);
+        "sound_reset_burst_cut": reset_response(MEMORY_RESET);
         "sound_pulse_late": pulse_case(0);
         "sound_pulse_early": pulse_case(1);
         "sound_pulse_missing": pulse_case(2);
@@ -1356,18 +1366,21 @@ package cm_sound_test_pkg;
       env.check_sound_counters();
     endtask
 
-    // The memory takes the report burst of occasion 0 and holds its response.
-    // A few cycles after the last W beat the block is reset, and the memory,
-    // which stays out of the reset, presents the response in the first cycle
-    // of the reset or in the first cycle after the internal reset. The block
-    // is set up again on a new ring position and must report, go live and
-    // end a soft reset as if no response had been owed. The gap and the reset
-    // length come from the seed.
-    task reset_response(bit in_reset);
+    // A hardware reset around the report burst of occasion 0. The memory
+    // either takes the address and every W beat, holds the response and
+    // presents it in the first cycle of the reset or in the first cycle after
+    // the internal reset, or it stalls W after a few beats and is reset with
+    // the block. The seed draws the gap after the last W beat, the reset
+    // length, the owed response code and the beats before the cut. The block
+    // is then set up on a new ring and must report, go live and end a soft
+    // reset as if no burst had been in flight.
+    task reset_response(cm_port_reset_e mode);
       cm_tb_rng draw = new(cm_tb_rng::hash_name({seed_name, " reset"}));
       int gap = draw.range(3, 6);
       int length = draw.range(1, 4);
-      longint unsigned last_beat;
+      logic [1:0] owed_resp = draw.chance(50) ? 2'b10 : 2'b00;
+      int cut_beats = draw.range(1, n_ant_build / 2 - 1);
+      longint unsigned trigger;
       longint unsigned first;
       longint unsigned released;
       env.ring_base = 32'h1000_0000;
@@ -1376,27 +1389,52 @@ package cm_sound_test_pkg;
       env.settings.cfg.d_delay = 3'd2;
       env.sounding_at(0, 3);
       env.new_channel();
-      env.axi.hold_response = 1'b1;
+      env.axi.hold_response = (mode != MEMORY_RESET);
       start_traffic();
       occasion(0, 3, 1);
-      while (env.axi.last_beat_cycles.size() == 0 && env.sys.cycle < env.model.timing.slot_start(3))
+
+      // the burst ends, or stalls after cut_beats W beats
+      while (env.sys.cycle < env.model.timing.slot_start(3)) begin
         @(posedge env.sys.clk);
+        if (mode != MEMORY_RESET && env.axi.last_beat_cycles.size() > 0) break;
+        if (mode == MEMORY_RESET && env.axi.beats_written >= cut_beats) begin
+          env.axi.stalled = 1'b1;
+          break;
+        end
+      end
       env.checks++;
-      if (env.axi.last_beat_cycles.size() == 0) begin
+      if (env.sys.cycle >= env.model.timing.slot_start(3)) begin
         env.fail("occasion 0 wrote no report before slot 3");
         return;
       end
-      last_beat = env.axi.last_beat_cycles[0];
-      $display("report burst of occasion 0 ended in cycle %0d, reset %0d cycles later for %0d cycles", last_beat,
-               gap, length);
-      close_reports();
-      env.wait_until(last_beat + gap - 2);
-      env.reset_owed_response(length, in_reset, first, released);
+      if (mode == MEMORY_RESET) begin
+        trigger = env.sys.cycle;
+        $display("report burst of occasion 0 stalled after %0d W beats in cycle %0d, reset for %0d cycles",
+                 env.axi.beats_written, trigger, length);
+        foreach (env.sound.sets[i]) env.sound.sets[i].reported = 1'b1;
+        env.axi.headers.delete();
+        env.axi.burst_addresses.delete();
+        env.axi.address_cycles.delete();
+        env.wait_until(trigger + 2);
+        env.checks++;
+        if (env.axi.last_beat_cycles.size() != 0 || env.axi.bursts.size() == 0)
+          env.fail("the reset does not cut the report burst");
+      end else begin
+        trigger = env.axi.last_beat_cycles[0] + gap - 2;
+        $display("report burst of occasion 0 ended in cycle %0d, reset %0d cycles later for %0d cycles, owed response %s",
+                 env.axi.last_beat_cycles[0], gap, length, owed_resp == 2'b00 ? "OKAY" : "SLVERR");
+        close_reports();
+        env.wait_until(trigger);
+      end
+      env.reset_report_port(length, mode, owed_resp, first, released);
 
-      // the owed response must not move the ring
+      // ring registers at their reset values, and the owed response must not move them
       env.checks += 3;
       env.expect_read(REG_RING_WR_PTR, 32'h0, 32'hFFFF, "RING_WR_PTR after the reset");
+      env.expect_read(REG_RING_BASE, 32'h0, 32'hFFFF_FFFF, "RING_BASE after the reset");
+      env.expect_read(REG_RING_SIZE, 32'h0, 32'hFFFF, "RING_SIZE after the reset");
       start_traffic();
+      env.checks += 2;
       env.expect_read(REG_RING_BASE, env.ring_base, 32'hFFFF_FE00, "RING_BASE after the setup");
       env.expect_read(REG_RING_SIZE, 32'(env.ring_slots), 32'hFFFF, "RING_SIZE after the setup");
       occasion(0, 3, 1);
