@@ -268,22 +268,26 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
-* ``sound_reset_response_in_reset`` (UL16, seeds wren and magpie) resets the block while the report port owes a
+* ``sound_reset_response_in_reset`` (UL16, seeds wren and heron) resets the block while the report port owes a
   write response. The ring is at 0x1000_0000 with 8 slots and one subband sounds in slot 0. The memory takes the
   address and every W beat of the report and holds ``bvalid`` low. The seed draws a gap of 3 to 6 cycles after
-  the last W beat and a reset of 1 to 4 cycles (6 and 1 for wren, 4 and 4 for magpie). The memory stays out of
-  the reset and raises ``bvalid`` in the first cycle of the reset. In every cycle of the internal reset, which
-  is released two edges after ``rst_n`` rises, a UL beat, an APB access phase and the response are offered, and
-  every ``s_ul_tready``, ``apb_pready``, ``m_axi_bready``, ``m_axi_awvalid`` and ``m_axi_wvalid`` must be low.
-  In the first cycle after it the beat must not be taken and ``pready`` must still be low, and the read of
-  ``RING_WR_PTR`` held across the reset must end in the next cycle with 0. The block is then set up again, where
-  ``RING_BASE`` and ``RING_SIZE`` must be written without ``PSLVERR`` and read back, and sounds again. Its report
-  must lie in slot 0 of the ring with the model's header and eigenvalues, ``RING_WR_PTR`` must read 1, the set
-  must go live at slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000
-  cycles. The sounding testbench also asserts in every cycle with ``rst_n`` low that no write response is taken.
-* ``sound_reset_response_after`` (UL16, seeds hornbeam and siskin) is the same test with the response raised in
+  the last W beat, a reset of 1 to 4 cycles and the response code (wren 6, 1 and OKAY, heron 3, 4 and SLVERR).
+  The memory stays out of the reset and raises ``bvalid`` in the first cycle of the reset. In every cycle of the
+  internal reset, which is released two edges after ``rst_n`` rises, a UL beat, an APB access phase and the
+  response are offered, and every ``s_ul_tready``, ``apb_pready``, ``m_axi_bready``, ``m_axi_awvalid`` and
+  ``m_axi_wvalid`` must be low. In the first cycle after it the beat must not be taken and ``pready`` and
+  ``bready`` must still be low, and the read of ``RING_WR_PTR`` held across the reset must end in the next cycle
+  with 0. ``RING_BASE`` and ``RING_SIZE`` must then read 0. The block is set up again, where both must be written
+  without ``PSLVERR`` and read back, and sounds again. Its report must lie in slot 0 of the ring with the model's
+  header and eigenvalues, ``RING_WR_PTR`` must read 1, ``axi_error`` must not count, the set must go live at
+  slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000 cycles. The sounding
+  testbench also asserts in every cycle with ``rst_n`` low that no write response is taken.
+* ``sound_reset_response_after`` (UL16, seeds hornbeam and lapwing) is the same test with the response raised in
   the first cycle after the internal reset instead, so no response is offered in the reset. Hornbeam draws a gap
-  of 4 cycles and a reset of 3, siskin a gap of 3 and a reset of 2.
+  of 4 cycles, a reset of 3 and OKAY, lapwing 4, 2 and SLVERR.
+* ``sound_reset_burst_cut`` (UL16, seed curlew) stalls ``wready`` after a number of W beats that the seed draws
+  (6 for curlew) and resets the memory with the block, as the interface specification requires when a reset can
+  cut a burst. The reset lasts 3 cycles, and the checks are those of the two tests above.
 * ``sound_ingress_errors`` (seed sloe, UL16 and UL64) puts every ingress error inside sounding symbols, with ``k = 1`` so
   that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
   symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
