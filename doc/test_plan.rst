@@ -196,6 +196,10 @@ the traffic of every test the alarm counters ``tag_error``, ``underrun``, ``over
 ``egress_drop`` and their ``STATUS`` bits are read and compared with the model's count, and the other seven
 alarms must read zero unless the test provokes them.
 
+The uplink and sounding testbenches assert in every cycle with ``rst_n`` low that every ``s_ul_tready``,
+``apb_pready`` and ``m_axi_bready`` is low, and that ``m_beam_tvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid``
+are low.
+
 Cover points
 ------------
 
@@ -280,8 +284,7 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   with 0. ``RING_BASE`` and ``RING_SIZE`` must then read 0. The block is set up again, where both must be written
   without ``PSLVERR`` and read back, and sounds again. Its report must lie in slot 0 of the ring with the model's
   header and eigenvalues, ``RING_WR_PTR`` must read 1, ``axi_error`` must not count, the set must go live at
-  slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000 cycles. The sounding
-  testbench also asserts in every cycle with ``rst_n`` low that no write response is taken.
+  slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000 cycles.
 * ``sound_reset_response_after`` (UL16, seeds hornbeam and lapwing) is the same test with the response raised in
   the first cycle after the internal reset instead, so no response is offered in the reset. Hornbeam draws a gap
   of 4 cycles, a reset of 3 and OKAY, lapwing 4, 2 and SLVERR.

@@ -50,6 +50,9 @@ module tb;
   a_apb_ready_in_reset :
   assert property (@(posedge clk) !sys.rst_n && reset_seen |-> !apb.pready);
 
+  a_axi_bready_in_reset :
+  assert property (@(posedge clk) !sys.rst_n && reset_seen |-> !axi.bready);
+
   a_beam_quiet_in_reset :
   assert property (@(posedge clk) !sys.rst_n && reset_seen |-> !beam.tvalid && !axi.awvalid && !axi.wvalid);
 

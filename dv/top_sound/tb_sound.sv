@@ -66,8 +66,8 @@ module tb_sound #(
   a_apb_ready_in_reset :
   assert property (@(posedge clk) !sys.rst_n |-> !apb.pready);
 
-  a_axi_response_in_reset :
-  assert property (@(posedge clk) !sys.rst_n |-> !(axi.bvalid && axi.bready));
+  a_axi_bready_in_reset :
+  assert property (@(posedge clk) !sys.rst_n |-> !axi.bready);
 
   a_beam_quiet_in_reset :
   assert property (@(posedge clk) !sys.rst_n |-> !beam.tvalid && !axi.awvalid && !axi.wvalid);
