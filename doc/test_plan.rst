@@ -288,6 +288,10 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
 * ``sound_reset_response_after`` (UL16, seeds hornbeam and lapwing) is the same test with the response raised in
   the first cycle after the internal reset instead, so no response is offered in the reset. Hornbeam draws a gap
   of 4 cycles, a reset of 3 and OKAY, lapwing 4, 2 and SLVERR.
+* ``sound_reset_response_late`` (UL16, seed rook, a gap of 6 cycles, a reset of 3 and SLVERR) holds the owed
+  response through the reset and the new setup. Once the first report burst after the reset has its address,
+  ``wready`` stalls and the owed response is raised. It must be taken before that burst's last W beat, and
+  ``RING_WR_PTR`` must still read 0 while the burst waits. The other checks are those of the tests above.
 * ``sound_reset_burst_cut`` (UL16, seed curlew) stalls ``wready`` after a number of W beats that the seed draws
   (6 for curlew) and resets the memory with the block, as the interface specification requires when a reset can
   cut a burst. The reset lasts 3 cycles, and the checks are those of the two tests above.

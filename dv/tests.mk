@@ -654,6 +654,7 @@ TESTS += sound_accuracy_ul16 \
   sound_reset_response_after_ul16_hornbeam \
   sound_reset_response_after_ul16_lapwing \
   sound_reset_burst_cut_ul16_curlew \
+  sound_reset_response_late_ul16_rook \
   sound_random_ul16_amber \
   sound_random_ul16_damson \
   sound_random_ul16_fig \
@@ -726,7 +727,7 @@ sound_full_scale_ul16_POST := python3 dv/scripts/check_top_sound.py $(BUILD)/tes
 # draw resets of 1 and 4 cycles with the response in the reset and of 3 and 2 cycles with it after, and one
 # OKAY and one SLVERR response in each case.
 RESET_PORT_TESTS := response_in_reset_ul16_wren response_in_reset_ul16_heron response_after_ul16_hornbeam \
-  response_after_ul16_lapwing burst_cut_ul16_curlew
+  response_after_ul16_lapwing burst_cut_ul16_curlew response_late_ul16_rook
 $(foreach t,$(RESET_PORT_TESTS),$(eval sound_reset_$(t)_FILES := dv/top_sound/tb_sound.f)\
   $(eval sound_reset_$(t)_TOP := tb_sound)$(eval sound_reset_$(t)_SEED := 1)\
   $(eval sound_reset_$(t)_ARGS := $(call SIM_PARAM,N_ANT=16) +TEST=sound_reset_$(firstword $(subst _ul16_, ,$(t))) \

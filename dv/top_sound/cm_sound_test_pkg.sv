@@ -37,6 +37,7 @@ package cm_sound_test_pkg;
   typedef enum int {
     OWED_IN_RESET,  // owes a response and raises it in the first cycle of the reset
     OWED_AFTER,  // owes a response and raises it in the first cycle after the internal reset
+    OWED_LATE,  // owes a response and raises it inside the first burst after the reset
     MEMORY_RESET  // is reset with the block in the middle of a burst
   } cm_port_reset_e;
 
@@ -983,6 +984,7 @@ package cm_sound_test_pkg;
         "sound_reset_response_in_reset": reset_response(OWED_IN_RESET);
         "sound_reset_response_after": reset_response(OWED_AFTER);
         "sound_reset_burst_cut": reset_response(MEMORY_RESET);
+        "sound_reset_response_late": reset_response(OWED_LATE);
         "sound_pulse_late": pulse_case(0);
         "sound_pulse_early": pulse_case(1);
         "sound_pulse_missing": pulse_case(2);
@@ -1368,9 +1370,10 @@ package cm_sound_test_pkg;
 
     // A hardware reset around the report burst of occasion 0. The memory
     // either takes the address and every W beat, holds the response and
-    // presents it in the first cycle of the reset or in the first cycle after
-    // the internal reset, or it stalls W after a few beats and is reset with
-    // the block. The seed draws the gap after the last W beat, the reset
+    // presents it in the first cycle of the reset, in the first cycle after
+    // the internal reset or between the address and the last W beat of the
+    // next burst, or it stalls W after a few beats and is reset with the
+    // block. The seed draws the gap after the last W beat, the reset
     // length, the owed response code and the beats before the cut. The block
     // is then set up on a new ring and must report, go live and end a soft
     // reset as if no burst had been in flight.
@@ -1439,11 +1442,37 @@ package cm_sound_test_pkg;
       env.expect_read(REG_RING_SIZE, 32'(env.ring_slots), 32'hFFFF, "RING_SIZE after the setup");
       occasion(0, 3, 1);
       data_around(2);
+      if (mode == OWED_LATE) owed_inside_burst(owed_resp);
       wait_done(3);
       expect_live(0, 2);
       env.check_ring();
       env.soft_reset(0, SOFT_RESET_LIMIT);
       env.check_sound_counters();
+    endtask
+
+    // W stalls once the next report burst has its address, and the response
+    // owed from before the reset is presented then. It must be taken and
+    // leave RING_WR_PTR at 0 while the burst still lacks its last W beat.
+    task owed_inside_burst(logic [1:0] owed_resp);
+      int taken = env.axi.response_cycles.size();
+      int guard = 0;
+      while (env.axi.bursts.size() == 0 && env.sys.cycle < env.model.timing.slot_start(3)) @(posedge env.sys.clk);
+      env.axi.stalled = 1'b1;
+      env.checks++;
+      if (env.axi.bursts.size() == 0) begin
+        env.fail("no report burst after the reset");
+        return;
+      end
+      env.axi.present_owed(owed_resp);
+      while (env.axi.response_cycles.size() == taken && guard++ < 200) @(posedge env.sys.clk);
+      env.checks += 2;
+      if (env.axi.response_cycles.size() == taken) env.fail("the owed response was not taken within 200 cycles");
+      else
+        $display("owed response taken in cycle %0d, %0d W beats into the burst at %h", env.axi.response_cycles[taken],
+                 env.axi.beat, env.axi.bursts[0].addr);
+      env.expect_read(REG_RING_WR_PTR, 32'h0, 32'hFFFF, "RING_WR_PTR after the owed response");
+      if (env.axi.last_beat_cycles.size() != 1) env.fail("the burst ended before the owed response was checked");
+      env.axi.stalled = 1'b0;
     endtask
 
     // The reset must fall inside the averaging pass (W + 12 cycles from its
