@@ -294,7 +294,7 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   ``RING_WR_PTR`` must still read 0 while the burst waits. The other checks are those of the tests above.
 * ``sound_reset_burst_cut`` (UL16, seed curlew) stalls ``wready`` after a number of W beats that the seed draws
   (6 for curlew) and resets the memory with the block, as the interface specification requires when a reset can
-  cut a burst. The reset lasts 3 cycles, and the checks are those of the two tests above.
+  cut a burst. The reset lasts 3 cycles, and the checks are those of the owed response tests.
 * ``sound_ingress_errors`` (seed sloe, UL16 and UL64) puts every ingress error inside sounding symbols, with ``k = 1`` so
   that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
   symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
