@@ -196,6 +196,10 @@ the traffic of every test the alarm counters ``tag_error``, ``underrun``, ``over
 ``egress_drop`` and their ``STATUS`` bits are read and compared with the model's count, and the other seven
 alarms must read zero unless the test provokes them.
 
+The uplink and sounding testbenches assert in every cycle with ``rst_n`` low that every ``s_ul_tready``,
+``apb_pready`` and ``m_axi_bready`` is low, and that ``m_beam_tvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid``
+are low.
+
 Cover points
 ------------
 
@@ -268,6 +272,29 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
+* ``sound_reset_response_in_reset`` (UL16, seeds wren and heron) resets the block while the report port owes a
+  write response. The ring is at 0x1000_0000 with 8 slots and one subband sounds in slot 0. The memory takes the
+  address and every W beat of the report and holds ``bvalid`` low. The seed draws a gap of 3 to 6 cycles after
+  the last W beat, a reset of 1 to 4 cycles and the response code (wren 6, 1 and OKAY, heron 3, 4 and SLVERR).
+  The memory stays out of the reset and raises ``bvalid`` in the first cycle of the reset. In every cycle of the
+  internal reset, which is released two edges after ``rst_n`` rises, a UL beat, an APB access phase and the
+  response are offered, and every ``s_ul_tready``, ``apb_pready``, ``m_axi_bready``, ``m_axi_awvalid`` and
+  ``m_axi_wvalid`` must be low. In the first cycle after it the beat must not be taken and ``pready`` and
+  ``bready`` must still be low, and the read of ``RING_WR_PTR`` held across the reset must end in the next cycle
+  with 0. ``RING_BASE`` and ``RING_SIZE`` must then read 0. The block is set up again, where both must be written
+  without ``PSLVERR`` and read back, and sounds again. Its report must lie in slot 0 of the ring with the model's
+  header and eigenvalues, ``RING_WR_PTR`` must read 1, ``axi_error`` must not count, the set must go live at
+  slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000 cycles.
+* ``sound_reset_response_after`` (UL16, seeds hornbeam and lapwing) is the same test with the response raised in
+  the first cycle after the internal reset instead, so no response is offered in the reset. Hornbeam draws a gap
+  of 4 cycles, a reset of 3 and OKAY, lapwing 4, 2 and SLVERR.
+* ``sound_reset_response_late`` (UL16, seed rook, a gap of 6 cycles, a reset of 3 and SLVERR) holds the owed
+  response through the reset and the new setup. Once the first report burst after the reset has its address,
+  ``wready`` stalls and the owed response is raised. It must be taken before that burst's last W beat, and
+  ``RING_WR_PTR`` must still read 0 while the burst waits. The other checks are those of the tests above.
+* ``sound_reset_burst_cut`` (UL16, seed curlew) stalls ``wready`` after a number of W beats that the seed draws
+  (6 for curlew) and resets the memory with the block, as the interface specification requires when a reset can
+  cut a burst. The reset lasts 3 cycles, and the checks are those of the owed response tests.
 * ``sound_ingress_errors`` (seed sloe, UL16 and UL64) puts every ingress error inside sounding symbols, with ``k = 1`` so
   that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
   symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
