@@ -161,7 +161,7 @@ the test or run that covers it.
    * - S5
      - TRX64 at 30 kHz, ``DL_ADVANCE`` 2, ``D`` = 2, 10 sweeps, four subbands, sounding in symbol 13 of every slot.
        The occasion of slot n closes 2,048 cycles after the UL boundary into slot n+1, and its set completes about
-       165,000 cycles after that boundary (162,931 measured from the close). The DL boundary into n+2 comes
+       165,000 cycles after that boundary (162,987 from the close). The DL boundary into n+2 comes
        184,320 - 2 x 13,152 = 158,016 cycles after it, so the set goes live for UL at n+2 and for DL at n+3, with
        a ``deadline`` alarm. The next set's first job asks for its bank about 40,000 cycles after its own close
        but waits for that DL activation, completes about 122,000 cycles after it and misses both boundaries of
