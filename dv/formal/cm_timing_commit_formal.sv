@@ -96,7 +96,8 @@ module cm_timing_commit_formal
 
   // BOUNDARY PIPELINE
   // The commit is decided in the cycle of the internal boundary flag, two cycles ahead of the
-  // published pulse. The first properties tie the two, so the rest may use the flag.
+  // published pulse, and a flag of a disabled cycle is never published. The first properties tie the
+  // two, so the rest may use the flag.
   logic                  lead_start;
   logic [ABS_SLOT_W-1:0] lead_abs;
   logic                  lead_pulse;
@@ -118,7 +119,7 @@ module cm_timing_commit_formal
     end else begin
       history_valid <= {history_valid[1:0], 1'b1};
     end
-    start_d1 <= lead_start;
+    start_d1 <= lead_start && ctl_all_enable;
     start_d2 <= start_d1;
     abs_d1   <= lead_abs;
     abs_d2   <= abs_d1;

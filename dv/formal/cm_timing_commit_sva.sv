@@ -58,10 +58,10 @@ module cm_timing_commit_sva
 
   // BOUNDARY PIPELINE
   a_pulse_follows_flag :
-  assert property (lead_start |-> ##2 (lead_pulse && (lead_pulse_abs == $past(lead_abs, 2))));
+  assert property (lead_start && ctl_all_enable |-> ##2 (lead_pulse && (lead_pulse_abs == $past(lead_abs, 2))));
 
   a_no_pulse_without_flag :
-  assert property (!lead_start |-> ##2 !lead_pulse);
+  assert property (!(lead_start && ctl_all_enable) |-> ##2 !lead_pulse);
 
   // COMMIT
   a_take_next :

@@ -475,8 +475,26 @@ module cm_timing
       dl_slot_s1       <= '0;
       dl_symbol_s1     <= '0;
       dl_abs_s1        <= '0;
+    end else if (!ctl_all_enable) begin
+      // Load the idle position in the first disabled cycle, because the counters and the stage 0 flags
+      // still show the last enabled one. An event of that cycle would otherwise be published after the
+      // valid flag has fallen.
+      ul_valid_s1      <= 1'b0;
+      ul_sym_start_s1  <= 1'b0;
+      ul_slot_start_s1 <= 1'b0;
+      ul_slot_s1       <= '0;
+      ul_symbol_s1     <= '0;
+      ul_abs_s1        <= '0;
+      ul_frame_s1      <= '0;
+      realign_s1       <= 1'b0;
+      dl_valid_s1      <= 1'b0;
+      dl_sym_start_s1  <= 1'b0;
+      dl_slot_start_s1 <= 1'b0;
+      dl_slot_s1       <= '0;
+      dl_symbol_s1     <= '0;
+      dl_abs_s1        <= '0;
     end else begin
-      ul_valid_s1      <= running && ctl_all_enable;
+      ul_valid_s1      <= running;
       ul_sym_start_s1  <= ul_sym_start_s0;
       ul_slot_start_s1 <= ul_slot_start_s0;
       ul_slot_s1       <= ul_slot;
@@ -484,7 +502,7 @@ module cm_timing
       ul_abs_s1        <= ul_abs;
       ul_frame_s1      <= ul_frame;
       realign_s1       <= realign_s0;
-      dl_valid_s1      <= TRX_EN && running && ctl_all_enable;
+      dl_valid_s1      <= TRX_EN && running;
       dl_sym_start_s1  <= dl_sym_start_s0;
       dl_slot_start_s1 <= dl_slot_start_s0;
       dl_slot_s1       <= dl_slot;
@@ -597,8 +615,7 @@ module cm_timing
     if (!rst_n) begin
       tim_ing_dl_hold <= 1'b0;
     end else begin
-      tim_ing_dl_hold <= TRX_EN && ctl_all_enable &&
-          (ul_sound_s1 || hold_lead_s1 || (hold_tail_left != '0));
+      tim_ing_dl_hold <= TRX_EN && (ul_sound_s1 || hold_lead_s1 || (hold_tail_left != '0));
     end
   end
 

@@ -16,8 +16,11 @@ module cm_timing_chk
     input logic           [ABS_SLOT_W-1:0] tim_ing_ul_abs_slot,
     input cm_sym_type_e                    tim_ing_ul_sym_type,
     input logic                            tim_ing_dl_valid,
+    input logic                            tim_ing_dl_sym_start,
     input logic           [    SLOT_W-1:0] tim_ing_dl_slot,
     input logic           [  SYMBOL_W-1:0] tim_ing_dl_symbol,
+    input logic           [ABS_SLOT_W-1:0] tim_ing_dl_abs_slot,
+    input logic           [           9:0] tim_ctl_ul_frame,
     input logic                            tim_ws_ul_slot_start,
     input logic                            tim_ws_dl_slot_start,
     input logic                            tim_all_realign,
@@ -55,7 +58,7 @@ module cm_timing_chk
   end
 
   a_hold_needs_position :
-  assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_hold |-> $past(ctl_all_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_hold |-> tim_ing_ul_valid);
 
   // DL HOLD WINDOW
   // A pulse announces its frame start pulse_offset + 5 cycles ahead, so a realigned sounding symbol
@@ -81,7 +84,7 @@ module cm_timing_chk
     end else begin
       hold_run  <= !tim_ing_dl_hold ? '0 : (hold_run == RUN_FULL) ? RUN_FULL : hold_run + 1'b1;
       valid_run <= !tim_ing_ul_valid ? '0 : (valid_run == RUN_FULL) ? RUN_FULL : valid_run + 1'b1;
-      if (!ctl_all_enable) since_sound <= NO_SOUND;
+      if (!tim_ing_ul_valid) since_sound <= NO_SOUND;
       else if (ul_sound) since_sound <= RUN_W'(1);
       else if (since_sound != NO_SOUND) since_sound <= since_sound + 1'b1;
     end
@@ -95,15 +98,32 @@ module cm_timing_chk
           tim_ing_dl_hold && hold_run == RUN_FULL);
 
     a_hold_during_sounding :
-    assert property (@(posedge clk) disable iff (!rst_n) ul_sound && $past(
-        ctl_all_enable
-    ) |-> tim_ing_dl_hold);
+    assert property (@(posedge clk) disable iff (!rst_n) ul_sound |-> tim_ing_dl_hold);
 
     a_hold_tail_whole :
-    assert property (@(posedge clk) disable iff (!rst_n) ctl_all_enable && $past(
-        ctl_all_enable
-    ) && since_sound <= TAIL_LAST |-> tim_ing_dl_hold);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tim_ing_ul_valid && since_sound <= TAIL_LAST |-> tim_ing_dl_hold);
   end
+
+  // EVENTS ONLY WITH A VALID POSITION
+  a_ul_symbol_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ing_ul_sym_start |-> tim_ing_ul_valid);
+
+  a_dl_symbol_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ing_dl_sym_start |-> tim_ing_dl_valid);
+
+  a_dl_slot_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ws_dl_slot_start |-> tim_ing_dl_valid);
+
+  a_realign_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_all_realign |-> tim_ing_ul_valid);
+
+  // The held counters are published together with the valid flag
+  a_idle_position_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !tim_ing_ul_valid |-> (tim_ing_ul_slot == '0) && (tim_ing_ul_symbol == '0) &&
+        (tim_ing_ul_abs_slot == '0) && (tim_ctl_ul_frame == '0) && (tim_ing_dl_slot == '0) &&
+        (tim_ing_dl_symbol == '0) && (tim_ing_dl_abs_slot == '0));
 
   // BOUNDARIES
   a_slot_start_is_symbol_zero :
