@@ -342,6 +342,18 @@ timing_trx_hold_lead_TOP := tb_timing
 timing_trx_hold_lead_SEED := 1
 timing_trx_hold_lead_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=1 +hold_lead
 
+# A disable with its access phase from 6 cycles before to 2 cycles after a start, a late realignment and a
+# natural boundary
+TESTS += timing_ul_disable_edge timing_trx_disable_edge
+timing_ul_disable_edge_FILES := dv/timing/tb_timing.f
+timing_ul_disable_edge_TOP := tb_timing
+timing_ul_disable_edge_SEED := 1
+timing_ul_disable_edge_ARGS := $(call SIM_PARAM,TRX_EN=0) +seed=1 +disable_edge
+timing_trx_disable_edge_FILES := dv/timing/tb_timing.f
+timing_trx_disable_edge_TOP := tb_timing
+timing_trx_disable_edge_SEED := 1
+timing_trx_disable_edge_ARGS := $(call SIM_PARAM,TRX_EN=1) +seed=1 +disable_edge
+
 TESTS += control_ul64 control_trx64 control_ul16
 control_ul64_FILES := dv/control/tb_control.f
 control_ul64_TOP := tb_control

@@ -291,7 +291,7 @@ module tb_timing;
   int hold_windows;
   int retire_pulses;
   longint last_sound;  // last published UL sounding cycle
-  longint last_disabled;  // last cycle with the enable bit clear
+  longint last_invalid;  // last cycle with the published position invalid
   bit enable_prior;
   cm_alarm_t expected_alarm[longint];
   bit checking;
@@ -322,6 +322,10 @@ module tb_timing;
     end
     if (!position.valid) begin
       if (sym_start !== 1'b0 || ws_start !== 1'b0) fail($sformatf("%s pulse while idle", name));
+      if (slot !== '0 || symbol !== '0 || abs_slot !== '0 || ws_abs !== '0) begin
+        fail($sformatf("%s idle position %0d/%0d/%0d, expected the held counters", name, slot, symbol,
+                       abs_slot));
+      end
       return;
     end
     expected_type = model_type(position, previous_next, previous_table_cur, previous_table_next);
@@ -376,8 +380,17 @@ module tb_timing;
                  ul_abs, ul_type, ws_ul_start, ws_ul_abs);
       check_line("DL", dl_expected, dl_boundary(cycle), dl_valid, dl_sym_start, dl_slot, dl_symbol,
                  dl_abs, dl_type, ws_dl_start, ws_dl_abs);
-      if (ul_expected.valid && ctl_frame !== 10'(ul_expected.frame)) begin
-        fail($sformatf("frame %0d, expected %0d", ctl_frame, ul_expected.frame));
+      if (ctl_frame !== (ul_expected.valid ? 10'(ul_expected.frame) : 10'd0)) begin
+        fail($sformatf("frame %0d, expected %0d", ctl_frame, ul_expected.valid ? ul_expected.frame : 0));
+      end
+
+      // events and the hold only with a valid position, read from the ports alone
+      if (!ul_valid && (ul_sym_start || ws_ul_start || realign || dl_hold)) begin
+        fail($sformatf("UL event while invalid: symbol %0b slot %0b realign %0b hold %0b", ul_sym_start,
+                       ws_ul_start, realign, dl_hold));
+      end
+      if (!dl_valid && (dl_sym_start || ws_dl_start)) begin
+        fail($sformatf("DL event while invalid: symbol %0b slot %0b", dl_sym_start, ws_dl_start));
       end
       if (ctl_valid !== ul_valid || ctl_slot !== ul_slot || ctl_symbol !== ul_symbol ||
           ctl_ul_abs !== ul_abs || ctl_dl_abs !== dl_abs) begin
@@ -451,7 +464,7 @@ module tb_timing;
             ahead, previous_next, previous_table_cur, previous_table_next
         ) == SYM_UL_SOUND);
         sound_back = (cycle - last_sound >= 1) && (cycle - last_sound <= DL_HOLD_TAIL) &&
-            (last_disabled < last_sound);
+            (last_invalid < last_sound);
 
         // With dl_advance 0, the last 128 cycles of a slot whose end can still take a commit
         age = (age_boundary >= cycle) ? age_before : model_age;
@@ -468,7 +481,7 @@ module tb_timing;
           end
         end
 
-        expected_hold = TRX_EN && enable_prior &&
+        expected_hold = TRX_EN && ul_expected.valid &&
             (sound_now || sound_ahead || sound_back || commit_lead || pulse_lead);
         if (dl_hold !== expected_hold) begin
           fail($sformatf("DL hold %0b, expected %0b (now %0b ahead %0b back %0b commit %0b pulse %0b)",
@@ -489,7 +502,7 @@ module tb_timing;
         if (sound_now) last_sound = cycle;
       end
     end
-    if (!enable) last_disabled = cycle;
+    if (!ul_position(cycle).valid) last_invalid = cycle;
     enable_prior = enable;
 
     // model for the next cycle
@@ -797,6 +810,111 @@ module tb_timing;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DIRECTED DISABLE AROUND AN EVENT
+  // ---------------------------------------------------------------------------
+  // A CTRL write in access phase a clears the enable from a + 1, and the published position is invalid
+  // two output stages later, from a + 3. An event due in cycle E is therefore published, with a valid
+  // position, exactly when a >= E - 2, and otherwise nothing of it reaches the ports.
+  typedef enum int {
+    EDGE_START,
+    EDGE_LATE,
+    EDGE_UL_BOUNDARY,
+    EDGE_DL_BOUNDARY
+  } edge_kind_e;
+
+  localparam int EDGE_OFFSET = 40;
+  localparam int EDGE_FIRST_ACCESS = -6;
+  localparam int EDGE_LAST_ACCESS = 2;
+  localparam longint LATE_DELAY = 150000;  // a late start in slot 0, after a DL advance of 3 entered slot 1
+
+  int edge_runs;
+  int edge_published;
+  int edge_dropped;
+
+  task automatic probe_edge(string name, logic seen, bit expected);
+    if (seen !== expected) fail($sformatf("%s %0b, expected %0b", name, seen, expected));
+  endtask
+
+  task automatic disable_edge(edge_kind_e kind, int advance, int access_offset);
+    longint first_start;
+    longint event_cycle;
+    longint dl_entry;  // natural DL boundary into slot 1
+    longint access;
+    bit     published;
+    string  label;
+
+    segments.delete();
+    pulse_starts.delete();
+    pulse_cycles.delete();
+    disabled_from = -1;
+    static_cfg.dl_advance = 4'(advance);
+    @(negedge clk);
+    enable = 1'b1;
+    pulse_at(cycle + 10);
+    first_start = segments[0].start;
+    dl_entry    = first_start + SLOT_30K - longint'(advance) * SYM_NORMAL_30K;
+    case (kind)
+      EDGE_START: event_cycle = first_start;
+      EDGE_LATE: begin
+        event_cycle = first_start + LATE_DELAY;
+        pulse_at(event_cycle - EDGE_OFFSET - PULSE_LATENCY);
+      end
+      EDGE_UL_BOUNDARY: event_cycle = first_start + SLOT_30K;
+      default: event_cycle = dl_entry;
+    endcase
+    access    = event_cycle + access_offset;
+    published = access >= event_cycle - 2;
+    label     = $sformatf("%s advance %0d access E%s%0d:", kind.name(), advance,
+                          access_offset < 0 ? "-" : "+", access_offset < 0 ? -access_offset : access_offset);
+
+    // The late pulse is classified on the published position of cycle E - 1, so none is raised without it
+    if (kind == EDGE_LATE && access + 3 <= event_cycle - 1) expected_alarm.delete(event_cycle - 2);
+
+    wait_cycle(event_cycle - 8);
+    while (cycle <= event_cycle + 4) begin
+      if (cycle == access + 1) begin
+        enable        = 1'b0;
+        disabled_from = access + 3;
+      end
+      if (cycle == event_cycle) begin
+        probe_edge({label, " UL valid"}, ul_valid, published);
+        probe_edge({label, " UL symbol start"}, ul_sym_start, published);
+        probe_edge({label, " UL slot start"}, ws_ul_start,
+                   published && kind inside {EDGE_START, EDGE_UL_BOUNDARY});
+        probe_edge({label, " realign"}, realign, published && kind == EDGE_LATE);
+        if (TRX_EN) begin
+          probe_edge({label, " DL valid"}, dl_valid, published);
+          probe_edge({label, " DL symbol start"}, dl_sym_start,
+                     published && (kind == EDGE_DL_BOUNDARY || advance == 0));
+          probe_edge({label, " DL slot start"}, ws_dl_start,
+                     published && (kind inside {EDGE_START, EDGE_DL_BOUNDARY} ||
+                                   (kind == EDGE_UL_BOUNDARY && advance == 0) ||
+                                   (kind == EDGE_LATE && dl_entry < event_cycle)));
+        end
+        if (published) edge_published++;
+        else edge_dropped++;
+      end
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    edge_runs++;
+  endtask
+
+  task automatic disable_edge_case();
+    int advances[$];
+    advances.push_back(0);
+    if (TRX_EN) advances.push_back(3);
+    foreach (advances[index]) begin
+      for (int kind = EDGE_START; kind <= EDGE_DL_BOUNDARY; kind++) begin
+        if (kind == EDGE_DL_BOUNDARY && advances[index] == 0) continue;
+        for (int offset = EDGE_FIRST_ACCESS; offset <= EDGE_LAST_ACCESS; offset++) begin
+          disable_edge(edge_kind_e'(kind), advances[index], offset);
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -825,8 +943,13 @@ module tb_timing;
       static_cfg.dl_advance   = 4'd0;
       static_cfg.pulse_offset = 16'(HOLD_OFFSET);
     end
+    if ($test$plusargs("disable_edge")) begin
+      static_cfg.n_prb        = 9'd24;
+      static_cfg.pulse_offset = 16'(EDGE_OFFSET);
+    end
     shadow_cfg              = random_cfg();
-    shadow_table            = $test$plusargs("hold_lead") ? sound_table(0, 0) : random_table();
+    shadow_table            = $test$plusargs("hold_lead") ? sound_table(0, 0) :
+        $test$plusargs("disable_edge") ? sound_table(0, 1) : random_table();
     model_age               = COMMIT_GAP;
     age_before              = COMMIT_GAP;
     age_boundary            = -1;
@@ -841,12 +964,15 @@ module tb_timing;
     restart_pulses          = 0;
     restart_disabled        = 0;
     last_sound              = -1000;
-    last_disabled           = 0;
+    last_invalid            = 0;
     enable_prior            = 1'b0;
     hold_cycles             = 0;
     hold_windows            = 0;
     retire_pulses           = 0;
     window_cycles           = 0;
+    edge_runs               = 0;
+    edge_published          = 0;
+    edge_dropped            = 0;
 
     // Reset ends, model starts in the first cycle after it
     repeat (3) @(negedge clk);
@@ -866,6 +992,21 @@ module tb_timing;
         $display("TEST FAILED tb_timing errors=%0d", errors);
         $error("tb_timing FAILED");
       end else $display("TEST PASSED tb_timing checks=%0d", window_cycles);
+      $finish;
+    end
+
+    if ($test$plusargs("disable_edge")) begin
+      disable_edge_case();
+      $display("tb_timing disable edge TRX_EN=%0d: %0d runs, events published in %0d and dropped in %0d, %0d errors",
+               TRX_EN, edge_runs, edge_published, edge_dropped, errors);
+      if (edge_runs != (EDGE_LAST_ACCESS - EDGE_FIRST_ACCESS + 1) * (TRX_EN ? 7 : 3) ||
+          edge_published == 0 || edge_dropped == 0) begin
+        fail("disable edge runs incomplete");
+      end
+      if (errors != 0) begin
+        $display("TEST FAILED tb_timing errors=%0d", errors);
+        $error("tb_timing FAILED");
+      end else $display("TEST PASSED tb_timing checks=%0d", edge_runs);
       $finish;
     end
 
