@@ -177,7 +177,7 @@ delayed by the sounding vectors until it cannot leave in its due cycle is droppe
 ``dl_egress_drop`` (egress section, DL fixed latency and stall rule). The first start of the
 counters has no lead, because the hold is low while ``tim_ing_ul_valid`` is low, but a DL vector taken before it
 fails the tag check and never reaches the array. The tail follows the symbols that were published, whatever
-happened after them, except after a disable. The hold is low from the cycle after ``ctl_all_enable`` falls, tail
+happened after them, except after a disable. The hold falls with ``tim_ing_ul_valid``, tail
 included, and the flush leaves nothing of the symbol.
 
 Configuration epochs
@@ -241,7 +241,9 @@ Enable, soft reset and hardware reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While the enable bit is clear, the counters are held at slot 0, symbol 0, frame 0, absolute slot 0,
-``tim_ing_ul_valid`` is low, frame pulses are ignored and the offset counter is idle. Setting the enable bit makes
+``tim_ing_ul_valid`` is low, frame pulses are ignored and the offset counter is idle. After a disable whose access
+phase is in cycle ``a``, every published position output shows the held counters from cycle ``a + 3``, with the
+valid flags low, so no symbol start, slot start or realignment is published from then on. Setting the enable bit makes
 the unit wait for the first pulse. Clearing the enable bit also starts a soft reset in the control unit
 (registers section, Enable and disable), and a commit request pending at that write completes in the second
 cycle after its access phase, inside the flush. A soft reset does not touch the counters, the alignment, the
