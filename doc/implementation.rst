@@ -837,6 +837,25 @@ selector's loss flag raised at a job's start until the compare writes it) surviv
 so both are listed in ``dv/mutants/known_survivors.txt``. No equivalence proof was attempted. M66 and M67 run
 against ``control_ul64``, because ``control_ul16`` is not in the CI list.
 
+The four mends since afd3835 (the timing unit's disable, the report writer's ``m_axi_bready``, the ``CAL_DATA``
+strobes in the control unit and the weight store) added five rows, M72 to M76. They were drawn by
+``dv/mutants/draw.py`` with ``--since afd3835``, two rows asked of each changed file, and committed before any
+was run. The changed lines of ``cm_control.sv`` hold only the strobe register, to which no operator of the fixed
+list applies, so that file has no row. Those of ``cm_weight_store.sv`` hold no control line, so it has its one
+datapath row only. Each row was run by ``make build/mutants/MNN.result``:
+
+- M72 (``ul_slot_start_s1`` set in the first disabled cycle) and M73 (the DL hold's tail test inverted) are
+  killed by ``timing_trx_disable_edge``, by the timing checker and the bench's idle and hold checks.
+- M74 (``m_axi_bready`` held low) and M75 (its reset branch inverted) are killed by ``report_ring_reset_in``.
+- M76 (a fifth byte lane of the calibration shadow entry) survives ``weights_trx64``. It is killed by
+  ``weights_trx64_random_state``, in which every calibration read after reset has a low byte of 11 where the reset
+  value gives 00. The simulator flags the extra lane as a second writer of ``cal_shadow``, and from a random start
+  state the reset of lane 0 is lost. The row names that test.
+
+Note that the kill of M76 rests on how the simulator treats code outside the language rules. ``make lint``
+refuses the mutant in its slang run, with out-of-range selects and two writers of one lane, while ``make elab``
+only warns of the out-of-range indices.
+
 M50 and M55 left the table because their lines are gone: the Jacobi array's loss flag went with the angle test, and
 the sequencer's job loss register went because a loss is a clear event of the job's subband and already sets the
 clear-pending bit. M40 and M41 left when the supersede rule rewrote their lines of the weight store.
