@@ -30,9 +30,10 @@ class cm_dl_cal;
     index_subband = subband;
   endfunction
 
-  // Antenna first, wrapping from antenna 63 of subband 3 to 0 of subband 0
-  function void write(logic [CPX_W-1:0] data);
-    shadow[index_subband][index_antenna] = data;
+  // Antenna first, wrapping from antenna 63 of subband 3 to 0 of subband 0.
+  // Byte lanes whose strobe is low keep their value.
+  function void write(logic [CPX_W-1:0] data, logic [3:0] strobe = 4'hF);
+    for (int b = 0; b < 4; b++) if (strobe[b]) shadow[index_subband][index_antenna][8*b+:8] = data[8*b+:8];
     index_antenna++;
     if (index_antenna == 64) begin
       index_antenna = 0;
