@@ -1124,6 +1124,15 @@ Tests
      - sloe
      - the same stimulus at ``DL_ADVANCE`` 8. The four warm jobs miss the DL boundary of slot 6, so ``deadline``
        is raised once and that set goes live for UL at slot 6 and for DL at slot 7
+   * - ``trx_cal_strobe``
+     - aspen
+     - every calibration entry written with ``apb_pstrb`` 0xF and random factors while disabled, then the
+       entries of subband 0 written again with the strobes 0x0, 0x1, 0x3, 0x8 and 0xC on antennas 0 to 4 and
+       random strobes on the rest. The model keeps the bytes of the low lanes (registers section, APB
+       transfers). One subband sounds in slot 0 and goes live at slot 2, every DL vector of slot 2 and of
+       symbols 0 to 2 of slot 3 is compared, and a second write with random strobes in DL symbol 4 of slot 2
+       is committed from slot 3. The test fails unless some antenna of the build keeps a byte that the new
+       value would change
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -1726,8 +1735,8 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
      - the UL16 twin of each, for example ``top_commit_live_near_ul16`` for ``top_commit_live_near``
    * - ``trx_dl_port_stalls``, ``trx_dl_errors``, ``trx_dl_overflow``, ``trx_cal_commit``, ``trx_switch_hold``,
        ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered``,
-       ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset`` and
-       ``trx_dl_drain_wait`` (``TRX16_TWINS``)
+       ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset``,
+       ``trx_dl_drain_wait`` and ``trx_cal_strobe`` (``TRX16_TWINS``)
      - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports

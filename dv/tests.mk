@@ -1044,6 +1044,12 @@ trx_long_disable_no_soft_reset_TOP := tb_trx
 trx_long_disable_no_soft_reset_SEED := 1
 trx_long_disable_no_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_no_soft_reset +SEED=linden
 # The worst warm mix of the DL deadline table on each side of its largest DL_ADVANCE
+# Calibration writes with byte strobes
+TESTS += trx_cal_strobe
+trx_cal_strobe_FILES := dv/top_trx/tb_trx.f
+trx_cal_strobe_TOP := tb_trx
+trx_cal_strobe_SEED := 1
+trx_cal_strobe_ARGS := --timescale 1ns/1ps +TEST=trx_cal_strobe +SEED=aspen
 TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 trx_track_deadline_advance7_FILES := dv/top_trx/tb_trx.f
 trx_track_deadline_advance7_TOP := tb_trx
@@ -1332,6 +1338,7 @@ TRX16_TWINS := trx_dl_port_stalls trx_dl_errors trx_dl_overflow trx_cal_commit t
   trx_reset_soft trx_r3_d4_alternate trx_r3_d_lowered trx_r7_soft_reset_split
 TRX16_TWINS += trx_dl_drain_wait
 TRX16_TWINS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
+TRX16_TWINS += trx_cal_strobe
 define twin_test
 TESTS += $(1)_$(2)
 $(1)_$(2)_FILES := $$($(1)_FILES)

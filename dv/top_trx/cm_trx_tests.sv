@@ -33,6 +33,7 @@ class cm_trx_test;
       "trx_dl_overflow": overflow();
       "trx_dl_long_stall": long_stall();
       "trx_cal_commit": cal_commit();
+      "trx_cal_strobe": cal_strobe();
       "trx_switch_hold": switch_hold();
       "trx_reset_hw": reset_hardware();
       "trx_reset_soft": reset_soft();
@@ -403,6 +404,68 @@ class cm_trx_test;
     env.wait_until(env.dl.slot_start(3) + 4);
     env.expect_read(REG_COMMIT, 32'h0, 32'h1, "COMMIT.REQUEST after the DL boundary");
     env.drain_trx();
+  endtask
+
+  // Every entry written with all byte strobes and random values while the
+  // block is disabled, then the entries of subband 0 written again with the
+  // strobes 0x0, 0x1, 0x3, 0x8 and 0xC on antennas 0 to 4 and random ones on
+  // the rest. The set of one subband goes live at slot 2 and DL symbols 0 to
+  // 3 use that table. In DL symbol 4 of slot 2 the entries are written again
+  // with random strobes and committed from slot 3.
+  task cal_strobe();
+    logic [CPX_W-1:0] values[$];
+    cm_model_epoch epoch;
+    int first;
+    int kept;
+    env.settings.cfg.n_subband = 3'd1;
+    for (int i = 0; i < SUBBAND_MAX * 64; i++) values.push_back(env.random_cal());
+    env.write_cal(0, 0, values, 1'b0);
+    write_cal_strobes(1'b1, kept);
+    env.dl.cal.follow();
+    $display("calibration of subband 0 written again with byte strobes, %0d of %0d antennas keep a byte", kept,
+             n_ant_build);
+
+    live_set();
+    env.plan_dl_symbols(2, 0, SYMBOLS_PER_SLOT);
+    env.plan_dl_symbols(3, 0, 3);
+    env.wait_until(env.dl.symbol_start(2, 4));
+    write_cal_strobes(1'b0, kept);
+    env.request_commit();
+    epoch = env.settings_epoch();
+    first = env.commit_trx(env.apb.last_access, epoch);
+    $display("calibration with random byte strobes committed from slot %0d, %0d antennas keep a byte", first, kept);
+    env.checks++;
+    if (first != 3) env.fail($sformatf("the commit falls in slot %0d, the test wants 3", first));
+    env.drain_trx();
+  endtask
+
+  // CAL_DATA writes of random values over the entries of subband 0, with the
+  // directed strobes first when asked. Counts the antennas of the build whose
+  // entry keeps an old byte that differs from the new value, which a write
+  // that cleared the low lanes would get wrong.
+  task write_cal_strobes(bit directed, output int kept);
+    logic [3:0] fixed[5] = '{4'h0, 4'h1, 4'h3, 4'h8, 4'hC};
+    logic [31:0] unused;
+    logic error;
+    kept = 0;
+    env.write_reg(REG_CAL_INDEX, 32'h0);
+    env.dl.cal.set_index(0, 0);
+    for (int a = 0; a < 64; a++) begin
+      logic [CPX_W-1:0] value = env.random_cal();
+      logic [CPX_W-1:0] old = env.dl.cal.shadow[0][a];
+      logic [3:0] strobe = (directed && a < 5) ? fixed[a] : 4'(env.rng.below(16));
+      env.apb.access(1'b1, REG_CAL_DATA, value, strobe, unused, error);
+      if (error) env.fail($sformatf("CAL_DATA write with strobes %h refused", strobe));
+      env.dl.cal.write(value, strobe);
+      if (a < n_ant_build)
+        for (int b = 0; b < 4; b++)
+          if (!strobe[b] && old[8*b+:8] != value[8*b+:8]) begin
+            kept++;
+            break;
+          end
+    end
+    env.checks++;
+    if (kept == 0) env.fail("no antenna of the build keeps a byte that the new value would change");
   endtask
 
   // ---------------------------------------------------------------------------
