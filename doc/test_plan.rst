@@ -326,6 +326,19 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   model does not model that abandon, so the test removes the open occasion from the model at the pulse. Slot 3,
   which the pulse cuts short, carries no data. An early pulse alone can never give a superseded set, because the
   realignment that shortens a slot always abandons the occasion that would wait for the late set's bank.
+* ``sound_disable_edge`` (UL16) clears ``CTRL.ENABLE`` with its access phase in each cycle from ``S - 6`` to
+  ``S + 2`` of three kinds of slot start ``S``: the first frame start after an enable, the natural boundary into
+  slot 1, and the frame start of a late pulse 2,000 cycles into slot 0, with ``PULSE_OFFSET`` 40 and 24 PRBs.
+  The set of occasion 0 is live before the first disable, and each disable is followed by an enable on a new
+  frame. A probe of the testbench records every cycle in which ``tim_ing_ul_sym_start``,
+  ``tim_ws_ul_slot_start`` or ``tim_all_realign`` is high while ``tim_ing_ul_valid`` is low, or a DL event
+  while ``tim_ing_dl_valid`` is low, and the test fails on any. ``POSITION`` and ``ABS_SLOT`` must read 0 after
+  each flush and follow the model while the counters run. A slot start must be published at every first frame
+  start and at a natural boundary that the disable follows, and never at a late frame start, which must pulse
+  ``tim_all_realign``. The late disables must add one ``pulse_late`` from ``S - 2`` on and none up to
+  ``S - 6``. The specification does not name the last cycle of the enable that still raises the alarm, so
+  ``S - 5`` to ``S - 3`` may add one or none, and the count read is carried into the final check. The run ends
+  with data on the live weights, and every beam and alarm count is compared with the model.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
@@ -1133,6 +1146,12 @@ Tests
        symbols 0 to 2 of slot 3 is compared, and a second write with random strobes in DL symbol 4 of slot 2
        is committed from slot 3. The test fails unless some antenna of the build keeps a byte that the new
        value would change
+   * - ``trx_disable_edge``
+     - wren
+     - ``sound_disable_edge`` on the TRX build with ``DL_ADVANCE`` 0, so the DL slot and symbol starts of the
+       first frame start and of the natural boundary fall in the same cycle as the UL ones. DL symbols 2 and 3
+       of slot 0 run before each natural boundary and after the last enable, ``s_dl_tready`` must stay low
+       through each flush, and ``ABS_SLOT`` must show the same number in both halves
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -1736,7 +1755,7 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
    * - ``trx_dl_port_stalls``, ``trx_dl_errors``, ``trx_dl_overflow``, ``trx_cal_commit``, ``trx_switch_hold``,
        ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered``,
        ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset``,
-       ``trx_dl_drain_wait`` and ``trx_cal_strobe`` (``TRX16_TWINS``)
+       ``trx_dl_drain_wait``, ``trx_cal_strobe`` and ``trx_disable_edge`` (``TRX16_TWINS``)
      - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports

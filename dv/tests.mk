@@ -1044,12 +1044,16 @@ trx_long_disable_no_soft_reset_TOP := tb_trx
 trx_long_disable_no_soft_reset_SEED := 1
 trx_long_disable_no_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_no_soft_reset +SEED=linden
 # The worst warm mix of the DL deadline table on each side of its largest DL_ADVANCE
-# Calibration writes with byte strobes
-TESTS += trx_cal_strobe
+# Calibration writes with byte strobes, and a disable in each cycle around three kinds of slot start
+TESTS += trx_cal_strobe trx_disable_edge
 trx_cal_strobe_FILES := dv/top_trx/tb_trx.f
 trx_cal_strobe_TOP := tb_trx
 trx_cal_strobe_SEED := 1
 trx_cal_strobe_ARGS := --timescale 1ns/1ps +TEST=trx_cal_strobe +SEED=aspen
+trx_disable_edge_FILES := dv/top_trx/tb_trx.f
+trx_disable_edge_TOP := tb_trx
+trx_disable_edge_SEED := 1
+trx_disable_edge_ARGS := --timescale 1ns/1ps +TEST=trx_disable_edge +SEED=wren
 TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 trx_track_deadline_advance7_FILES := dv/top_trx/tb_trx.f
 trx_track_deadline_advance7_TOP := tb_trx
@@ -1338,7 +1342,7 @@ TRX16_TWINS := trx_dl_port_stalls trx_dl_errors trx_dl_overflow trx_cal_commit t
   trx_reset_soft trx_r3_d4_alternate trx_r3_d_lowered trx_r7_soft_reset_split
 TRX16_TWINS += trx_dl_drain_wait
 TRX16_TWINS += trx_long_disable_soft_reset trx_long_disable_no_soft_reset
-TRX16_TWINS += trx_cal_strobe
+TRX16_TWINS += trx_cal_strobe trx_disable_edge
 define twin_test
 TESTS += $(1)_$(2)
 $(1)_$(2)_FILES := $$($(1)_FILES)
@@ -1452,6 +1456,7 @@ sound_$(1)_$(2)_ARGS := $(if $(filter ul16,$(2)),$(call SIM_PARAM,N_ANT=16))$(if
   $(call SIM_PARAM,N_ANT=64)) +TEST=sound_$(1) +SEED=$(3)
 endef
 SUPERSEDE_CASES := supersede_stall late_pulse
+$(eval $(call sound_case,disable_edge,ul16,wren))
 $(eval $(call sound_case,flush_cov,ul16,amber))
 $(foreach b,ul64 trx64,$(eval $(call sound_case,flush_ant_change,$(b),amber)))
 $(foreach b,ul16 ul64 trx64,$(foreach c,$(SUPERSEDE_CASES),$(eval $(call sound_case,$(c),$(b),amber))))

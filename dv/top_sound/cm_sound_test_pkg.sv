@@ -20,6 +20,12 @@ package cm_sound_test_pkg;
   longint unsigned probe_avg_done[$];
   longint unsigned probe_restart[$];
 
+  // Published position events: UL slot starts, realignments, and every event
+  // of either direction seen without the valid flag of its direction
+  longint unsigned probe_ul_slot_start[$];
+  longint unsigned probe_realign[$];
+  longint unsigned probe_event_invalid[$];
+
   localparam int FULL_SCALE = 32767;
   localparam int REPORT_LAG = 64;  // last weight write to the address phase of the job's report
   localparam int REPORT_BEATS_LAG = 64;  // address phase to the header beat
@@ -31,6 +37,7 @@ package cm_sound_test_pkg;
   localparam int HEADER_WARM = 51;
   localparam int HEADER_TRACK_LOSS = 52;
   localparam real TWO_PI = 6.283185307179586;
+  localparam longint unsigned EDGE_LATE_CUT = 2000;  // late frame start after the first one
 
   typedef enum int {
     CHANNEL_LOW_RANK,
@@ -364,12 +371,19 @@ package cm_sound_test_pkg;
       $display("soft reset done at cycle %0d", sys.cycle);
     endtask
 
-    // CTRL.ENABLE cleared in the next cycles. The block flushes from the
-    // cycle after the access phase as at a soft reset, and no UL port may take
-    // a beat while it is disabled. Beats still planned are dropped.
-    task disable_flush(output longint unsigned access);
+    // CTRL.ENABLE cleared in the next cycles, or with its access phase in
+    // cycle `at`. The block flushes from the cycle after the access phase as
+    // at a soft reset, and no UL port may take a beat while it is disabled.
+    // Beats still planned are dropped.
+    task disable_flush(output longint unsigned access, input longint unsigned at = 0);
       int ready_cycles = 0;
-      write_reg(REG_CTRL, 32'h0);
+      logic error;
+      if (at == 0) write_reg(REG_CTRL, 32'h0);
+      else begin
+        apb.write_at(at, REG_CTRL, 32'h0, error);
+        if (error || apb.last_access != at)
+          fail($sformatf("disable access in cycle %0d, error %b, wanted cycle %0d", apb.last_access, error, at));
+      end
       access = apb.last_access;
       generation++;
       ul_monitor.enabled = 1'b0;
@@ -898,6 +912,7 @@ package cm_sound_test_pkg;
         "sound_flush_ant_change": flush_ant_change();
         "sound_late_pulse": supersede(1'b0);
         "sound_supersede_stall": supersede(1'b1);
+        "sound_disable_edge": disable_edge();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
       env.finish(name, pass);
@@ -2689,6 +2704,141 @@ package cm_sound_test_pkg;
       expect_jobs(2, (n_ant_build == 64) ? "cccc" : "wwww");
       env.check_sound_counters();
     endtask
+
+    // -------------------------------------------------------------------------
+    // DISABLE AROUND A SLOT START
+    // -------------------------------------------------------------------------
+    // The set of occasion 0 goes live at slot 2. CTRL.ENABLE is then cleared
+    // with its access phase in each cycle from S - 6 to S + 2 of three kinds
+    // of slot start S: the first frame start after an enable, the natural
+    // boundary into slot 1, and the frame start of a late pulse 2,000 cycles
+    // into slot 0. Each disable is followed by an enable on a new frame. The
+    // testbench records every event of the published position that comes
+    // without its valid flag, and there must be none.
+    task disable_edge();
+      string kinds[3] = '{"start", "natural", "late"};
+      env.settings.cfg.d_delay = 3'd2;
+      env.settings.pulse_offset = 40;
+      env.sounding_at(0, 3);
+      env.new_channel();
+      start_traffic();
+      occasion(0, 3, 1);
+      data_around(2);
+      wait_done(3);
+      expect_live(0, 2);
+      env.settings.symbol_table[0][3] = SYM_UL_DATA;
+
+      foreach (kinds[k]) for (int offset = -6; offset <= 2; offset++) disable_near(kinds[k], offset);
+
+      // run on the weights that stayed live
+      resume_edge();
+      data_symbols(0, 0, 2);
+      wait_done(1);
+      env.wait_until(env.model.timing.symbol_start(1, 5) + 1000);
+      expect_position(env.sys.cycle, "POSITION in slot 1 after the last enable");
+      check_edge_probes();
+      env.check_sound_counters();
+    endtask
+
+    // One enable, one slot start and one disable, `offset` cycles from the
+    // slot start. The position reads held once the flush is over.
+    task disable_near(string kind, int offset);
+      longint unsigned boundary;
+      longint unsigned access;
+      longint unsigned first;
+      logic [31:0] late_before;
+      logic [31:0] late_after;
+      resume_edge();
+      first = env.model.timing.frame_start;
+      boundary = first;
+      if (kind == "natural") begin
+        env.plan_data(0, 0);
+        boundary = env.model.timing.slot_start(1);
+        env.wait_until(boundary - 2000);
+        expect_position(env.sys.cycle, "POSITION before the boundary into slot 1");
+      end else if (kind == "late") begin
+        env.read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_PULSE_LATE), late_before);
+        boundary = first + EDGE_LATE_CUT;
+        if (!env.model.timing.pulse_is_late(boundary)) env.fail("late pulse case set up wrongly");
+        env.pulse_gen.schedule(boundary - env.settings.pulse_offset - PULSE_TO_FRAME);
+      end
+      env.disable_flush(access, longint'(boundary) + offset);
+      wait_flush_end();
+      env.expect_read(REG_POSITION, 32'h0, 32'hFFFF_FFFF, $sformatf("POSITION after a disable at %s offset %0d", kind, offset));
+      env.expect_read(REG_ABS_SLOT, 32'h0, 32'hFFFF_FFFF, $sformatf("ABS_SLOT after a disable at %s offset %0d", kind, offset));
+      realign_models();
+
+      // counters started by the enable, and the slot start cut by the disable
+      if (kind != "start") expect_slot_start(first, 1'b1, kind);
+      if (offset >= 1) expect_slot_start(boundary, kind != "late", kind);
+      if (kind == "late" && offset >= 1) expect_realign(boundary);
+
+      // The specification places the late alarm in cycle S - 2 and idles the
+      // offset counter while disabled, without naming the last cycle of the
+      // enable that still raises it, so the cycles between are allowed both.
+      if (kind == "late") begin
+        int added;
+        env.read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_PULSE_LATE), late_after);
+        added = int'(late_after[15:0]) - int'(late_before[15:0]);
+        env.checks++;
+        if ((offset >= -2 && added != 1) || (offset <= -6 && added != 0) || added < 0 || added > 1)
+          env.fail($sformatf("a disable at the late frame start offset %0d adds %0d late pulse alarms", offset, added));
+        else env.model.events[EVENT_PULSE_LATE] += added;
+      end
+      $display("disable_edge: %s slot start in cycle %0d, disable access phase in cycle %0d (offset %0d)", kind, boundary,
+               access, offset);
+    endtask
+
+    // Enable again, first pulse 40 cycles on
+    task resume_edge();
+      env.write_shadow();
+      env.request_commit();
+      resume_traffic();
+    endtask
+
+    task wait_flush_end();
+      logic [31:0] value;
+      int guard = 0;
+      do env.read_reg(REG_CTRL, value); while (value[CTRL_SOFT_RESET] && guard++ < 200);
+      env.checks++;
+      if (value[CTRL_SOFT_RESET] || value[CTRL_ENABLE]) env.fail($sformatf("CTRL reads %h after the disable", value));
+    endtask
+
+    // POSITION and ABS_SLOT against the model, read well inside a symbol
+    task expect_position(longint unsigned cycle, string what);
+      int abs_slot;
+      int slot;
+      int symbol;
+      logic [31:0] want;
+      env.model.timing.position(cycle, abs_slot, slot, symbol);
+      want = {1'b1, 5'h0, 10'(abs_slot / env.model.timing.slots_per_frame()), 4'h0, 4'(symbol), 3'h0, 5'(slot)};
+      env.expect_read(REG_POSITION, want, 32'h83FF_0F1F, what);
+      env.expect_read(REG_ABS_SLOT, 32'(abs_slot), 32'h0000_FFFF, what);
+      env.checks += 2;
+    endtask
+
+    function void expect_slot_start(longint unsigned cycle, bit wanted, string kind);
+      bit seen = 1'b0;
+      foreach (probe_ul_slot_start[i]) if (probe_ul_slot_start[i] == cycle) seen = 1'b1;
+      env.checks++;
+      if (seen != wanted)
+        env.fail($sformatf("%s: UL slot start %s in cycle %0d", kind, wanted ? "missing" : "published", cycle));
+    endfunction
+
+    function void expect_realign(longint unsigned cycle);
+      bit seen = 1'b0;
+      foreach (probe_realign[i]) if (probe_realign[i] == cycle) seen = 1'b1;
+      env.checks++;
+      if (!seen) env.fail($sformatf("no realignment pulse at the late frame start in cycle %0d", cycle));
+    endfunction
+
+    function void check_edge_probes();
+      env.checks++;
+      foreach (probe_event_invalid[i])
+        if (i < 10) env.fail($sformatf("position event with the valid flag low in cycle %0d", probe_event_invalid[i]));
+      $display("disable_edge: %0d UL slot starts and %0d realignments published, %0d events without valid",
+               probe_ul_slot_start.size(), probe_realign.size(), probe_event_invalid.size());
+    endfunction
 
     // -------------------------------------------------------------------------
     // SUPERSEDED SETS

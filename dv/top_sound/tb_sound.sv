@@ -38,6 +38,22 @@ module tb_sound #(
   end
 
   // ---------------------------------------------------------------------------
+  // POSITION PROBES
+  // ---------------------------------------------------------------------------
+  // The published position moves as one, so no event may come without the
+  // valid flag of its direction. The disable tests check the record.
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1) begin
+      if (dut.tim_ws_ul_slot_start === 1'b1) probe_ul_slot_start.push_back(sys.cycle);
+      if (dut.tim_all_realign === 1'b1) probe_realign.push_back(sys.cycle);
+      if ((dut.tim_ing_ul_sym_start !== 1'b0 || dut.tim_ws_ul_slot_start !== 1'b0 || dut.tim_all_realign !== 1'b0) &&
+              dut.tim_ing_ul_valid !== 1'b1 ||
+          (dut.tim_ing_dl_sym_start !== 1'b0 || dut.tim_ws_dl_slot_start !== 1'b0) && dut.tim_ing_dl_valid !== 1'b1)
+        probe_event_invalid.push_back(sys.cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PORT RULES
   // ---------------------------------------------------------------------------
   property p_hold_until_taken(logic valid, logic ready, logic [BEAT_W+TAG_W:0] payload);

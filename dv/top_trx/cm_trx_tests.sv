@@ -34,6 +34,7 @@ class cm_trx_test;
       "trx_dl_long_stall": long_stall();
       "trx_cal_commit": cal_commit();
       "trx_cal_strobe": cal_strobe();
+      "trx_disable_edge": disable_edge();
       "trx_switch_hold": switch_hold();
       "trx_reset_hw": reset_hardware();
       "trx_reset_soft": reset_soft();
@@ -769,4 +770,5 @@ class cm_trx_test;
   `include "cm_trx_long_disable.svh"
   `include "cm_trx_drain_wait.svh"
   `include "cm_trx_track_deadline.svh"
+  `include "cm_trx_disable_edge.svh"
 endclass

@@ -6,6 +6,22 @@ module tb_trx;
 
   `include "cm_trx_harness.svh"
 
+  // ---------------------------------------------------------------------------
+  // POSITION PROBES
+  // ---------------------------------------------------------------------------
+  // The published positions move as one, so no event may come without the
+  // valid flag of its direction. The disable test checks the record.
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1) begin
+      if (dut.tim_ws_ul_slot_start === 1'b1) cm_sound_test_pkg::probe_ul_slot_start.push_back(sys.cycle);
+      if (dut.tim_all_realign === 1'b1) cm_sound_test_pkg::probe_realign.push_back(sys.cycle);
+      if ((dut.tim_ing_ul_sym_start !== 1'b0 || dut.tim_ws_ul_slot_start !== 1'b0 || dut.tim_all_realign !== 1'b0) &&
+              dut.tim_ing_ul_valid !== 1'b1 ||
+          (dut.tim_ing_dl_sym_start !== 1'b0 || dut.tim_ws_dl_slot_start !== 1'b0) && dut.tim_ing_dl_valid !== 1'b1)
+        cm_sound_test_pkg::probe_event_invalid.push_back(sys.cycle);
+    end
+  end
+
   initial begin
     cm_trx_test test;
     sys.rst_n = 1'b1;
