@@ -2764,8 +2764,11 @@ package cm_sound_test_pkg;
       end
       env.disable_flush(access, longint'(boundary) + offset);
       wait_flush_end();
-      env.expect_read(REG_POSITION, 32'h0, 32'hFFFF_FFFF, $sformatf("POSITION after a disable at %s offset %0d", kind, offset));
-      env.expect_read(REG_ABS_SLOT, 32'h0, 32'hFFFF_FFFF, $sformatf("ABS_SLOT after a disable at %s offset %0d", kind, offset));
+      env.expect_read(REG_POSITION, 32'h0, 32'hFFFF_FFFF, $sformatf("POSITION after a disable at %s offset %0d", kind,
+                                                                     offset));
+      env.expect_read(REG_ABS_SLOT, 32'h0, 32'hFFFF_FFFF, $sformatf("ABS_SLOT after a disable at %s offset %0d", kind,
+                                                                     offset));
+      env.checks += 2;
       realign_models();
 
       // counters started by the enable, and the slot start cut by the disable
@@ -2784,9 +2787,10 @@ package cm_sound_test_pkg;
         if ((offset >= -2 && added != 1) || (offset <= -6 && added != 0) || added < 0 || added > 1)
           env.fail($sformatf("a disable at the late frame start offset %0d adds %0d late pulse alarms", offset, added));
         else env.model.events[EVENT_PULSE_LATE] += added;
+        $display("disable_edge: the late disable at offset %0d adds %0d late pulse alarms", offset, added);
       end
-      $display("disable_edge: %s slot start in cycle %0d, disable access phase in cycle %0d (offset %0d)", kind, boundary,
-               access, offset);
+      $display("disable_edge: %s slot start in cycle %0d, disable access phase in cycle %0d (offset %0d)", kind,
+               boundary, access, offset);
     endtask
 
     // Enable again, first pulse 40 cycles on

@@ -83,6 +83,7 @@
       if ((offset >= -2 && added != 1) || (offset <= -6 && added != 0) || added < 0 || added > 1)
         env.fail($sformatf("a disable at the late frame start offset %0d adds %0d late pulse alarms", offset, added));
       else env.model.events[EVENT_PULSE_LATE] += added;
+      $display("disable_edge: the late disable at offset %0d adds %0d late pulse alarms", offset, added);
     end
     $display("disable_edge: %s slot start in cycle %0d, disable access phase in cycle %0d (offset %0d)", kind,
              boundary, access, offset);
