@@ -2717,6 +2717,7 @@ package cm_sound_test_pkg;
     // without its valid flag, and there must be none.
     task disable_edge();
       string kinds[3] = '{"start", "natural", "late"};
+      longint unsigned access;
       env.settings.cfg.d_delay = 3'd2;
       env.settings.pulse_offset = 40;
       env.sounding_at(0, 3);
@@ -2726,6 +2727,9 @@ package cm_sound_test_pkg;
       data_around(2);
       wait_done(3);
       expect_live(0, 2);
+      env.disable_flush(access);
+      wait_flush_end();
+      realign_models();
       env.settings.symbol_table[0][3] = SYM_UL_DATA;
 
       foreach (kinds[k]) for (int offset = -6; offset <= 2; offset++) disable_near(kinds[k], offset);

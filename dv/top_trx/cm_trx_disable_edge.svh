@@ -12,6 +12,7 @@
   // there must be none.
   task disable_edge();
     string kinds[3] = '{"start", "natural", "late"};
+    longint unsigned access;
     env.dl_advance = 0;
     env.settings.pulse_offset = 40;
     live_set();
@@ -19,6 +20,7 @@
     env.wait_for_slot(3);
     env.drain_trx();
     expect_live(0, 2);
+    edge_disable(env.sys.cycle + 8, access);
 
     // no sounding from here on, and DL symbols 2 to 5 in every slot
     foreach (env.settings.symbol_table[s, y])
