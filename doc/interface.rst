@@ -50,7 +50,7 @@ One RTL source gives every build through three top-level parameters.
 multiply-accumulators. TRX64 adds the DL layer port, the precode mode of the MAC array, the DL direction of the
 weight store with the calibration table, and the four DL antenna ports (see Downlink). Software reads the build
 parameters from the ``BUILD`` register (offset 0x004: ``N_ANT``, ``N_BEAM`` and ``TRX_EN``) and the identity from
-the ``ID`` register (offset 0x000, 0x434D_0101 for version 1.1), as the register map gives them (Registers).
+the ``ID`` register (offset 0x000, 0x434D_0102 for version 1.2), as the register map gives them (Registers).
 
 We process a 32-antenna run on a 64-antenna build (static setting ``ant64`` cleared) exactly as a 64-antenna run
 whose antennas 32 to 63 are zero. Ports 2 and 3 are then ignored: their ``tready`` stays high while the block is
@@ -64,10 +64,15 @@ There is one clock, ``clk``, at 368.64 MHz (2.713 ns), three times the 122.88 Ms
 carrier. All ports are synchronous to its rising edge. ``rst_n`` is an asynchronous active-low reset. Its
 assertion takes effect at once and its release is synchronized inside the block over two clock edges. Every
 output is at its reset value while the internal reset is asserted. No port accepts a transfer while the logic
-behind it is in reset: every ``tready`` is low and ``pready`` is low during reset (APB accesses wait). The soft
-reset in the control register is the other reset, and clearing the enable bit starts one as well. Both are
+behind it is in reset: every ``tready``, ``pready`` and ``m_axi_bready`` is low during reset (APB accesses wait).
+The soft reset in the control register is the other reset, and clearing the enable bit starts one as well. Both are
 described with the registers and keep the register contents. Every ``s_ul_tready`` and ``s_dl_tready`` is low from the cycle after the access phase of the write that
 starts it until the first cycle after it ends.
+
+A hardware reset abandons a report burst in flight. The memory system behind the AXI4 port need not be reset with
+the block, and a write response that it still owes is taken after the reset and ignored. A burst whose W beats the
+reset cut cannot be ended, because AXI4 cannot abandon a burst, so the memory port must be reset with the block
+whenever the reset can fall inside a burst (registers section, Report ring).
 
 Top-level ports
 ---------------
