@@ -335,10 +335,10 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   while ``tim_ing_dl_valid`` is low, and the test fails on any. ``POSITION`` and ``ABS_SLOT`` must read 0 after
   each flush and follow the model while the counters run. A slot start must be published at every first frame
   start and at a natural boundary that the disable follows, and never at a late frame start, which must pulse
-  ``tim_all_realign``. The late disables must add one ``pulse_late`` from ``S - 2`` on and none up to
-  ``S - 6``. The specification does not name the last cycle of the enable that still raises the alarm, so
-  ``S - 5`` to ``S - 3`` may add one or none, and the count read is carried into the final check. The run ends
-  with data on the live weights, and every beam and alarm count is compared with the model.
+  ``tim_all_realign``. A late disable from ``S - 3`` on must add one ``pulse_late`` and an earlier one none,
+  because a pulse counts only while ``ctl_all_enable`` holds up to ``S - 3`` (timing section, Frame pulse
+  alignment). The run ends with data on the live weights, and every beam and alarm count is compared with the
+  model.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its

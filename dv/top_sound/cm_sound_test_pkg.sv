@@ -2780,18 +2780,18 @@ package cm_sound_test_pkg;
       if (offset >= 1) expect_slot_start(boundary, kind != "late", kind);
       if (kind == "late" && offset >= 1) expect_realign(boundary);
 
-      // The specification places the late alarm in cycle S - 2 and idles the
-      // offset counter while disabled, without naming the last cycle of the
-      // enable that still raises it, so the cycles between are allowed both.
+      // A pulse counts only while the enable holds up to S - 3, and a disable
+      // lowers it from the cycle after its access phase
       if (kind == "late") begin
+        int want = (offset >= -3) ? 1 : 0;
         int added;
         env.read_reg(REG_ALARM_COUNT + 12'(4 * ALARM_PULSE_LATE), late_after);
         added = int'(late_after[15:0]) - int'(late_before[15:0]);
+        env.model.events[EVENT_PULSE_LATE] += want;
         env.checks++;
-        if ((offset >= -2 && added != 1) || (offset <= -6 && added != 0) || added < 0 || added > 1)
-          env.fail($sformatf("a disable at the late frame start offset %0d adds %0d late pulse alarms", offset, added));
-        else env.model.events[EVENT_PULSE_LATE] += added;
-        $display("disable_edge: the late disable at offset %0d adds %0d late pulse alarms", offset, added);
+        if (added != want)
+          env.fail($sformatf("a disable at the late frame start offset %0d adds %0d late pulse alarms, expected %0d",
+                             offset, added, want));
       end
       $display("disable_edge: %s slot start in cycle %0d, disable access phase in cycle %0d (offset %0d)", kind,
                boundary, access, offset);
