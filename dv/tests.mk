@@ -1058,7 +1058,6 @@ trx_long_disable_no_soft_reset_FILES := dv/top_trx/tb_trx.f
 trx_long_disable_no_soft_reset_TOP := tb_trx
 trx_long_disable_no_soft_reset_SEED := 1
 trx_long_disable_no_soft_reset_ARGS := --timescale 1ns/1ps +TEST=trx_long_disable_no_soft_reset +SEED=linden
-# The worst warm mix of the DL deadline table on each side of its largest DL_ADVANCE
 # Calibration writes with byte strobes, and a disable in each cycle around three kinds of slot start
 TESTS += trx_cal_strobe trx_disable_edge
 trx_cal_strobe_FILES := dv/top_trx/tb_trx.f
@@ -1069,6 +1068,7 @@ trx_disable_edge_FILES := dv/top_trx/tb_trx.f
 trx_disable_edge_TOP := tb_trx
 trx_disable_edge_SEED := 1
 trx_disable_edge_ARGS := --timescale 1ns/1ps +TEST=trx_disable_edge +SEED=wren
+# The worst warm mix of the DL deadline table on each side of its largest DL_ADVANCE
 TESTS += trx_track_deadline_advance7 trx_track_deadline_advance8
 trx_track_deadline_advance7_FILES := dv/top_trx/tb_trx.f
 trx_track_deadline_advance7_TOP := tb_trx

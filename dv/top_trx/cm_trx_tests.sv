@@ -410,9 +410,10 @@ class cm_trx_test;
   // Every entry written with all byte strobes and random values while the
   // block is disabled, then the entries of subband 0 written again with the
   // strobes 0x0, 0x1, 0x3, 0x8 and 0xC on antennas 0 to 4 and random ones on
-  // the rest. The set of one subband goes live at slot 2 and DL symbols 0 to
-  // 3 use that table. In DL symbol 4 of slot 2 the entries are written again
-  // with random strobes and committed from slot 3.
+  // the rest. The set of one subband goes live at slot 2, whose DL symbols
+  // use that table. In DL symbol 4 of slot 2 the entries are written again
+  // with random strobes and committed from slot 3, whose first DL symbols
+  // use the new table.
   task cal_strobe();
     logic [CPX_W-1:0] values[$];
     cm_model_epoch epoch;
