@@ -65,7 +65,7 @@ crosses a slot boundary. ``+FIRST_SYMBOL=n`` and ``+SYMBOLS=n`` move and size th
 Every report that the occasion writes is compared in full with the model (header, exponent and eigenvalues), except
 in the report error tests. The address phase of a set's last report must come within the model's completion window
 of that set, widened by 64 cycles for the hand-off from the last weight write to the report manager, which the
-specification does not fix. This times the set completion at the AXI4 port. The set must go live at slot 2.
+model does not time to the cycle. This times the set completion at the AXI4 port. The set must go live at slot 2.
 
 Tests
 -----
@@ -196,6 +196,10 @@ the traffic of every test the alarm counters ``tag_error``, ``underrun``, ``over
 ``egress_drop`` and their ``STATUS`` bits are read and compared with the model's count, and the other seven
 alarms must read zero unless the test provokes them.
 
+The uplink and sounding testbenches assert in every cycle with ``rst_n`` low that every ``s_ul_tready``,
+``apb_pready`` and ``m_axi_bready`` is low, and that ``m_beam_tvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid``
+are low.
+
 Cover points
 ------------
 
@@ -268,6 +272,29 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   until the writer has taken it, and the model delays the job timing by the same rule. Every report, every
   beam on the new weights and the set completion window are checked, and the test fails if no report was
   offered during the stall.
+* ``sound_reset_response_in_reset`` (UL16, seeds wren and heron) resets the block while the report port owes a
+  write response. The ring is at 0x1000_0000 with 8 slots and one subband sounds in slot 0. The memory takes the
+  address and every W beat of the report and holds ``bvalid`` low. The seed draws a gap of 3 to 6 cycles after
+  the last W beat, a reset of 1 to 4 cycles and the response code (wren 6, 1 and OKAY, heron 3, 4 and SLVERR).
+  The memory stays out of the reset and raises ``bvalid`` in the first cycle of the reset. In every cycle of the
+  internal reset, which is released two edges after ``rst_n`` rises, a UL beat, an APB access phase and the
+  response are offered, and every ``s_ul_tready``, ``apb_pready``, ``m_axi_bready``, ``m_axi_awvalid`` and
+  ``m_axi_wvalid`` must be low. In the first cycle after it the beat must not be taken and ``pready`` and
+  ``bready`` must still be low, and the read of ``RING_WR_PTR`` held across the reset must end in the next cycle
+  with 0. ``RING_BASE`` and ``RING_SIZE`` must then read 0. The block is set up again, where both must be written
+  without ``PSLVERR`` and read back, and sounds again. Its report must lie in slot 0 of the ring with the model's
+  header and eigenvalues, ``RING_WR_PTR`` must read 1, ``axi_error`` must not count, the set must go live at
+  slot 2 on the predicted cycle, and a soft reset of the idle block must end within 4,000 cycles.
+* ``sound_reset_response_after`` (UL16, seeds hornbeam and lapwing) is the same test with the response raised in
+  the first cycle after the internal reset instead, so no response is offered in the reset. Hornbeam draws a gap
+  of 4 cycles, a reset of 3 and OKAY, lapwing 4, 2 and SLVERR.
+* ``sound_reset_response_late`` (UL16, seed rook, a gap of 6 cycles, a reset of 3 and SLVERR) holds the owed
+  response through the reset and the new setup. Once the first report burst after the reset has its address,
+  ``wready`` stalls and the owed response is raised. It must be taken before that burst's last W beat, and
+  ``RING_WR_PTR`` must still read 0 while the burst waits. The other checks are those of the tests above.
+* ``sound_reset_burst_cut`` (UL16, seed curlew) stalls ``wready`` after a number of W beats that the seed draws
+  (6 for curlew) and resets the memory with the block, as the interface specification requires when a reset can
+  cut a burst. The reset lasts 3 cycles, and the checks are those of the owed response tests.
 * ``sound_ingress_errors`` (seed sloe, UL16 and UL64) puts every ingress error inside sounding symbols, with ``k = 1`` so
   that each AVG carries into the next occasion. Occasion 0 gets a wrong subcarrier, subband, symbol and slot in one
   symbol, and the wrong subband moves one vector into the next subband's matrix. Occasion 1 gets a missing beat,
@@ -324,8 +351,11 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   with an early frame pulse 20,000 cycles into slot 3 instead. The realignment abandons the open occasion 3
   (covariance section), so set 2 goes live at slot 5, one slot late, and ``SUPERSEDED`` must read 0. The sounding
   model does not model that abandon, so the test removes the open occasion from the model at the pulse. Slot 3,
-  which the pulse cuts short, carries no data. An early pulse alone can never give a superseded set, because the
-  realignment that shortens a slot always abandons the occasion that would wait for the late set's bank.
+  which the pulse cuts short, carries no data. At ``D`` = 2 an early pulse alone cannot give a superseded set,
+  because the realignment that shortens the slot also abandons the occasion that would wait for the late set's
+  bank. At ``D`` of 3 or 4 the pulse comes a slot or more after that occasion's own slot, when the occasion can
+  already be closed, and its first job then supersedes the late set with ``SUPERSEDED`` 1 and two ``deadline``
+  pulses (weights section, Superseding a late set). No test runs that case.
 * ``sound_disable_edge`` (UL16) clears ``CTRL.ENABLE`` with its access phase in each cycle from ``S - 6`` to
   ``S + 2`` of three kinds of slot start ``S``: the first frame start after an enable, the natural boundary into
   slot 1, and the frame start of a late pulse 2,000 cycles into slot 0, with ``PULSE_OFFSET`` 40 and 24 PRBs.
@@ -354,8 +384,8 @@ later beats of its slot. It fails the run when the first drain beat of an
 occasion lies within 24 cycles of a soft reset, because it does not follow a soft reset through the drain
 registers of the MAC array to the cycle.
 
-The sounding model knows the job timing only to a window, because the specification leaves the hand-offs between
-jobs open. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
+The sounding model knows the job timing only to a window, because it does not time the hand-offs between jobs to
+the cycle. It places the bank take of each occasion at the first drain beat, which follows from the run-end rule of
 the MAC section and the chain model's scheduler timing, within 24 cycles either way. When a bank release falls
 inside that window, the model cannot tell whether the occasion is skipped, and the run fails with a model error.
 
@@ -1165,10 +1195,10 @@ Deadline with tracking at the DL limit
 
 At 64 antennas and 30 kHz a warm job of 3 sweeps (19,404 cycles) is longer than a cold job of 4 sweeps (16,947),
 the only such pairing in the programmable ranges. A set of ``k`` warm and ``4 - k`` cold jobs then completes
-``69,930 + 2,457 k`` cycles after the UL boundary into ``n + 1`` (selector section, Deadline with tracking), and
+``69,779 + 2,457 k`` cycles after the UL boundary into ``n + 1`` (selector section, Deadline with tracking), and
 the DL boundary into ``n + 2`` comes ``184,320 - 13,152 DL_ADVANCE`` cycles after it. ``dv/scripts/dl_deadline_table.py``
-recomputes both deadline tables of the selector section from the job counts, agrees with every printed row, and
-lists the mixes:
+recomputes both deadline tables of the selector section from the job counts and the hand-offs, compares them with
+the rows printed there, fails on any difference, and lists the mixes:
 
 .. list-table::
    :header-rows: 1
@@ -1178,13 +1208,13 @@ lists the mixes:
      - ``DL_ADVANCE`` 7 (boundary at 92,256)
      - ``DL_ADVANCE`` 8 (boundary at 79,104)
    * - 3
-     - 77,301
-     - meets by 14,955
-     - meets by 1,803
+     - 77,150
+     - meets by 15,106
+     - meets by 1,954
    * - 4
-     - 79,758
-     - meets by 12,498
-     - misses by 654
+     - 79,607
+     - meets by 12,649
+     - misses by 503
 
 The two tests run the same stimulus and differ only in ``DL_ADVANCE``. We sound the full band of 273 PRBs with
 ``k = 3``, ``D = 2``, 4 cold and 3 warm sweeps, in symbol 3 of slots 0, 2 and 4. Subband 3 is silent in the first
@@ -1232,10 +1262,9 @@ its eight cores. Earlier runs of the same stimulus at a lower load took 147 and 
      - 16,380
      - 207
 
-The design completes the four warm jobs before the 79,758 cycles of the selector section. The address phase of
-the last report, which follows the last weight write, comes 79,609 cycles after the UL boundary. Most of the 163
-cycles of hand-offs that the section takes from the 10-sweep measurement are absent here, so the miss at
-``DL_ADVANCE`` 8 is at most 505 cycles rather than 654.
+The address phase of the last report comes 79,609 cycles after the UL boundary. That is the set completion of
+the selector section (79,607 cycles) and the two cycles from the last weight write to ``m_axi_awvalid`` (selector
+section, Report and Job cycle count), so the set misses the DL boundary at ``DL_ADVANCE`` 8 by 503 cycles.
 
 The DL comparison tells the two sets apart. With the model's DL delay removed, the run at ``DL_ADVANCE`` 8 fails
 from the first DL vector of slot 6 (subcarrier 0 of subband 0, antenna 0 expected I -10802 Q -9819 from occasion
