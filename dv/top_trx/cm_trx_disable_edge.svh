@@ -69,10 +69,12 @@
                                                                    offset));
     env.checks += 2;
 
-    // counters started by the enable, and the slot start cut by the disable
+    // The disable holds the published position from access + 3, so a slot
+    // start up to access + 2 is published and a later one is not
     if (kind != "start") expect_slot_start(first, 1'b1, kind);
-    if (offset >= 1) expect_slot_start(boundary, kind != "late", kind);
-    if (kind == "late" && offset >= 1) expect_realign(boundary);
+    expect_slot_start(boundary, offset >= -2 && kind != "late", kind);
+    if (kind == "late") expect_realign(boundary, offset >= -2);
+    expect_valid_fall(access, kind != "start" || offset >= -2, kind);
 
     // A pulse counts only while the enable holds up to S - 3, and a disable
     // lowers it from the cycle after its access phase
@@ -166,11 +168,27 @@
       env.fail($sformatf("%s: UL slot start %s in cycle %0d", kind, wanted ? "missing" : "published", cycle));
   endfunction
 
-  function void expect_realign(longint unsigned cycle);
+  function void expect_realign(longint unsigned cycle, bit wanted);
     bit seen = 1'b0;
     foreach (probe_realign[i]) if (probe_realign[i] == cycle) seen = 1'b1;
     env.checks++;
-    if (!seen) env.fail($sformatf("no realignment pulse at the late frame start in cycle %0d", cycle));
+    if (seen != wanted)
+      env.fail($sformatf("realignment pulse at the late frame start in cycle %0d %s", cycle,
+                         wanted ? "missing" : "published"));
+  endfunction
+
+  // Counters that ran until the disable stop in access + 3 in both
+  // directions, and counters never started give no fall
+  function void expect_valid_fall(longint unsigned access, bit running, string kind);
+    longint unsigned falls[2][$];
+    falls[0] = probe_ul_valid_fall.find(c) with (c + 16 >= access && c <= access + 64);
+    falls[1] = probe_dl_valid_fall.find(c) with (c + 16 >= access && c <= access + 64);
+    for (int d = 0; d < (env.scoreboard.dl_subject ? 2 : 1); d++) begin
+      env.checks++;
+      if (running ? (falls[d].size() != 1 || falls[d][0] != access + 3) : falls[d].size() != 0)
+        env.fail($sformatf("%s: %s valid flag falls %0d times near the disable in cycle %0d, first in %0d", kind,
+                           d ? "DL" : "UL", falls[d].size(), access, (falls[d].size() > 0) ? falls[d][0] : 0));
+    end
   endfunction
 
   function void check_edge_probes();

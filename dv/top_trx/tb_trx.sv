@@ -11,6 +11,8 @@ module tb_trx;
   // ---------------------------------------------------------------------------
   // The published positions move as one, so no event may come without the
   // valid flag of its direction. The disable test checks the record.
+  logic ul_valid_last = 1'b0;
+  logic dl_valid_last = 1'b0;
   always @(posedge clk) begin
     if (sys.rst_n === 1'b1) begin
       if (dut.tim_ws_ul_slot_start === 1'b1) cm_sound_test_pkg::probe_ul_slot_start.push_back(sys.cycle);
@@ -19,7 +21,11 @@ module tb_trx;
               dut.tim_ing_ul_valid !== 1'b1 ||
           (dut.tim_ing_dl_sym_start !== 1'b0 || dut.tim_ws_dl_slot_start !== 1'b0) && dut.tim_ing_dl_valid !== 1'b1)
         cm_sound_test_pkg::probe_event_invalid.push_back(sys.cycle);
+      if (ul_valid_last === 1'b1 && dut.tim_ing_ul_valid !== 1'b1) cm_sound_test_pkg::probe_ul_valid_fall.push_back(sys.cycle);
+      if (dl_valid_last === 1'b1 && dut.tim_ing_dl_valid !== 1'b1) cm_sound_test_pkg::probe_dl_valid_fall.push_back(sys.cycle);
     end
+    ul_valid_last <= dut.tim_ing_ul_valid;
+    dl_valid_last <= dut.tim_ing_dl_valid;
   end
 
   initial begin
