@@ -362,13 +362,15 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   The set of occasion 0 is live before the first disable, and each disable is followed by an enable on a new
   frame. A probe of the testbench records every cycle in which ``tim_ing_ul_sym_start``,
   ``tim_ws_ul_slot_start`` or ``tim_all_realign`` is high while ``tim_ing_ul_valid`` is low, or a DL event
-  while ``tim_ing_dl_valid`` is low, and the test fails on any. ``POSITION`` and ``ABS_SLOT`` must read 0 after
-  each flush and follow the model while the counters run. A slot start must be published at every first frame
-  start and at a natural boundary that the disable follows, and never at a late frame start, which must pulse
-  ``tim_all_realign``. A late disable from ``S - 3`` on must add one ``pulse_late`` and an earlier one none,
-  because a pulse counts only while ``ctl_all_enable`` holds up to ``S - 3`` (timing section, Frame pulse
-  alignment). The run ends with data on the live weights, and every beam and alarm count is compared with the
-  model.
+  while ``tim_ing_dl_valid`` is low, and the test fails on any. The probe also records where each valid flag
+  falls. A disable in access phase cycle ``a`` holds the published position from ``a + 3`` (timing section,
+  Enable, soft reset and hardware reset), so the valid flags of running counters must fall exactly in ``a + 3``,
+  and the slot start at ``S`` must be published exactly when ``S <= a + 2``. A late frame start never gives a
+  slot start, and it pulses ``tim_all_realign`` under the same rule. ``POSITION`` and ``ABS_SLOT`` must read 0
+  after each flush and follow the model while the counters run. A late disable from ``S - 3`` on must add one
+  ``pulse_late`` and an earlier one none, because a pulse counts only while ``ctl_all_enable`` holds up to
+  ``S - 3`` (timing section, Frame pulse alignment). The run ends with data on the live weights, and every beam
+  and alarm count is compared with the model.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
