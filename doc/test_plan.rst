@@ -356,6 +356,21 @@ The sounding testbench (``dv/top_sound``) checks the sounding path in full and t
   bank. At ``D`` of 3 or 4 the pulse comes a slot or more after that occasion's own slot, when the occasion can
   already be closed, and its first job then supersedes the late set with ``SUPERSEDED`` 1 and two ``deadline``
   pulses (weights section, Superseding a late set). No test runs that case.
+* ``sound_disable_edge`` (UL16) clears ``CTRL.ENABLE`` with its access phase in each cycle from ``S - 6`` to
+  ``S + 2`` of three kinds of slot start ``S``: the first frame start after an enable, the natural boundary into
+  slot 1, and the frame start of a late pulse 2,000 cycles into slot 0, with ``PULSE_OFFSET`` 40 and 24 PRBs.
+  The set of occasion 0 is live before the first disable, and each disable is followed by an enable on a new
+  frame. A probe of the testbench records every cycle in which ``tim_ing_ul_sym_start``,
+  ``tim_ws_ul_slot_start`` or ``tim_all_realign`` is high while ``tim_ing_ul_valid`` is low, or a DL event
+  while ``tim_ing_dl_valid`` is low, and the test fails on any. The probe also records where each valid flag
+  falls. A disable in access phase cycle ``a`` holds the published position from ``a + 3`` (timing section,
+  Enable, soft reset and hardware reset), so the valid flags of running counters must fall exactly in ``a + 3``,
+  and the slot start at ``S`` must be published exactly when ``S <= a + 2``. A late frame start never gives a
+  slot start, and it pulses ``tim_all_realign`` under the same rule. ``POSITION`` and ``ABS_SLOT`` must read 0
+  after each flush and follow the model while the counters run. A late disable from ``S - 3`` on must add one
+  ``pulse_late`` and an earlier one none, because a pulse counts only while ``ctl_all_enable`` holds up to
+  ``S - 3`` (timing section, Frame pulse alignment). The run ends with data on the live weights, and every beam
+  and alarm count is compared with the model.
 
 The sounding model takes its vectors from the chain model's ingress, never from the stimulus plan. The chain model
 passes each sounding vector that the MAC array takes and each run end, and the sounding model adds a run to its
@@ -1154,6 +1169,21 @@ Tests
      - sloe
      - the same stimulus at ``DL_ADVANCE`` 8. The four warm jobs miss the DL boundary of slot 6, so ``deadline``
        is raised once and that set goes live for UL at slot 6 and for DL at slot 7
+   * - ``trx_cal_strobe``
+     - aspen
+     - every calibration entry written with ``apb_pstrb`` 0xF and random factors while disabled, then the
+       entries of subband 0 written again with the strobes 0x0, 0x1, 0x3, 0x8 and 0xC on antennas 0 to 4 and
+       random strobes on the rest. The model keeps the bytes of the low lanes (registers section, APB
+       transfers). One subband sounds in slot 0 and goes live at slot 2, every DL vector of slot 2 and of
+       symbols 0 to 2 of slot 3 is compared, and a second write with random strobes in DL symbol 4 of slot 2
+       is committed from slot 3. The test fails unless some antenna of the build keeps a byte that the new
+       value would change
+   * - ``trx_disable_edge``
+     - wren
+     - ``sound_disable_edge`` on the TRX build with ``DL_ADVANCE`` 0, so the DL slot and symbol starts of the
+       first frame start and of the natural boundary fall in the same cycle as the UL ones. DL symbols 2 and 3
+       of slot 0 run before each natural boundary and after the last enable, ``s_dl_tready`` must stay low
+       through each flush, and ``ABS_SLOT`` must show the same number in both halves
 
 The uplink tests run unchanged on TRX64 through two thin top modules (``tb_ul_trx``, ``tb_sound_trx``) that
 instantiate the TRX64 build with the DL ports idle and check that no DL beat is presented. Every ``dv/top``
@@ -1755,8 +1785,8 @@ user and 208 system). Every twin also passed once on its own. Alone, the five UL
      - the UL16 twin of each, for example ``top_commit_live_near_ul16`` for ``top_commit_live_near``
    * - ``trx_dl_port_stalls``, ``trx_dl_errors``, ``trx_dl_overflow``, ``trx_cal_commit``, ``trx_switch_hold``,
        ``trx_reset_hw``, ``trx_reset_soft``, ``trx_r3_d4_alternate``, ``trx_r3_d_lowered``,
-       ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset`` and
-       ``trx_dl_drain_wait`` (``TRX16_TWINS``)
+       ``trx_r7_soft_reset_split``, ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset``,
+       ``trx_dl_drain_wait``, ``trx_cal_strobe`` and ``trx_disable_edge`` (``TRX16_TWINS``)
      - the TRX16 twin of each. With one DL port, the stall of each port in turn in ``trx_dl_port_stalls_trx16``
        stalls that port alone, and ``trx_dl_random_ready`` keeps a ``tready`` pattern of its own on each of the four
        TRX64 ports
