@@ -729,13 +729,15 @@ the test or run that covers it.
      - A ``CTRL`` write of 0 whose access phase is cycle ``F - 3``, ``F`` being the frame start of a frame pulse,
        or ``B - 3`` before a natural slot boundary ``B``. ``ctl_all_enable`` falls in ``F - 2``, and in cycle
        ``F`` the timing unit published ``tim_ws_ul_slot_start`` and ``tim_ing_ul_sym_start`` with
-       ``tim_ing_ul_valid`` low, which stopped the simulation on the timing checker's
-       ``a_slot_start_is_symbol_zero``. The stage-1 event flags were not gated with the enable as the valid flags
+       ``tim_ing_ul_valid`` low, which failed the timing checker's ``a_slot_start_is_symbol_zero``. The stage-1 event flags were not gated with the enable as the valid flags
        were, so an event registered in the last enabled cycle reached the outputs after the valid flag had fallen.
      - medium
-     - The stage-1 event flags are gated with the enable, as the valid flags are. Once a disable has stopped the
-       counters no symbol or slot start is published, and the events and the valid flags change together.
-     - ``TBD-timing`` (timing unit bench) and ``TBD-top-disable`` (top-level disable tests).
+     - Stage 1 loads the idle position in every disabled cycle, so the valid flags, the event pulses and the
+       position outputs change together, and no symbol start, slot start or realignment is published from the
+       third cycle after the access phase of the disable. The DL hold falls with the UL valid flag.
+     - ``timing_ul_disable_edge``, ``timing_trx_disable_edge``, ``sound_disable_edge_ul16``,
+       ``trx_disable_edge_trx16`` and ``trx_disable_edge``, which disable in every cycle from 6 before to 2 after a
+       frame start, a natural boundary and a late pulse's frame start. All failed before the mend.
    * - X7
      - A hardware reset while the memory system, which is not reset with the block, still owes the write response
        of a report burst. ``m_axi_bready`` was tied high, so the writer took the response while in reset. A
@@ -754,12 +756,14 @@ the test or run that covers it.
        the first burst after the reset waits for its address handshake. The response must be taken once and
        outside reset, and the next three reports must land in slots 0 to 2. All three failed on the writer before
        the mend. The bench checks ``m_axi_bready`` low in reset in every run, and the writer's checker asserts it.
+       At the top level ``sound_reset_response_*_ul16_*`` and ``sound_reset_burst_cut_ul16_curlew`` do the same
+       through a sounding occasion.
    * - X8
      - A ``CAL_DATA`` write with ``apb_pstrb`` not all set cleared the byte lanes of the shadow calibration entry
        whose strobe was low, which the registers section says keep their value.
      - medium
      - The strobes go with the data to the weight store, which merges the entry per byte lane.
-     - ``TBD-cal``.
+     - ``control_trx64``, ``weights_trx64``, ``trx_cal_strobe_trx16``, ``trx_cal_strobe``.
    * - X9
      - Every unit was synthesized with an input delay and an output delay of 30% of the period on its ports, so
        a unit could spend 70% of the period on each side of a unit boundary. A path from a register of one unit
