@@ -207,6 +207,46 @@ Layout                       Instances  Unrouted DRC WC setup WC hold WC recover
 Slacks are in ps. BC recovery and removal were positive in every layout, at least +1290.5 ps and +61.9 ps. The UL16
 transform with both of its changes was not laid out again, and neither were the units that release 1.2 left alone.
 
+Disable, report port and calibration mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three mends changed four units: the timing unit holds its published position from the third cycle after a
+disable, the report writer drives ``m_axi_bready`` from a flop reset low and counts only responses that a burst
+owes, and the control unit passes the ``CAL_DATA`` strobes to the weight store, which writes the entry per byte
+lane. We synthesized the four units at UL64, and those of the TRX64 set at TRX64, each by its own target, and laid
+out the UL16 units and the TRX16 weight store by ``make pnr-UNIT`` and ``make pnr-trx16-cm_weight_store`` with two
+cores each. Every routed netlist was proved equal to its RTL (``make equivalence-UNIT``). The timing unit was built
+on commit 20f6fb5 and the other three on commit 9337a73, whose RTL of those units is the same. No unit relaxed the
+clock.
+
+=========================== ========= ========== ============= ======================================================
+Unit                        Cells     Slack (ps) Estimate (ps) Worst path
+=========================== ========= ========== ============= ======================================================
+``ul64/cm_timing``          5,159     +718.6     360           ``ctl_all_enable`` to ``epoch_next[0]``
+``ul64/cm_control``         4,910     +268.5     9             ``apb_paddr[8]`` to ``ctl_ing_soft_request``
+``ul64/cm_report_axi``      3,392     +695.8     471           ``ctl_rpt_ring_size[1]`` to ``outstanding[1]``
+``ul64/cm_weight_store``    975,347   +965.5     211           ``tim_ws_ul_abs_slot[0]`` to ``pend_valid``
+``trx64/cm_timing``         7,126     +831.6     614           ``ctl_tim_pulse_window[0]`` to ``line_cycle[14]``
+``trx64/cm_control``        4,897     +313.3     28            ``apb_paddr[10]`` to ``ctl_ing_soft_request``
+``trx64/cm_weight_store``   1,060,742 +367.4     54            ``tim_ws_dl_abs_slot[1]`` to ``pend_live[1]``
+=========================== ========= ========== ============= ======================================================
+
+Netlist recovery, left out of the figure as before, is -2412.7 ps (UL64) and -2806.4 ps (TRX64) in the timing
+unit, -1416.1 and -1419.1 ps in the control unit, and -73,973.8 ps in the TRX64 weight store.
+
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+Layout                       Instances  Unrouted DRC WC setup WC hold WC recovery WC removal BC setup BC hold
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+``ul16/cm_timing``           16,140     0        0   +877.7   +27.5   +1655.9     +45.3      +1331.1  +22.5
+``ul16/cm_control``          14,116     0        0   +229.3   +43.5   +1634.3     +63.4      +652.0   +20.2
+``ul16/cm_report_axi``       8,471      0        0   +822.6   +31.7   +1571.4     +71.3      +971.0   +21.3
+``ul16/cm_weight_store``     160,617    0        0   +925.2   +27.1   +1649.7     +72.8      +1330.9  +21.5
+``trx16/cm_weight_store``    223,022    0        0   +436.9   +22.4   +1329.3     +54.0      +1101.2  +21.8
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+
+Slacks are in ps. BC recovery and removal were positive in every layout, at least +1518.8 ps and +71.2 ps. All
+five routed netlists are equivalent to their RTL.
+
 Large units
 ~~~~~~~~~~~
 
@@ -241,6 +281,72 @@ units, although their netlists meet the clock:
 - The estimates for the Jacobi diagonal processor, the processor pair and ``cm_eigvec_proc`` leave 2, 18 and 4 ps,
   where their netlists meet the clock by 219.6 to 438.8 ps. The diagonal processor's worst paths are its
   two-iteration CORDIC stages.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A unit's port budgets of 30% of the period on either side leave 70% for the logic on each side of a boundary, so a
+path from a register of one unit through logic of the next into its register can take 1.4 periods and pass the
+timing of both units. The per-unit figures above therefore do not time paths between units, and the top glue
+times none either.
+
+``make timing-ul16`` times the whole UL16 netlist of ``make synth-ul16`` as one design, from ``syn/cm_top.sdc`` at
+the slow corner with ideal clocks and no wires (``syn/time_top.tcl``). Besides the worst paths it lists the worst
+setup and hold path of every pair of launching and capturing unit, taking the unit from the first level of the
+instance path. The target fails on a negative setup or hold slack on a data path. Recovery and removal are
+reported apart, because the reset net has no buffer tree before layout. On commit b74d68d the netlist has 1,322,564
+cells and no data path fails: the worst setup slack is +217.5 ps, inside the Jacobi array's diagonal processors,
+and the worst hold slack +41.6 ps, from an input port. Of the 70 pairs of units with a path between them, the
+worst setup is +844.8 ps (weight store to MAC array) and the worst hold +52.8 ps (normalizer to transform).
+On a loaded machine synthesis took about 25 minutes and the timing about 8, in under 7 GB each. Synthesis's own slack report of the
+same netlist gives -380.3 ps on the diagonal processors' CORDIC stages, where OpenSTA gives +217.5 ps on the same
+stages, and we have not found why the two differ. The figures here are those of OpenSTA, as for every unit.
+
+We also tried budgets that add up: 30% on inputs and 80% on outputs, so that the driving unit has 20% from its
+register to its port, the receiving unit 70% from its port to its register, and 10% is left for the wire. Every
+UL16 layout unit and the TRX16 set were synthesized under them and their netlists timed. Every path that starts or
+ends at a register of the unit met them. Twelve units fail, each only on combinational paths from an input to an
+output, which such budgets cannot meet:
+
+======================== ========== ================================================================================
+Unit                     Slack (ps) Outputs reached combinationally from an input
+======================== ========== ================================================================================
+``ul16/cm_control``      -630.5     ``apb_prdata``, ``apb_pslverr``, ``ctl_ing_soft_request``
+``ul16/cm_mac_array``    -544.4     ``mac_ws_rd_*``, ``mac_ws_ul_idle``, ``mac_ws_dl_idle``, ``mac_ing_vec_ready``,
+                                    ``mac_cov_run_end``
+``trx16/cm_mac_array``   -576.7     the same and ``mac_dl_vec_ready``
+``ul16/cm_track``        -494.5     ``trk_jac_load``, ``trk_jac_load_valid``, ``trk_jac_start``, ``trk_jac_sweeps``,
+                                    ``trk_jac_warm``, ``trk_ctl_quiet``
+``ul16/cm_cov_store``    -366.1     ``cov_mac_drain_ready``, ``cov_seq_avg_clear``, ``cov_seq_occ_valid``,
+                                    ``cov_ctl_quiet``
+``trx16/cm_dl_ingress``  -314.4     ``ing_ctl_dl_quiet``, ``dl_mac_vec_valid``
+``ul16/cm_report_axi``   -313.2     ``rpt_ctl_busy``
+``ul16/cm_egress``       -312.0     ``egr_ctl_quiet``
+``ul16/cm_subspace_sel`` -311.8     ``sel_ctl_quiet``
+``ul16/cm_ingress``      -308.9     ``ing_ctl_quiet``
+``ul16/cm_job_seq``      -308.9     ``seq_ctl_quiet``
+``ul16/cm_normalizer``   -308.9     ``nrm_ctl_quiet``
+``trx16/cm_dl_egress``   -308.9     ``egr_ctl_dl_quiet``
+======================== ========== ================================================================================
+
+Most are the quiet flags, which take the soft reset input through one gate, and the transform's select between the
+normalizer's load and its own. The MAC array forms the weight read address from the ingress descriptor in the same
+cycle, and the control unit decodes APB writes into the ingress soft request, so registering those would move a
+specified cycle, and the quiet flags must fall with the soft reset (ingress, selector, egress and normalizer
+sections). The survey ran on the RTL of commit afd3835. The mends since then changed none of these paths.
+
+Every UL16 layout unit and the TRX16 set were also laid out under those budgets, with the DL ingress offer masked
+by the registered soft request instead of the soft reset, a change that was not kept. All 19 layouts routed with
+no DRC violation and were proved equivalent, but only ``cm_timing``, the UL16 weight store, ``cm_jacobi_proc_pair``
+and ``cm_eigvec_proc`` met both corners. Besides the paths of the table, two further kinds failed where the output
+comes straight from a register. The router aligns the virtual clock with the whole spread of the unit's clock tree,
+66 to 271 ps, which comes out of the 543 ps left to the driving unit, so wide registered outputs of the large units
+missed setup: ``cov_nrm_rd_data`` by up to 418 ps, ``trk_eig_load_data`` by 395 ps and the MAC array's drain and
+beam outputs by 260 ps. The normalizer's ``nrm_cov_rd_word`` and the selector's ``sel_eig_rd_col``, which pass
+through a little logic after their registers, missed by 25.7 and 34.7 ps. In ``cm_jacobi_proc`` and the TRX16 weight store, BC hold on output ports failed by up to
+30.4 ps where WC setup had no room left for the hold buffers. ``make synth`` under the same budgets failed on the
+feedthroughs of the table at UL64 and TRX64. The constraints therefore keep 30% on both sides, and the UL64 and
+TRX64 units are not timed across their boundaries (README, Known issues).
 
 Layout
 ------
