@@ -765,13 +765,15 @@ the test or run that covers it.
      - The strobes go with the data to the weight store, which merges the entry per byte lane.
      - ``control_trx64``, ``weights_trx64``, ``trx_cal_strobe_trx16``, ``trx_cal_strobe``.
    * - X9
-     - Every unit was synthesized with an input delay and an output delay of 30% of the period on its ports, so
-       a unit could spend 70% of the period on each side of a unit boundary. A path from a register of one unit
-       into a register of the next could therefore take 1.4 periods and still pass the timing of both units.
+     - Every unit is synthesized and laid out with an input delay and an output delay of 30% of the period on its
+       ports, so a unit can spend 70% of the period on each side of a unit boundary. A path from a register of
+       one unit through logic in the next into its register can take 1.4 periods and still pass the timing of
+       both units, and the top is synthesized with the units as black boxes.
      - medium
-     - The output delay is 80% of the period and the input delay 30%. The part of a path left in the driving unit
-       (20%) and in the receiving unit (70%) then adds up to the period with 10% for the wire. The whole UL16
-       netlist is also timed as one design from the top's constraints.
-     - ``make synth``, ``make pnr`` and ``make timing-ul16`` (whole UL16 netlist, slow corner, ideal clocks, no
-       wires): no path between units fails, worst setup slack between units +809.9 ps, worst slack overall
-       +250.5 ps.
+     - Open. The whole UL16 netlist is timed as one design from the top's constraints, which times every path
+       between units against the period at that size. Budgets that add up (30% in, 80% out, 10% for the wire)
+       hold in synthesis for every path that starts or ends at a register, but twelve units have combinational
+       paths from an input to an output, which no such budgets can meet, and in layout wide registered outputs of
+       the large units miss the 20% left to them (implementation notes, Paths between units). The UL64 units are
+       not timed across their boundaries.
+     - ``make timing-ul16``: no path between units fails.
