@@ -293,14 +293,14 @@ times none either.
 ``make timing-ul16`` times the whole UL16 netlist of ``make synth-ul16`` as one design, from ``syn/cm_top.sdc`` at
 the slow corner with ideal clocks and no wires (``syn/time_top.tcl``). Besides the worst paths it lists the worst
 setup and hold path of every pair of launching and capturing unit, taking the unit from the first level of the
-instance path. The target fails on a negative setup or hold slack on a data path. Recovery and removal are
-reported apart, because the reset net has no buffer tree before layout. On commit b74d68d the netlist has 1,322,564
-cells and no data path fails: the worst setup slack is +217.5 ps, inside the Jacobi array's diagonal processors,
-and the worst hold slack +41.6 ps, from an input port. Of the 70 pairs of units with a path between them, the
-worst setup is +844.8 ps (weight store to MAC array) and the worst hold +52.8 ps (normalizer to transform).
-On a loaded machine synthesis took about 25 minutes and the timing about 8, in under 7 GB each. Synthesis's own slack report of the
-same netlist gives -380.3 ps on the diagonal processors' CORDIC stages, where OpenSTA gives +217.5 ps on the same
-stages, and we have not found why the two differ. The figures here are those of OpenSTA, as for every unit.
+instance path. The target fails on a negative setup or hold slack on a data path. Recovery and removal are reported
+apart, because the reset net has no buffer tree before layout. On commit b74d68d the netlist has 1,322,564 cells and
+no data path fails: the worst setup slack is +217.5 ps, inside the Jacobi array's diagonal processors, and the worst
+hold slack +41.6 ps, from an input port. Of the 70 pairs of units with a path between them, the worst setup is
++844.8 ps (weight store to MAC array) and the worst hold +52.8 ps (normalizer to transform). On a loaded machine
+synthesis took about 25 minutes and the timing about 8, in under 7 GB each. Synthesis's own slack report of the same
+netlist gives -380.3 ps on the diagonal processors' CORDIC stages, where OpenSTA gives +217.5 ps on the same stages,
+and we have not found why the two differ. The figures here are those of OpenSTA, as for every unit.
 
 We also tried budgets that add up: 30% on inputs and 80% on outputs, so that the driving unit has 20% from its
 register to its port, the receiving unit 70% from its port to its register, and 10% is left for the wire. Every
