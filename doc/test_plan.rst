@@ -1753,6 +1753,12 @@ the three new UL16 tests among them (12 to 16 CPU seconds), and so do:
 which the test should use in place of its own removal of the open occasion. The TRX64 tests of the CI list were
 not run with the new models.
 
+On the RTL of the disable, report port and calibration mends (commit b74d68d, whose later commits change only
+documents), the clean-clone ``make ci`` passed all 246 tests of the CI list, and these regression-only entries
+passed by their own targets: ``trx_disable_edge`` and ``trx_cal_strobe`` (before the final test commits of their
+branch), ``trx_long_disable_soft_reset``, ``trx_long_disable_no_soft_reset`` and ``sound_flush_ant_change_trx64``.
+The other UL64 and TRX64 entries were not run on it.
+
 ``make test``, and so ``make ci``, runs the CI list (``CI_TESTS`` in ``dv/tests.mk``). That is every test of
 ``dv/tests.mk`` except the ones in the table below, which only ``make regress`` runs, and a test added to the
 regression joins it. The CI list keeps at least one self-checking top-level test for every feature, error, reset
