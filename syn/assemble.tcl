@@ -1,0 +1,332 @@
+# Timing of a design assembled from the timing models of its units, and the timing model of the
+# design itself. A unit's model holds its ports' setup and hold checks, its clock-to-output delays
+# and its combinational input-to-output delays, as its netlist gives them. Composing models times
+# every path that crosses a unit boundary against the period, however many units it passes.
+#
+# Environment:
+#   DESIGN_NAME        top module of TIME_NETLIST
+#   TIME_NETLIST       synthesized netlist, with the units as instances of their module
+#   TIME_LIBS          standard cell and macro libraries
+#   TIME_MODELS        timing models of the units instantiated in TIME_NETLIST (may be empty)
+#   TIME_SDC           constraints
+#   TIME_WIRE          wire delay in ps given to every net that a unit's port drives or loads
+#   TIME_REPORT        worst slack by kind, written last, so that a run cut short leaves none
+#   TIME_PAIRS         worst path between each pair of unit types (only with TIME_MODELS)
+#   TIME_MODEL_OUT     where to write the model of DESIGN_NAME (optional)
+#   TIME_WORK          folder for the wire delay file and the model check's inputs
+#   TIME_MODEL_TOL     largest setup slack in ps by which a unit's model may exceed its netlist
+
+foreach lib $::env(TIME_LIBS) {
+  read_liberty $lib
+}
+set model_cells {}
+foreach lib $::env(TIME_MODELS) {
+  set library [read_liberty $lib]
+  set cells [get_lib_cells -of_objects $library]
+  foreach cell $cells {
+    lappend model_cells [get_name $cell]
+  }
+}
+read_verilog $::env(TIME_NETLIST)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(TIME_SDC)
+
+set design $::env(DESIGN_NAME)
+set wire [expr {double($::env(TIME_WIRE))}]
+set work $::env(TIME_WORK)
+file mkdir $work
+
+# UNIT INSTANCES
+set unit_insts {}
+foreach inst [get_cells *] {
+  if {[get_property $inst ref_name] in $model_cells} {
+    lappend unit_insts $inst
+  }
+}
+
+# WIRES
+# Each net that a unit's port drives or loads gets TIME_WIRE on every arc from its driver to a
+# load, for setup only: hold takes no wire delay, which is the earlier case. The clock stays
+# ideal. The delays go in as interconnect delays of a delay file, because OpenSTA has no command
+# that annotates one net arc.
+proc sdf_name {pin_name} {
+  # Instance names of the netlist may hold any character; every one that is not a letter,
+  # digit or underscore is escaped, but for a trailing bus index of the port.
+  set slash [string last / $pin_name]
+  set inst [string range $pin_name 0 [expr {$slash - 1}]]
+  set port [string range $pin_name [expr {$slash + 1}] end]
+  set escaped [regsub -all {([^A-Za-z0-9_])} $inst {\\\1}]
+  if {![regexp {^[A-Za-z_][A-Za-z0-9_]*(\[[0-9]+\])?$} $port]} {
+    set port [regsub -all {([^A-Za-z0-9_])} $port {\\\1}]
+  }
+  return "$escaped/$port"
+}
+
+set wire_arcs [dict create]
+set clock_net_names [lmap net [get_nets -quiet clk] {get_full_name $net}]
+foreach inst $unit_insts {
+  foreach pin [get_pins -of_objects $inst] {
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net eq "" || [get_full_name $net] in $clock_net_names} {
+      continue
+    }
+    set drivers {}
+    set loads {}
+    foreach net_pin [get_pins -quiet -of_objects $net] {
+      if {[get_property $net_pin direction] eq "output"} {
+        lappend drivers [get_full_name $net_pin]
+      } else {
+        lappend loads [get_full_name $net_pin]
+      }
+    }
+    foreach driver $drivers {
+      foreach load $loads {
+        dict set wire_arcs [list $driver $load] 1
+      }
+    }
+  }
+}
+set wire_count [dict size $wire_arcs]
+if {$wire_count > 0} {
+  set sdf_file [file join $work wires.sdf]
+  set sdf [open $sdf_file w]
+  puts $sdf "(DELAYFILE\n(SDFVERSION \"3.0\")\n(DESIGN \"$design\")\n(DIVIDER /)\n(TIMESCALE 1ps)"
+  puts $sdf "(CELL\n(CELLTYPE \"$design\")\n(INSTANCE)\n(DELAY\n(ABSOLUTE"
+  foreach arc [dict keys $wire_arcs] {
+    lassign $arc driver load
+    puts $sdf [format "(INTERCONNECT %s %s (0.0::%.1f))" [sdf_name $driver] [sdf_name $load] $wire]
+  }
+  puts $sdf ")\n)\n)\n)"
+  close $sdf
+  read_sdf $sdf_file
+}
+puts "units [llength $unit_insts], wire arcs $wire_count"
+
+# PATH CLASSES
+# Paths into a reset pin of a unit or of a register are reset paths, because the reset net gets
+# its buffer tree only in layout. They are reported apart and not judged.
+proc path_kind {path_end} {
+  set role [$path_end check_role]
+  if {[string match "*recovery*" $role] || [string match "*removal*" $role]} {
+    return reset
+  }
+  if {[string match "*/rst_n" [get_full_name [$path_end pin]]]} {
+    return reset
+  }
+  return data
+}
+
+# A path's start is the first pin after the clock port: a register's or unit's clock pin, or an
+# input port. A pin's place is the unit type of its instance, "logic" for a standard cell of
+# this netlist, or "port".
+proc path_start {path_end} {
+  foreach pin [lreverse [[$path_end path] pins]] {
+    if {[get_full_name $pin] ne "clk"} {
+      return $pin
+    }
+  }
+  return ""
+}
+
+proc place_of {pin} {
+  if {$pin eq ""} {
+    return port
+  }
+  set cells [get_cells -quiet -of_objects $pin]
+  if {[llength $cells] == 0} {
+    return port
+  }
+  set ref [get_property [lindex $cells 0] ref_name]
+  if {$ref in $::model_cells} {
+    return $ref
+  }
+  return logic
+}
+
+# A model may give a port a setup slack above its netlist's by up to TIME_MODEL_TOL (its check
+# fails beyond that), so a path through n unit instances must keep n times that as margin. The
+# count is taken on paths with less than guard_window of slack; the others would need more units
+# than any path passes.
+set tolerance [expr {double($::env(TIME_MODEL_TOL))}]
+set guard_window 1000.0
+proc path_units {path_end} {
+  set insts {}
+  foreach pin [[$path_end path] pins] {
+    set cells [get_cells -quiet -of_objects $pin]
+    if {[llength $cells] > 0 && [get_property [lindex $cells 0] ref_name] in $::model_cells} {
+      set name [get_full_name [lindex $cells 0]]
+      if {$name ni $insts} {
+        lappend insts $name
+      }
+    }
+  }
+  return [llength $insts]
+}
+
+# SLACK BY KIND AND PLACE
+# Every endpoint's worst path, for setup and for hold.
+set results {}
+set pair_worst [dict create]
+set pair_count [dict create]
+set pair_text [dict create]
+foreach {check min_max} {setup max hold min} {
+  foreach kind {data reset} {
+    set worst($kind) ""
+    set failing($kind) 0
+    set where($kind) ""
+  }
+  set worst_margin ""
+  set margin_where ""
+  set margin_failing 0
+  foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 100000000 -endpoint_path_count 1] {
+    set kind [path_kind $path_end]
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$slack < 0} {
+      incr failing($kind)
+    }
+    set start ""
+    if {$worst($kind) eq "" || $slack < $worst($kind)} {
+      set start [path_start $path_end]
+      set worst($kind) $slack
+      set where($kind) "from [get_full_name $start] to [get_full_name [$path_end pin]]"
+    }
+    if {$kind ne "data"} {
+      continue
+    }
+    if {$min_max eq "max" && [llength $unit_insts] > 0 && $slack < $guard_window} {
+      set margin [expr {$slack - $tolerance * [path_units $path_end]}]
+      if {$margin < 0} {
+        incr margin_failing
+      }
+      if {$worst_margin eq "" || $margin < $worst_margin} {
+        set worst_margin $margin
+        if {$start eq ""} {
+          set start [path_start $path_end]
+        }
+        set margin_where "from [get_full_name $start] to [get_full_name [$path_end pin]]"
+      }
+    }
+    if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
+      if {$start eq ""} {
+        set start [path_start $path_end]
+      }
+      set key [list [place_of $start] [place_of [$path_end pin]] $min_max]
+      dict incr pair_count $key
+      if {![dict exists $pair_worst $key] || $slack < [dict get $pair_worst $key]} {
+        dict set pair_worst $key $slack
+        dict set pair_text $key "[get_full_name $start] to [get_full_name [$path_end pin]]"
+      }
+    }
+  }
+  foreach kind {data reset} {
+    if {$worst($kind) eq ""} {
+      lappend results "$check $kind worst_slack none"
+    } else {
+      lappend results [format "%s %s worst_slack %.1f failing %d %s" $check $kind $worst($kind) \
+        $failing($kind) $where($kind)]
+    }
+  }
+  if {$min_max eq "max" && [llength $unit_insts] > 0} {
+    if {$worst_margin eq ""} {
+      lappend results "setup data worst_margin none"
+    } else {
+      lappend results [format "setup data worst_margin %.1f failing %d tolerance %.1f %s" $worst_margin \
+        $margin_failing $tolerance $margin_where]
+    }
+  }
+}
+
+# PAIRS OF UNIT TYPES
+if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
+  set rows {}
+  foreach key [dict keys $pair_worst] {
+    lassign $key launch capture min_max
+    if {$min_max eq "max"} {
+      lappend rows [list $launch $capture [dict get $pair_worst $key]]
+    }
+  }
+  set report [open $::env(TIME_PAIRS) w]
+  puts $report "Data paths by launching and capturing unit, $wire ps of wire on every net of a unit's port"
+  puts $report [format "%-22s %-22s %9s %9s %9s  %s" launch capture "setup ps" "hold ps" endpoints "worst setup path"]
+  foreach row [lsort -real -index 2 $rows] {
+    lassign $row launch capture setup
+    set min_key [list $launch $capture min]
+    set hold [expr {[dict exists $pair_worst $min_key] ? [format %.1f [dict get $pair_worst $min_key]] : "-"}]
+    puts $report [format "%-22s %-22s %9.1f %9s %9d  %s" $launch $capture $setup $hold \
+      [dict get $pair_count [list $launch $capture max]] [dict get $pair_text [list $launch $capture max]]]
+  }
+  close $report
+}
+
+# MODEL
+# The model is written from this design as timed above, with its units' models and wires. For
+# its check (model_check.tcl) this run also writes the worst setup and hold slack through each
+# port (ports.txt) and a wrapper that holds only the model (model_wrapper.v).
+if {[info exists ::env(TIME_MODEL_OUT)]} {
+  set ports {}
+  # The clock is ideal and the reset is not judged. A port whose net reaches no cell is untimed,
+  # which the netlist gives as a finite slack and the model as none.
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if {$name in {clk rst_n}} {
+      continue
+    }
+    set net [get_nets -quiet $name]
+    if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} {
+      lappend ports [list $name none none]
+    } else {
+      lappend ports [list $name [get_property $port slack_max] [get_property $port slack_min]]
+    }
+  }
+  write_timing_model -library_name ${design}_model -cell_name $design $::env(TIME_MODEL_OUT)
+
+  # The wrapper has the design's port list and declarations, read from the netlist's header,
+  # which ends at the first statement that declares no port.
+  set netlist [open $::env(TIME_NETLIST)]
+  set header ""
+  set declarations {}
+  set in_header 1
+  while {[gets $netlist line] >= 0} {
+    if {$header eq "" && ![regexp {^\s*module\s} $line]} {
+      continue
+    }
+    if {$in_header} {
+      append header $line
+      if {[string first ";" $line] >= 0} {
+        set in_header 0
+      }
+    } elseif {[regexp {^\s*(input|output|inout)\s} $line]} {
+      lappend declarations [string trim $line]
+    } elseif {[string trim $line] ne ""} {
+      break
+    }
+  }
+  close $netlist
+  if {![regexp "^\\s*module\\s+$design\\s*\\((\[^)\]*)\\)\\s*;" $header -> port_list] || [llength $declarations] == 0} {
+    error "model check: no header of module $design in $::env(TIME_NETLIST)"
+  }
+  set names [lmap name [split $port_list ","] {string trim $name}]
+  set wrapper_file [file join $work model_wrapper.v]
+  set wrapper [open $wrapper_file w]
+  puts $wrapper "module ${design}_wrapper([join $names {, }]);"
+  foreach declaration $declarations {
+    puts $wrapper "  $declaration"
+  }
+  puts $wrapper "  $design u_model ([join [lmap name $names {format ".%s(%s)" $name $name}] {, }]);"
+  puts $wrapper "endmodule"
+  close $wrapper
+
+
+  set port_file [open [file join $work ports.txt] w]
+  foreach row $ports {
+    puts $port_file $row
+  }
+  close $port_file
+}
+
+set report [open $::env(TIME_REPORT) w]
+puts $report "units [llength $unit_insts] wire_ps $wire wire_arcs $wire_count"
+foreach line $results {
+  puts $report $line
+}
+close $report
