@@ -29,8 +29,9 @@ UNITS_WHOLE := cm_control cm_timing cm_ingress cm_egress cm_report_axi cm_job_se
 UNITS_SHELL := cm_mac_array cm_jacobi_array cm_eigvec_array cm_track
 UNITS_ul64 := $(UNITS_WHOLE) $(UNITS_SHELL) $(UNITS_ARRAY_ELEMENTS) cm_top
 
-# The TRX64 set holds the downlink units and the units whose logic changes with TRX_EN.
-UNITS_trx64 := cm_dl_ingress cm_dl_egress cm_weight_store cm_timing cm_control cm_mac_col
+# The TRX64 set holds the downlink units and the units whose logic changes with TRX_EN, with the
+# top glue. The MAC array shell keeps its elements as black boxes, as at UL64.
+UNITS_trx64 := cm_dl_ingress cm_dl_egress cm_weight_store cm_timing cm_control cm_mac_col cm_mac_array cm_top
 
 # Top parameters that each unit takes from the build, and fixed ones
 UNIT_TAKES_cm_control := N_ANT N_BEAM TRX_EN
@@ -70,12 +71,15 @@ UNIT_BOXES_cm_jacobi_array := cm_jacobi_proc cm_jacobi_proc_pair
 UNIT_BOXES_cm_eigvec_array := cm_eigvec_proc
 UNIT_BOXES_cm_track := cm_track_mac
 UNIT_BOXES_cm_top := $(UNITS_WHOLE) $(UNITS_SHELL)
+UNIT_BOXES_cm_top_trx64 := cm_dl_ingress cm_dl_egress
 
 # $(1) unit, $(2) build
 UNIT_PARAMS = $(foreach param,$(PARAMS_$(2)),$(if $(filter $(firstword $(subst =, ,$(param))),$(UNIT_TAKES_$(1))),$(param))) \
   $(call UNIT_FIXED_$(1),$(2))
-# Black boxes apply to the UL64 runs only; the UL16 and TRX16 units for layout are synthesized whole.
-UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(if $(filter ul64,$(2)),$(UNIT_BOXES_$(1)))
+# Black boxes apply to the UL64 and TRX64 runs, and to the top glue of every build. The UL16 and
+# TRX16 units for layout are synthesized whole.
+UNIT_BOXES = $(if $(filter ul64 trx64,$(2))$(filter cm_top,$(1)),$(UNIT_BOXES_$(1)) $(UNIT_BOXES_$(1)_$(2)))
+UNIT_WORDS = $(call UNIT_PARAMS,$(1),$(2)) $(UNIT_BOXES)
 
 .PHONY: synth synth-report synth-ul16 synth-ul64 synth-trx64 synth-ul16-units synth-trx16-units pnr pnr-report \
   equivalence gate-reset gate-test
@@ -193,6 +197,103 @@ $(TOP_TIMING_REPORTS) &: $(TOP_TIMING_DIR)/netlist.v syn/cm_top.sdc syn/time_net
 	  TIME_PATHS=$(TOP_TIMING_DIR)/worst_paths.rpt TIME_UNITS=$(TOP_TIMING_DIR)/unit_pairs.rpt \
 	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -threads $(SYN_THREADS) -no_splash -exit syn/time_top.tcl \
 	  > $(TOP_TIMING_DIR)/sta.log 2>&1 || { rm -f $(TOP_TIMING_REPORTS); exit 1; }
+
+# ASSEMBLED TIMING
+# Each unit's netlist gives a timing model of its ports (model.lib), which model_check.tcl checks
+# against the netlist. An array shell is timed with its elements' models and the top glue with
+# the models of every unit, so that a path from a register of one unit through others into a
+# register of the next is timed against the period however many units it passes. Every net on a
+# unit's port carries 10% of the period as wire, for setup. A unit that a build does not
+# synthesize itself comes from UL64, whose parameters it shares.
+ASSEMBLY_WIRE_PS := 271.3
+MODEL_TOL_PS := 50
+ASSEMBLED_BUILDS := ul64 trx64
+ASSEMBLED_SHELLS_ul64 := cm_mac_array cm_jacobi_array cm_eigvec_array cm_track
+ASSEMBLED_SHELLS_trx64 := cm_mac_array
+ASSEMBLED_SHELLS_ul16 :=
+
+# $(1) unit, $(2) build
+MODEL_BUILD = $(if $(filter ul64 trx64,$(2)),$(if $(filter $(1),$(UNITS_$(2))),$(2),ul64),$(2))
+MODEL_LIB = $(SYN_DIR)/$(call MODEL_BUILD,$(1),$(2))/$(1)/model.lib
+BOX_MODELS = $(foreach box,$(UNIT_BOXES),$(call MODEL_LIB,$(box),$(2)))
+# $(1) build/unit
+BOX_MODELS_OF = $(call BOX_MODELS,$(lastword $(subst /, ,$(1))),$(firstword $(subst /, ,$(1))))
+
+# $(1) build, the models and reports that assembled timing reads
+ASSEMBLED_INPUTS = $(SYN_DIR)/$(1)/cm_top/assembly.rpt \
+  $(sort $(foreach unit,$(UNIT_BOXES_cm_top) $(UNIT_BOXES_cm_top_$(1)),$(call MODEL_LIB,$(unit),$(1)) \
+    $(foreach box,$(call UNIT_BOXES,$(unit),$(1)),$(call MODEL_LIB,$(box),$(1)))))
+
+.SECONDEXPANSION:
+$(SYN_DIR)/%/model.lib: $(SYN_DIR)/%/netlist.v $$(call BOX_MODELS_OF,$$*) syn/assemble.tcl syn/model_check.tcl
+	$(call ASSEMBLE,$*,$(@D)/model.lib)
+	@DESIGN_NAME=$(notdir $*) TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" TIME_SDC=syn/cm_top.sdc \
+	  TIME_WORK=$(@D)/assembly TIME_MODEL=$@ TIME_MODEL_TOL=$(MODEL_TOL_PS) TIME_MODEL_CHECK=$(@D)/model_check.rpt \
+	  sta -no_splash -exit syn/model_check.tcl > $(@D)/model_check.log 2>&1 || { rm -f $@; exit 1; }
+	@grep -q '^model_check .* mismatches 0 ' $(@D)/model_check.rpt || { tail -1 $(@D)/model_check.rpt; rm -f $@; exit 1; }
+
+$(SYN_DIR)/%/cm_top/assembly.rpt: $(SYN_DIR)/%/cm_top/netlist.v $$(call BOX_MODELS_OF,$$*/cm_top) syn/assemble.tcl
+	$(call ASSEMBLE,$*/cm_top,)
+
+# $(1) build/unit, $(2) model to write or empty. The reports go in the unit's folder.
+define ASSEMBLE
+@perl -pe 's/^(\s*\w+) #\((?:[^()]|\((?:[^()])*\))*\) /$$1 /' $(SYN_DIR)/$(1)/netlist.v > $(SYN_DIR)/$(1)/netlist_model.v
+@rm -f $(SYN_DIR)/$(1)/assembly.rpt
+@echo "assembly $(1)"
+@DESIGN_NAME=$(notdir $(1)) TIME_NETLIST=$(SYN_DIR)/$(1)/netlist_model.v \
+  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" TIME_MODELS="$(call BOX_MODELS_OF,$(1))" TIME_SDC=syn/cm_top.sdc \
+  TIME_WIRE=$(ASSEMBLY_WIRE_PS) TIME_MODEL_TOL=$(MODEL_TOL_PS) TIME_REPORT=$(SYN_DIR)/$(1)/assembly.rpt \
+  TIME_PAIRS=$(SYN_DIR)/$(1)/pairs.rpt TIME_WORK=$(SYN_DIR)/$(1)/assembly $(if $(2),TIME_MODEL_OUT=$(2)) \
+  sta -threads $(SYN_THREADS) -no_splash -exit syn/assemble.tcl > $(SYN_DIR)/$(1)/assembly.log 2>&1 \
+  || { rm -f $(SYN_DIR)/$(1)/assembly.rpt $(2); exit 1; }
+@test -s $(SYN_DIR)/$(1)/assembly.rpt || { echo "$(1): no assembly report"; rm -f $(2); exit 1; }
+endef
+
+# The table of an assembled build: every model's check, then each shell with its elements and the
+# top with its units. A design fails on a negative data setup slack, or margin where the path
+# passes unit models, and on a missing or unparsed line. Hold is listed and not judged, because a
+# model keeps one clock-to-output delay per output, the longest.
+# $(1) build
+define ASSEMBLED_TABLE
+status=0; \
+printf '%-34s %11s %11s %11s  %s\n' model "setup +ps" "setup -ps" "hold +ps" "ports checked"; \
+for lib in $(filter %/model.lib,$(call ASSEMBLED_INPUTS,$(1))); do \
+  check=$$(dirname $$lib)/model_check.rpt; \
+  line=$$(grep '^model_check ' $$check 2>/dev/null); \
+  read -r checked mismatches optimism pessimism hold <<< "$$(echo "$$line" | \
+    awk '{print $$3, $$5, $$7, $$11, $$13}')"; \
+  flag=""; \
+  if ! [[ "$$mismatches" =~ ^[0-9]+$$ && "$$optimism" =~ ^[0-9.]+$$ ]]; then flag=NOREPORT; status=1; \
+  elif [ "$$mismatches" -ne 0 ]; then flag=FAIL; status=1; fi; \
+  printf '%-34s %11s %11s %11s  %s %s\n' $${lib#$(SYN_DIR)/} "$$optimism" "$$pessimism" "$$hold" "$$checked" "$$flag"; \
+done; \
+echo; \
+printf '%-24s %7s %9s %9s %9s %9s  %s\n' design units "setup ps" "margin ps" "hold ps" "reset ps" "worst setup path"; \
+for unit in $(ASSEMBLED_SHELLS_$(1)) cm_top; do \
+  report=$(SYN_DIR)/$(1)/$$unit/assembly.rpt; \
+  units=$$(awk '/^units / {print $$2}' $$report 2>/dev/null); \
+  read -r slack path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$7 "->" $$9}' $$report 2>/dev/null)"; \
+  margin=$$(awk '/^setup data worst_margin/ {print $$4}' $$report 2>/dev/null); \
+  hold=$$(awk '/^hold data worst_slack/ {print $$4}' $$report 2>/dev/null); \
+  reset=$$(awk '/^setup reset worst_slack/ {print $$4}' $$report 2>/dev/null); \
+  flag=""; \
+  if ! [[ "$$slack" =~ ^-?[0-9.]+$$ && "$$margin" =~ ^-?[0-9.]+$$ && "$$units" =~ ^[1-9][0-9]*$$ ]]; then \
+    flag=NOREPORT; status=1; \
+  elif awk -v s=$$slack -v m=$$margin 'BEGIN {exit !(s < 0 || m < 0)}'; then flag=FAIL; status=1; fi; \
+  printf '%-24s %7s %9s %9s %9s %9s  %s %s\n' $(1)/$$unit "$$units" "$$slack" "$$margin" "$$hold" "$$reset" "$$path" "$$flag"; \
+done; [ $$status -eq 0 ]
+endef
+
+.PHONY: timing-assembled $(addprefix timing-assembled-,$(ASSEMBLED_BUILDS) ul16)
+timing-assembled: $(foreach build,$(ASSEMBLED_BUILDS),$(call ASSEMBLED_INPUTS,$(build)))
+	@status=0; for build in $(ASSEMBLED_BUILDS); do \
+	  $(MAKE) --no-print-directory timing-assembled-$$build || status=1; echo; done; exit $$status
+
+$(addprefix timing-assembled-,$(ASSEMBLED_BUILDS) ul16): timing-assembled-%: $$(call ASSEMBLED_INPUTS,%)
+	@echo "$* assembled from unit models, $(ASSEMBLY_WIRE_PS) ps of wire on unit nets"
+	@$(call ASSEMBLED_TABLE,$*)
+	@echo
+	@cat $(SYN_DIR)/$*/cm_top/pairs.rpt
 
 # LAYOUT
 # Every UL16 unit and the TRX16 downlink set are laid out alone from syn/config.mk, with the unit
