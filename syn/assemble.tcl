@@ -189,6 +189,7 @@ foreach {check min_max} {setup max hold min} {
       set start [path_start $path_end]
       set worst($kind) $slack
       set where($kind) "from [get_full_name $start] to [get_full_name [$path_end pin]]"
+      set worst_end($kind) $path_end
     }
     if {$kind ne "data"} {
       continue
@@ -225,6 +226,11 @@ foreach {check min_max} {setup max hold min} {
       lappend results [format "%s %s worst_slack %.1f failing %d %s" $check $kind $worst($kind) \
         $failing($kind) $where($kind)]
     }
+  }
+  # With no path inside the window the worst path's margin stands for all.
+  if {$min_max eq "max" && [llength $unit_insts] > 0 && $worst_margin eq "" && $worst(data) ne ""} {
+    set worst_margin [expr {$worst(data) - $tolerance * [path_units $worst_end(data)]}]
+    set margin_where $where(data)
   }
   if {$min_max eq "max" && [llength $unit_insts] > 0} {
     if {$worst_margin eq ""} {
