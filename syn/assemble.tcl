@@ -19,13 +19,21 @@
 foreach lib $::env(TIME_LIBS) {
   read_liberty $lib
 }
+# The model cells' names are read from the files, because no library can be asked for its cells
+# before a design is linked.
 set model_cells {}
 foreach lib $::env(TIME_MODELS) {
-  set library [read_liberty $lib]
-  set cells [get_lib_cells -of_objects $library]
-  foreach cell $cells {
-    lappend model_cells [get_name $cell]
+  read_liberty $lib
+  set file [open $lib]
+  foreach line [split [read $file] "\n"] {
+    if {[regexp {^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)} $line -> name]} {
+      lappend model_cells $name
+    }
   }
+  close $file
+}
+if {[llength $model_cells] < [llength $::env(TIME_MODELS)]} {
+  error "assembly: fewer model cells than model files"
 }
 read_verilog $::env(TIME_NETLIST)
 link_design $::env(DESIGN_NAME)
@@ -46,13 +54,16 @@ foreach inst [get_cells *] {
 
 # WIRES
 # Each net that a unit's port drives or loads gets TIME_WIRE on every arc from its driver to a
-# load, for setup only: hold takes no wire delay, which is the earlier case. The clock stays
-# ideal. The delays go in as interconnect delays of a delay file, because OpenSTA has no command
+# load, a port of this design included, for setup only: hold takes no wire delay, which is the
+# earlier case. The clock stays ideal. The delays go in as interconnect delays of a delay file, because OpenSTA has no command
 # that annotates one net arc.
 proc sdf_name {pin_name} {
   # Instance names of the netlist may hold any character; every one that is not a letter,
   # digit or underscore is escaped, but for a trailing bus index of the port.
   set slash [string last / $pin_name]
+  if {$slash < 0} {
+    return $pin_name
+  }
   set inst [string range $pin_name 0 [expr {$slash - 1}]]
   set port [string range $pin_name [expr {$slash + 1}] end]
   set escaped [regsub -all {([^A-Za-z0-9_])} $inst {\\\1}]
@@ -63,6 +74,10 @@ proc sdf_name {pin_name} {
 }
 
 set wire_arcs [dict create]
+set port_directions [dict create]
+foreach port [get_ports *] {
+  dict set port_directions [get_full_name $port] [get_property $port direction]
+}
 set clock_net_names [lmap net [get_nets -quiet clk] {get_full_name $net}]
 foreach inst $unit_insts {
   foreach pin [get_pins -of_objects $inst] {
@@ -70,8 +85,17 @@ foreach inst $unit_insts {
     if {$net eq "" || [get_full_name $net] in $clock_net_names} {
       continue
     }
+    # A port of this design on the net is its driver or a load.
     set drivers {}
     set loads {}
+    set net_name [get_full_name $net]
+    if {[dict exists $port_directions $net_name]} {
+      if {[dict get $port_directions $net_name] eq "input"} {
+        lappend drivers $net_name
+      } else {
+        lappend loads $net_name
+      }
+    }
     foreach net_pin [get_pins -quiet -of_objects $net] {
       if {[get_property $net_pin direction] eq "output"} {
         lappend drivers [get_full_name $net_pin]
