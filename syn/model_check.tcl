@@ -24,10 +24,10 @@ set tolerance [expr {double($::env(TIME_MODEL_TOL))}]
 set checked 0
 set mismatches 0
 set setup_optimism 0.0
-set setup_optimism_port ""
 set setup_pessimism 0.0
 set hold_optimism 0.0
-set hold_optimism_port ""
+set setup_optimism_port -
+set hold_optimism_port -
 set report [open $::env(TIME_MODEL_CHECK) w]
 puts $report [format "%-48s %12s %12s %12s %12s" port "setup net" "setup model" "hold net" "hold model"]
 set port_file [open [file join $::env(TIME_WORK) ports.txt]]
