@@ -220,17 +220,22 @@ BOX_MODELS = $(foreach box,$(UNIT_BOXES),$(call MODEL_LIB,$(box),$(2)))
 BOX_MODELS_OF = $(call BOX_MODELS,$(lastword $(subst /, ,$(1))),$(firstword $(subst /, ,$(1))))
 
 # $(1) build, the models and reports that assembled timing reads
-ASSEMBLED_INPUTS = $(SYN_DIR)/$(1)/cm_top/assembly.rpt \
-  $(sort $(foreach unit,$(UNIT_BOXES_cm_top) $(UNIT_BOXES_cm_top_$(1)),$(call MODEL_LIB,$(unit),$(1)) \
-    $(foreach box,$(call UNIT_BOXES,$(unit),$(1)),$(call MODEL_LIB,$(box),$(1)))))
+ASSEMBLED_MODELS = $(sort $(foreach unit,$(UNIT_BOXES_cm_top) $(UNIT_BOXES_cm_top_$(1)),$(call MODEL_LIB,$(unit),$(1)) \
+  $(foreach box,$(call UNIT_BOXES,$(unit),$(1)),$(call MODEL_LIB,$(box),$(1)))))
+ASSEMBLED_INPUTS = $(SYN_DIR)/$(1)/cm_top/assembly.rpt $(ASSEMBLED_MODELS) \
+  $(patsubst %/model.lib,%/model_check.rpt,$(ASSEMBLED_MODELS))
 
 .SECONDEXPANSION:
-$(SYN_DIR)/%/model.lib: $(SYN_DIR)/%/netlist.v $$(call BOX_MODELS_OF,$$*) syn/assemble.tcl syn/model_check.tcl
+$(SYN_DIR)/%/model.lib: $(SYN_DIR)/%/netlist.v $$(call BOX_MODELS_OF,$$*) syn/assemble.tcl
 	$(call ASSEMBLE,$*,$(@D)/model.lib)
+
+# A check that finds a mismatch keeps its report, which the table reads and fails on.
+$(SYN_DIR)/%/model_check.rpt: $(SYN_DIR)/%/model.lib syn/model_check.tcl
+	@rm -f $@
 	@DESIGN_NAME=$(notdir $*) TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" TIME_SDC=syn/cm_top.sdc \
-	  TIME_WORK=$(@D)/assembly TIME_MODEL=$@ TIME_MODEL_TOL=$(MODEL_TOL_PS) TIME_MODEL_CHECK=$(@D)/model_check.rpt \
+	  TIME_WORK=$(@D)/assembly TIME_MODEL=$< TIME_MODEL_TOL=$(MODEL_TOL_PS) TIME_MODEL_CHECK=$@ \
 	  sta -no_splash -exit syn/model_check.tcl > $(@D)/model_check.log 2>&1 || { rm -f $@; exit 1; }
-	@grep -q '^model_check .* mismatches 0 ' $(@D)/model_check.rpt || { tail -1 $(@D)/model_check.rpt; rm -f $@; exit 1; }
+	@grep -q '^model_check .* mismatches 0 ' $@ || { tail -1 $@; exit 1; }
 
 $(SYN_DIR)/%/cm_top/assembly.rpt: $(SYN_DIR)/%/cm_top/netlist.v $$(call BOX_MODELS_OF,$$*/cm_top) syn/assemble.tcl
 	$(call ASSEMBLE,$*/cm_top,)
@@ -257,7 +262,7 @@ endef
 define ASSEMBLED_TABLE
 status=0; \
 printf '%-34s %11s %11s %11s  %s\n' model "setup +ps" "setup -ps" "hold +ps" "ports checked"; \
-for lib in $(filter %/model.lib,$(call ASSEMBLED_INPUTS,$(1))); do \
+for lib in $(call ASSEMBLED_MODELS,$(1)); do \
   check=$$(dirname $$lib)/model_check.rpt; \
   line=$$(grep '^model_check ' $$check 2>/dev/null); \
   read -r checked mismatches optimism pessimism hold <<< "$$(echo "$$line" | \
