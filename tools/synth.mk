@@ -452,3 +452,52 @@ gate-test: $(GATE_NETLIST)
 	$(GATE_SIM) -f dv/gate/tb_top_gate.f --top tb --seed 1 +define+CM_N_ANT=16 \
 	  +TEST=prb24 +SEED=elm +FIRST_SYMBOL=0 +SYMBOLS=1 > $(GATE_DIR)/gate_prb24.log 2>&1; status=$$?; \
 	  tail -3 $(GATE_DIR)/gate_prb24.log; exit $$status
+
+# TIMING SELF-TEST
+# Small inverter-chain netlists, written at run time from dv/tests/cases/timing_selftest.txt, go
+# through the scripts of assembled timing with the variables of the rules above, and each check
+# must give the outcome that its chain lengths predict. Only the two libraries that hold the
+# inverter, the register and the driving cell are read, which takes a run from 4 s to 0.3 s.
+SELFTEST_DIR := $(SYN_DIR)/selftest
+SELFTEST_LIBS := $(filter %/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz %/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib,\
+  $(ASAP7_SS_LIBS))
+SELFTEST_STA = TIME_LIBS="$(SELFTEST_LIBS)" TIME_SDC=syn/cm_top.sdc TIME_MODEL_TOL=$(MODEL_TOL_PS) \
+  sta -no_splash -exit
+
+# $(1) design folder, $(2) module, $(3) wire in ps, $(4) unit models, $(5) model to write or empty
+define SELFTEST_ASSEMBLE
+DESIGN_NAME=$(2) TIME_NETLIST=$(1)/netlist.v TIME_MODELS="$(4)" TIME_WIRE=$(3) TIME_REPORT=$(1)/assembly.rpt \
+  TIME_PAIRS=$(1)/pairs.rpt TIME_WORK=$(1)/assembly $(if $(5),TIME_MODEL_OUT=$(5)) \
+  $(SELFTEST_STA) syn/assemble.tcl > $(1)/assembly.log 2>&1
+endef
+
+# $(1) folder with the netlist's ports and wrapper, $(2) module, $(3) model, $(4) report
+define SELFTEST_MODEL_CHECK
+DESIGN_NAME=$(2) TIME_WORK=$(1)/assembly TIME_MODEL=$(3) TIME_MODEL_CHECK=$(4) \
+  $(SELFTEST_STA) syn/model_check.tcl > $(4:.rpt=.log) 2>&1
+endef
+
+# make ci reads a target's result from TARGET-report
+.PHONY: timing-selftest timing-selftest-report
+timing-selftest-report: timing-selftest
+
+timing-selftest:
+	@rm -rf $(SELFTEST_DIR)
+	@python3 dv/scripts/timing_selftest.py generate --cases dv/tests/cases/timing_selftest.txt \
+	  --libs "$(SELFTEST_LIBS)" $(SELFTEST_DIR)
+	@while read -r kind design module rest; do \
+	  dir=$(SELFTEST_DIR)/$$design; set -- $$rest; \
+	  case $$kind in \
+	  unit) \
+	    DESIGN_NAME=$$module TIME_NETLIST=$$dir/netlist.v TIME_REPORT=$$dir/sta.rpt \
+	      $(SELFTEST_STA) syn/time_netlist.tcl > $$dir/sta.log 2>&1; \
+	    $(call SELFTEST_ASSEMBLE,$$dir,$$module,$(ASSEMBLY_WIRE_PS),,$$dir/model.lib); \
+	    $(call SELFTEST_MODEL_CHECK,$$dir,$$module,$$dir/model.lib,$$dir/model_check.rpt);; \
+	  assembly) \
+	    wire=$$1; shift; models=$$(for unit in "$$@"; do printf '%s ' $(SELFTEST_DIR)/$$unit/model.lib; done); \
+	    $(call SELFTEST_ASSEMBLE,$$dir,$$module,$$wire,$$models,);; \
+	  model_check) \
+	    $(call SELFTEST_MODEL_CHECK,$(SELFTEST_DIR)/$$1,$$module,$(SELFTEST_DIR)/$$2/model.lib,$$dir/model_check.rpt);; \
+	  esac; \
+	done < $(SELFTEST_DIR)/runs.txt
+	@python3 dv/scripts/timing_selftest.py check --known dv/known_failures.txt $(SELFTEST_DIR)
