@@ -192,9 +192,9 @@ mutants-equivalence:
 	@MUTANT_DIR=$(abspath $(MUTANT_DIR)) dv/mutants/prove_equivalent.sh
 
 # CONTINUOUS INTEGRATION
-# One make runs every job of the six targets, longest first by the durations recorded in dv/ci_durations.txt.
+# One make runs every job of the seven targets, longest first by the durations recorded in dv/ci_durations.txt.
 # Each target's report runs once its own jobs are done and its summary is printed at the end.
-CI_TARGETS := lint elab test coverage formal mutants
+CI_TARGETS := lint elab test coverage formal mutants timing-selftest
 
 ci:
 	@rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(FORMAL_DIR) $(MUTANT_DIR) $(COV_DIR)/run $(CI_DIR)
