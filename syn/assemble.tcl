@@ -15,6 +15,7 @@
 #   TIME_MODEL_OUT     where to write the model of DESIGN_NAME (optional)
 #   TIME_WORK          folder for the wire delay file and the model check's inputs
 #   TIME_MODEL_TOL     largest setup slack in ps by which a unit's model may exceed its netlist
+#   TIME_WINDOW        slack in ps below which paths go into margins and the table (optional)
 
 foreach lib $::env(TIME_LIBS) {
   read_liberty $lib
@@ -168,11 +169,8 @@ proc place_of {pin} {
 }
 
 # A model may give a port a setup slack above its netlist's by up to TIME_MODEL_TOL (its check
-# fails beyond that), so a path through n unit instances must keep n times that as margin. The
-# count is taken on paths with less than guard_window of slack; the others would need more units
-# than any path passes.
+# fails beyond that), so a path through n unit instances must keep n times that as margin.
 set tolerance [expr {double($::env(TIME_MODEL_TOL))}]
-set guard_window 1000.0
 proc path_units {path_end} {
   set insts {}
   foreach pin [[$path_end path] pins] {
@@ -187,53 +185,70 @@ proc path_units {path_end} {
   return [llength $insts]
 }
 
+# Margins and the table of places take every endpoint's worst path, or with TIME_WINDOW only
+# those with less slack than that, which keeps a large unit's run short. A path above the window
+# would need more units than any path passes to fail its margin.
+set window_args {}
+if {[info exists ::env(TIME_WINDOW)] && $::env(TIME_WINDOW) ne ""} {
+  set window_args [list -slack_max $::env(TIME_WINDOW)]
+}
+
 # SLACK BY KIND AND PLACE
-# Every endpoint's worst path, for setup and for hold.
 set results {}
 set pair_worst [dict create]
 set pair_count [dict create]
 set pair_text [dict create]
 foreach {check min_max} {setup max hold min} {
+  # Worst slack of each kind from the worst 1000 endpoints of every path group, which hold more
+  # data paths than a design has unit reset pins
   foreach kind {data reset} {
     set worst($kind) ""
-    set failing($kind) 0
     set where($kind) ""
+    set failing($kind) 0
   }
+  foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 1000 -endpoint_path_count 1 \
+                      -sort_by_slack] {
+    set kind [path_kind $path_end]
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$worst($kind) eq "" || $slack < $worst($kind)} {
+      set worst($kind) $slack
+      set where($kind) "from [get_full_name [path_start $path_end]] to [get_full_name [$path_end pin]]"
+      set worst_end($kind) $path_end
+    }
+  }
+  # A path end is freed by the next search.
+  if {$min_max eq "max" && [llength $unit_insts] > 0 && $worst(data) ne ""} {
+    set worst_units [path_units $worst_end(data)]
+  }
+  foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 100000000 -endpoint_path_count 1 \
+                      -slack_max 0.0] {
+    incr failing([path_kind $path_end])
+  }
+
   set worst_margin ""
   set margin_where ""
   set margin_failing 0
-  foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 100000000 -endpoint_path_count 1] {
-    set kind [path_kind $path_end]
-    set slack [sta::time_sta_ui [$path_end slack]]
-    if {$slack < 0} {
-      incr failing($kind)
+  if {[llength $unit_insts] > 0} {
+    if {$min_max eq "max" && $worst(data) ne ""} {
+      set worst_margin [expr {$worst(data) - $tolerance * $worst_units}]
+      set margin_where $where(data)
     }
-    set start ""
-    if {$worst($kind) eq "" || $slack < $worst($kind)} {
+    foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 100000000 -endpoint_path_count 1 \
+                        {*}$window_args] {
+      if {[path_kind $path_end] ne "data"} {
+        continue
+      }
+      set slack [sta::time_sta_ui [$path_end slack]]
       set start [path_start $path_end]
-      set worst($kind) $slack
-      set where($kind) "from [get_full_name $start] to [get_full_name [$path_end pin]]"
-      set worst_end($kind) $path_end
-    }
-    if {$kind ne "data"} {
-      continue
-    }
-    if {$min_max eq "max" && [llength $unit_insts] > 0 && $slack < $guard_window} {
-      set margin [expr {$slack - $tolerance * [path_units $path_end]}]
-      if {$margin < 0} {
-        incr margin_failing
-      }
-      if {$worst_margin eq "" || $margin < $worst_margin} {
-        set worst_margin $margin
-        if {$start eq ""} {
-          set start [path_start $path_end]
+      if {$min_max eq "max"} {
+        set margin [expr {$slack - $tolerance * [path_units $path_end]}]
+        if {$margin < 0} {
+          incr margin_failing
         }
-        set margin_where "from [get_full_name $start] to [get_full_name [$path_end pin]]"
-      }
-    }
-    if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
-      if {$start eq ""} {
-        set start [path_start $path_end]
+        if {$worst_margin eq "" || $margin < $worst_margin} {
+          set worst_margin $margin
+          set margin_where "from [get_full_name $start] to [get_full_name [$path_end pin]]"
+        }
       }
       set key [list [place_of $start] [place_of [$path_end pin]] $min_max]
       dict incr pair_count $key
@@ -243,6 +258,7 @@ foreach {check min_max} {setup max hold min} {
       }
     }
   }
+
   foreach kind {data reset} {
     if {$worst($kind) eq ""} {
       lappend results "$check $kind worst_slack none"
@@ -250,11 +266,6 @@ foreach {check min_max} {setup max hold min} {
       lappend results [format "%s %s worst_slack %.1f failing %d %s" $check $kind $worst($kind) \
         $failing($kind) $where($kind)]
     }
-  }
-  # With no path inside the window the worst path's margin stands for all.
-  if {$min_max eq "max" && [llength $unit_insts] > 0 && $worst_margin eq "" && $worst(data) ne ""} {
-    set worst_margin [expr {$worst(data) - $tolerance * [path_units $worst_end(data)]}]
-    set margin_where $where(data)
   }
   if {$min_max eq "max" && [llength $unit_insts] > 0} {
     if {$worst_margin eq ""} {
@@ -277,6 +288,9 @@ if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
   }
   set report [open $::env(TIME_PAIRS) w]
   puts $report "Data paths by launching and capturing unit, $wire ps of wire on every net of a unit's port"
+  if {[llength $window_args] > 0} {
+    puts $report "Paths with less than $::env(TIME_WINDOW) ps of setup or hold slack only"
+  }
   puts $report [format "%-22s %-22s %9s %9s %9s  %s" launch capture "setup ps" "hold ps" endpoints "worst setup path"]
   foreach row [lsort -real -index 2 $rows] {
     lassign $row launch capture setup

@@ -207,6 +207,8 @@ $(TOP_TIMING_REPORTS) &: $(TOP_TIMING_DIR)/netlist.v syn/cm_top.sdc syn/time_net
 # synthesize itself comes from UL64, whose parameters it shares.
 ASSEMBLY_WIRE_PS := 271.3
 MODEL_TOL_PS := 50
+# A unit or shell tabulates only its paths with less slack than this, and the top every path.
+ASSEMBLY_WINDOW_PS := 1000
 ASSEMBLED_BUILDS := ul64 trx64
 ASSEMBLED_SHELLS_ul64 := cm_mac_array cm_jacobi_array cm_eigvec_array cm_track
 ASSEMBLED_SHELLS_trx64 := cm_mac_array
@@ -249,6 +251,7 @@ define ASSEMBLE
   TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" TIME_MODELS="$(call BOX_MODELS_OF,$(1))" TIME_SDC=syn/cm_top.sdc \
   TIME_WIRE=$(ASSEMBLY_WIRE_PS) TIME_MODEL_TOL=$(MODEL_TOL_PS) TIME_REPORT=$(SYN_DIR)/$(1)/assembly.rpt \
   TIME_PAIRS=$(SYN_DIR)/$(1)/pairs.rpt TIME_WORK=$(SYN_DIR)/$(1)/assembly $(if $(2),TIME_MODEL_OUT=$(2)) \
+  TIME_WINDOW=$(if $(filter cm_top,$(notdir $(1))),,$(ASSEMBLY_WINDOW_PS)) \
   sta -threads $(SYN_THREADS) -no_splash -exit syn/assemble.tcl > $(SYN_DIR)/$(1)/assembly.log 2>&1 \
   || { rm -f $(SYN_DIR)/$(1)/assembly.rpt $(2); exit 1; }
 @test -s $(SYN_DIR)/$(1)/assembly.rpt || { echo "$(1): no assembly report"; rm -f $(2); exit 1; }
