@@ -80,12 +80,14 @@ foreach port [get_ports *] {
   dict set port_directions [get_full_name $port] [get_property $port direction]
 }
 set clock_net_names [lmap net [get_nets -quiet clk] {get_full_name $net}]
+set nets_done [dict create]
 foreach inst $unit_insts {
   foreach pin [get_pins -of_objects $inst] {
     set net [get_nets -quiet -of_objects $pin]
-    if {$net eq "" || [get_full_name $net] in $clock_net_names} {
+    if {$net eq "" || [get_full_name $net] in $clock_net_names || [dict exists $nets_done [get_full_name $net]]} {
       continue
     }
+    dict set nets_done [get_full_name $net] 1
     # A port of this design on the net is its driver or a load.
     set drivers {}
     set loads {}
