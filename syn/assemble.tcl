@@ -37,7 +37,12 @@ if {[llength $model_cells] < [llength $::env(TIME_MODELS)]} {
   error "assembly: fewer model cells than model files"
 }
 read_verilog $::env(TIME_NETLIST)
-link_design $::env(DESIGN_NAME)
+
+# An instance whose module has no model would otherwise become an empty black box, and every path
+# through it would go untimed.
+if {![link_design -no_black_boxes $::env(DESIGN_NAME)]} {
+  error "$::env(DESIGN_NAME): an instance has no cell or model"
+}
 read_sdc $::env(TIME_SDC)
 
 set design $::env(DESIGN_NAME)

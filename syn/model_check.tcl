@@ -12,7 +12,9 @@ foreach lib $::env(TIME_LIBS) {
 }
 read_liberty $::env(TIME_MODEL)
 read_verilog [file join $::env(TIME_WORK) model_wrapper.v]
-link_design $::env(DESIGN_NAME)_wrapper
+if {![link_design -no_black_boxes $::env(DESIGN_NAME)_wrapper]} {
+  error "the model has no cell $::env(DESIGN_NAME)"
+}
 read_sdc $::env(TIME_SDC)
 
 # A port with no timed path reads as a slack beyond 1e20, or as no number.
