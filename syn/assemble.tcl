@@ -64,14 +64,15 @@ foreach inst [get_cells *] {
 # earlier case. The clock stays ideal. The delays go in as interconnect delays of a delay file, because OpenSTA has no command
 # that annotates one net arc.
 proc sdf_name {pin_name} {
-  # Instance names of the netlist may hold any character; every one that is not a letter,
-  # digit or underscore is escaped, but for a trailing bus index of the port.
+  # Instance names of the netlist may hold any character. OpenSTA gives a backslash of the name
+  # doubled, so the name is unescaped first. Then every character that is not a letter, digit or
+  # underscore is escaped, but for a trailing bus index of the port.
   set slash [string last / $pin_name]
   if {$slash < 0} {
     return $pin_name
   }
-  set inst [string range $pin_name 0 [expr {$slash - 1}]]
-  set port [string range $pin_name [expr {$slash + 1}] end]
+  set inst [regsub -all {\\(.)} [string range $pin_name 0 [expr {$slash - 1}]] {\1}]
+  set port [regsub -all {\\(.)} [string range $pin_name [expr {$slash + 1}] end] {\1}]
   set escaped [regsub -all {([^A-Za-z0-9_])} $inst {\\\1}]
   if {![regexp {^[A-Za-z_][A-Za-z0-9_]*(\[[0-9]+\])?$} $port]} {
     set port [regsub -all {([^A-Za-z0-9_])} $port {\\\1}]
@@ -131,6 +132,14 @@ if {$wire_count > 0} {
   puts $sdf ")\n)\n)\n)"
   close $sdf
   read_sdf $sdf_file
+
+  # The reader only warns on a pin it cannot find, so the annotated arcs are counted.
+  with_output_to_variable annotation {
+    report_annotated_delay -net -from_in_ports -to_out_ports
+  }
+  if {![regexp {\n\s+[0-9]+\s+([0-9]+)\s+[0-9]+\s*$} $annotation -> annotated] || $annotated != $wire_count} {
+    error "wire on [expr {[info exists annotated] ? $annotated : 0}] of $wire_count unit net arcs"
+  }
 }
 puts "units [llength $unit_insts], wire arcs $wire_count"
 
