@@ -159,7 +159,8 @@ proc path_kind {path_end} {
 
 # A path's start is the first pin after the clock port: a register's or unit's clock pin, or an
 # input port. A pin's place is the unit type of its instance, "logic" for a standard cell of
-# this netlist, or "port".
+# this netlist, or "port". A port is told apart first, because get_cells -of_objects gives a port
+# every cell on its net.
 proc path_start {path_end} {
   foreach pin [lreverse [[$path_end path] pins]] {
     if {[get_full_name $pin] ne "clk"} {
@@ -170,14 +171,10 @@ proc path_start {path_end} {
 }
 
 proc place_of {pin} {
-  if {$pin eq ""} {
+  if {$pin eq "" || [get_property $pin is_port]} {
     return port
   }
-  set cells [get_cells -quiet -of_objects $pin]
-  if {[llength $cells] == 0} {
-    return port
-  }
-  set ref [get_property [lindex $cells 0] ref_name]
+  set ref [get_property [lindex [get_cells -of_objects $pin] 0] ref_name]
   if {$ref in $::model_cells} {
     return $ref
   }
@@ -190,6 +187,9 @@ set tolerance [expr {double($::env(TIME_MODEL_TOL))}]
 proc path_units {path_end} {
   set insts {}
   foreach pin [[$path_end path] pins] {
+    if {[get_property $pin is_port]} {
+      continue
+    }
     set cells [get_cells -quiet -of_objects $pin]
     if {[llength $cells] > 0 && [get_property [lindex $cells 0] ref_name] in $::model_cells} {
       set name [get_full_name [lindex $cells 0]]
