@@ -295,25 +295,44 @@ foreach {check min_max} {setup max hold min} {
 
 # PAIRS OF UNIT TYPES
 if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
-  set rows {}
+  # An endpoint's worst hold path can start elsewhere than its worst setup path, so a pair may
+  # have hold paths only. Such a pair is listed last.
+  set pairs {}
   foreach key [dict keys $pair_worst] {
-    lassign $key launch capture min_max
-    if {$min_max eq "max"} {
-      lappend rows [list $launch $capture [dict get $pair_worst $key]]
+    set pair [lrange $key 0 1]
+    if {$pair ni $pairs} {
+      lappend pairs $pair
     }
+  }
+  set rows {}
+  foreach pair $pairs {
+    set max_key [list {*}$pair max]
+    lappend rows [list {*}$pair [expr {[dict exists $pair_worst $max_key] ? [dict get $pair_worst $max_key] : 1e9}]]
   }
   set report [open $::env(TIME_PAIRS) w]
   puts $report "Data paths by launching and capturing unit, $wire ps of wire on every net of a unit's port"
   if {[llength $window_args] > 0} {
     puts $report "Paths with less than $::env(TIME_WINDOW) ps of setup or hold slack only"
   }
-  puts $report [format "%-22s %-22s %9s %9s %9s  %s" launch capture "setup ps" "hold ps" endpoints "worst setup path"]
+  puts $report [format "%-22s %-22s %9s %9s %9s %9s  %s" launch capture "setup ps" "hold ps" "setup" "hold" \
+    "worst setup path"]
+  puts $report [format "%-22s %-22s %9s %9s %9s %9s" "" "" "" "" endpoints endpoints]
   foreach row [lsort -real -index 2 $rows] {
-    lassign $row launch capture setup
-    set min_key [list $launch $capture min]
-    set hold [expr {[dict exists $pair_worst $min_key] ? [format %.1f [dict get $pair_worst $min_key]] : "-"}]
-    puts $report [format "%-22s %-22s %9.1f %9s %9d  %s" $launch $capture $setup $hold \
-      [dict get $pair_count [list $launch $capture max]] [dict get $pair_text [list $launch $capture max]]]
+    lassign $row launch capture
+    set values {}
+    foreach min_max {max min} {
+      set key [list $launch $capture $min_max]
+      if {[dict exists $pair_worst $key]} {
+        lappend values [format %.1f [dict get $pair_worst $key]] [dict get $pair_count $key]
+      } else {
+        lappend values - 0
+      }
+    }
+    lassign $values setup setup_count hold hold_count
+    set max_key [list $launch $capture max]
+    set text [expr {[dict exists $pair_text $max_key] ? [dict get $pair_text $max_key] : "-"}]
+    puts $report [format "%-22s %-22s %9s %9s %9d %9d  %s" $launch $capture $setup $hold $setup_count $hold_count \
+      $text]
   }
   close $report
 }
