@@ -280,7 +280,7 @@ printf '%-24s %7s %9s %9s %9s %9s  %s\n' design units "setup ps" "margin ps" "ho
 for unit in $(ASSEMBLED_SHELLS_$(1)) cm_top; do \
   report=$(SYN_DIR)/$(1)/$$unit/assembly.rpt; \
   units=$$(awk '/^units / {print $$2}' $$report 2>/dev/null); \
-  read -r slack path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$7 "->" $$9}' $$report 2>/dev/null)"; \
+  read -r slack path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$8 "->" $$10}' $$report 2>/dev/null)"; \
   margin=$$(awk '/^setup data worst_margin/ {print $$4}' $$report 2>/dev/null); \
   hold=$$(awk '/^hold data worst_slack/ {print $$4}' $$report 2>/dev/null); \
   reset=$$(awk '/^setup reset worst_slack/ {print $$4}' $$report 2>/dev/null); \
