@@ -267,11 +267,13 @@ status=0; \
 printf '%-34s %11s %11s %11s  %s\n' model "setup +ps" "setup -ps" "hold +ps" "ports checked"; \
 for lib in $(call ASSEMBLED_MODELS,$(1)); do \
   check=$$(dirname $$lib)/model_check.rpt; \
-  line=$$(grep '^model_check ' $$check 2>/dev/null); \
-  read -r checked mismatches optimism pessimism hold <<< "$$(echo "$$line" | \
-    awk '{print $$3, $$5, $$7, $$11, $$13}')"; \
+  read -r checked mismatches optimism pessimism hold tolerance <<< "$$(awk '/^model_check / { \
+    for (i = 2; i < NF; i++) value[$$i] = $$(i + 1); \
+    count = split("setup_checked mismatches setup_optimism setup_pessimism hold_optimism tolerance", keys); \
+    for (k = 1; k <= count; k++) printf "%s ", (keys[k] in value) ? value[keys[k]] : "-"}' $$check 2>/dev/null)"; \
   flag=""; \
-  if ! [[ "$$mismatches" =~ ^[0-9]+$$ && "$$optimism" =~ ^[0-9.]+$$ ]]; then flag=NOREPORT; status=1; \
+  if ! [[ "$$checked" =~ ^[1-9][0-9]*$$ && "$$mismatches" =~ ^[0-9]+$$ && "$$optimism" =~ ^[0-9.]+$$ ]]; then \
+    flag=NOREPORT; status=1; \
   elif [ "$$mismatches" -ne 0 ]; then flag=FAIL; status=1; fi; \
   printf '%-34s %11s %11s %11s  %s %s\n' $${lib#$(SYN_DIR)/} "$$optimism" "$$pessimism" "$$hold" "$$checked" "$$flag"; \
 done; \
