@@ -259,8 +259,10 @@ endef
 
 # The table of an assembled build: every model's check, then each shell with its elements and the
 # top with its units. A design fails on a negative data setup slack, or margin where the path
-# passes unit models, and on a missing or unparsed line. Hold is listed and not judged, because a
-# model keeps one clock-to-output delay per output, the longest.
+# passes unit models, and on a missing or unparsed line. A report made with another wire or
+# tolerance than ASSEMBLY_WIRE_PS and MODEL_TOL_PS is stale and fails, because a change of either
+# does not remake it. Hold is listed and not judged, because a model keeps one clock-to-output
+# delay per output, the longest.
 # $(1) build
 define ASSEMBLED_TABLE
 status=0; \
@@ -274,6 +276,7 @@ for lib in $(call ASSEMBLED_MODELS,$(1)); do \
   flag=""; \
   if ! [[ "$$checked" =~ ^[1-9][0-9]*$$ && "$$mismatches" =~ ^[0-9]+$$ && "$$optimism" =~ ^[0-9.]+$$ ]]; then \
     flag=NOREPORT; status=1; \
+  elif ! awk -v t="$$tolerance" 'BEGIN {exit !(t != "-" && t == $(MODEL_TOL_PS))}'; then flag=STALE; status=1; \
   elif [ "$$mismatches" -ne 0 ]; then flag=FAIL; status=1; fi; \
   printf '%-34s %11s %11s %11s  %s %s\n' $${lib#$(SYN_DIR)/} "$$optimism" "$$pessimism" "$$hold" "$$checked" "$$flag"; \
 done; \
@@ -281,7 +284,8 @@ echo; \
 printf '%-24s %7s %9s %9s %9s %9s  %s\n' design units "setup ps" "margin ps" "hold ps" "reset ps" "worst setup path"; \
 for unit in $(ASSEMBLED_SHELLS_$(1)) cm_top; do \
   report=$(SYN_DIR)/$(1)/$$unit/assembly.rpt; \
-  units=$$(awk '/^units / {print $$2}' $$report 2>/dev/null); \
+  read -r units wire <<< "$$(awk '/^units / {print $$2, $$4}' $$report 2>/dev/null)"; \
+  tolerance=$$(awk '/^setup data worst_margin/ {print $$8}' $$report 2>/dev/null); \
   read -r slack path <<< "$$(awk '/^setup data worst_slack/ {print $$4, $$8 "->" $$10}' $$report 2>/dev/null)"; \
   margin=$$(awk '/^setup data worst_margin/ {print $$4}' $$report 2>/dev/null); \
   hold=$$(awk '/^hold data worst_slack/ {print $$4}' $$report 2>/dev/null); \
@@ -289,6 +293,9 @@ for unit in $(ASSEMBLED_SHELLS_$(1)) cm_top; do \
   flag=""; \
   if ! [[ "$$slack" =~ ^-?[0-9.]+$$ && "$$margin" =~ ^-?[0-9.]+$$ && "$$units" =~ ^[1-9][0-9]*$$ ]]; then \
     flag=NOREPORT; status=1; \
+  elif ! awk -v w="$$wire" -v t="$$tolerance" \
+    'BEGIN {exit !(w != "" && t != "" && w == $(ASSEMBLY_WIRE_PS) && t == $(MODEL_TOL_PS))}'; then \
+    flag=STALE; status=1; \
   elif awk -v s=$$slack -v m=$$margin 'BEGIN {exit !(s < 0 || m < 0)}'; then flag=FAIL; status=1; fi; \
   printf '%-24s %7s %9s %9s %9s %9s  %s %s\n' $(1)/$$unit "$$units" "$$slack" "$$margin" "$$hold" "$$reset" "$$path" "$$flag"; \
 done; [ $$status -eq 0 ]
