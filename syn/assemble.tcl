@@ -343,15 +343,17 @@ if {[info exists ::env(TIME_PAIRS)] && [llength $unit_insts] > 0} {
 # port (ports.txt) and a wrapper that holds only the model (model_wrapper.v).
 if {[info exists ::env(TIME_MODEL_OUT)]} {
   set ports {}
-  # The clock is ideal and the reset is not judged. A port whose net reaches no cell is untimed,
-  # which the netlist gives as a finite slack and the model as none.
+  # The clock is ideal and the reset is not judged. A port whose net reaches no cell and no other
+  # port is untimed, which the netlist gives as a finite slack and the model as none. A port wired
+  # straight to another port is a timed path in both.
   foreach port [get_ports *] {
     set name [get_full_name $port]
     if {$name in {clk rst_n}} {
       continue
     }
     set net [get_nets -quiet $name]
-    if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} {
+    if {$net eq "" || ([llength [get_pins -quiet -of_objects $net]] == 0
+                       && [llength [get_ports -quiet -of_objects $net]] < 2)} {
       lappend ports [list $name none none]
     } else {
       lappend ports [list $name [get_property $port slack_max] [get_property $port slack_min]]
