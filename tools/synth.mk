@@ -227,6 +227,10 @@ ASSEMBLED_MODELS = $(sort $(foreach unit,$(UNIT_BOXES_cm_top) $(UNIT_BOXES_cm_to
 ASSEMBLED_INPUTS = $(SYN_DIR)/$(1)/cm_top/assembly.rpt $(ASSEMBLED_MODELS) \
   $(patsubst %/model.lib,%/model_check.rpt,$(ASSEMBLED_MODELS))
 
+# A model made only on the way to its check or to an assembly report would otherwise be deleted
+# as an intermediate file, and remade on the next run. Unlike .PRECIOUS, this still deletes a
+# model whose run is interrupted.
+.NOTINTERMEDIATE: $(SYN_DIR)/%/model.lib
 .SECONDEXPANSION:
 $(SYN_DIR)/%/model.lib: $(SYN_DIR)/%/netlist.v $$(call BOX_MODELS_OF,$$*) syn/assemble.tcl
 	$(call ASSEMBLE,$*,$(@D)/model.lib)
