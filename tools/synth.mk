@@ -39,6 +39,7 @@ UNIT_TAKES_cm_timing := TRX_EN
 UNIT_TAKES_cm_ingress := N_ANT
 UNIT_TAKES_cm_egress := N_BEAM
 UNIT_TAKES_cm_report_axi := N_ANT
+UNIT_TAKES_cm_job_seq := N_ANT
 UNIT_TAKES_cm_normalizer := N_ANT
 UNIT_TAKES_cm_cov_store := N_ANT
 UNIT_TAKES_cm_subspace_sel := N_ANT N_BEAM
