@@ -28,6 +28,12 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
 set macro_libs [lsort [concat [glob $lib_dir/fakeram*.lib] [glob $lib_dir/fakeregfile*.lib]]]
 read_liberty {*}$cell_libs {*}$macro_libs
+
+# Timing models of the black boxes, where the make include gives them, so that the logic around
+# them is built for their pin loads and times
+if {[info exists ::env(SYN_BOX_MODELS)] && $::env(SYN_BOX_MODELS) ne ""} {
+  read_liberty {*}$::env(SYN_BOX_MODELS)
+}
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 set_port_buffer BUFx2_ASAP7_75t_R

@@ -129,22 +129,25 @@ synth-trx64: $(foreach unit,$(UNITS_trx64),$(SYN_DIR)/trx64/$(unit)/sta.rpt)
 synth-ul16-units: $(foreach unit,$(PNR_UNITS),$(SYN_DIR)/ul16/$(unit)/netlist.v)
 synth-trx16-units: $(foreach unit,$(PNR_UNITS_trx16),$(SYN_DIR)/trx16/$(unit)/netlist.v)
 
-$(SYN_DIR)/ul64/%/netlist.v: $(SYN_INPUTS)
+# A shell and the top glue are built with the timing models of their black boxes (ASSEMBLED
+# TIMING below), so they follow the models of their elements and units.
+.SECONDEXPANSION:
+$(SYN_DIR)/ul64/%/netlist.v: $(SYN_INPUTS) $$(call BOX_MODELS,$$*,ul64)
 	$(call SYNTH_UNIT,$*,ul64)
 
-$(SYN_DIR)/trx64/%/netlist.v: $(SYN_INPUTS)
+$(SYN_DIR)/trx64/%/netlist.v: $(SYN_INPUTS) $$(call BOX_MODELS,$$*,trx64)
 	$(call SYNTH_UNIT,$*,trx64)
 
-$(SYN_DIR)/ul16/%/netlist.v: $(SYN_INPUTS)
+$(SYN_DIR)/ul16/%/netlist.v: $(SYN_INPUTS) $$(call BOX_MODELS,$$*,ul16)
 	$(call SYNTH_UNIT,$*,ul16)
 
-$(SYN_DIR)/trx16/%/netlist.v: $(SYN_INPUTS)
+$(SYN_DIR)/trx16/%/netlist.v: $(SYN_INPUTS) $$(call BOX_MODELS,$$*,trx16)
 	$(call SYNTH_UNIT,$*,trx16)
 
 # $(1) unit, $(2) build
 define SYNTH_UNIT
 @mkdir -p $(@D)
-DESIGN_NAME=$(1) SYN_THREADS=$(SYN_THREADS) gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) $(1) \
+DESIGN_NAME=$(1) SYN_THREADS=$(SYN_THREADS) SYN_BOX_MODELS="$(call BOX_MODELS,$(1),$(2))" gatesyn tools/syn_cm_top.tcl $(@D) $(RTL_F) $(1) \
   $(call UNIT_WORDS,$(1),$(2)) > $(@D)/gatesyn.log 2>&1
 endef
 
