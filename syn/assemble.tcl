@@ -209,11 +209,42 @@ if {[info exists ::env(TIME_WINDOW)] && $::env(TIME_WINDOW) ne ""} {
   set window_args [list -slack_max $::env(TIME_WINDOW)]
 }
 
+# One data path into the margin and into the table of places. A pair counts each endpoint once.
+proc take_path {path_end min_max} {
+  if {[path_kind $path_end] ne "data"} {
+    return
+  }
+  set slack [sta::time_sta_ui [$path_end slack]]
+  set start [path_start $path_end]
+  set end_name [get_full_name [$path_end pin]]
+  set text "[get_full_name $start] to $end_name"
+  if {$min_max eq "max"} {
+    set margin [expr {$slack - $::tolerance * [path_units $path_end]}]
+    if {$margin < 0} {
+      dict set ::margin_failing $end_name 1
+    }
+    if {$::worst_margin eq "" || $margin < $::worst_margin} {
+      set ::worst_margin $margin
+      set ::margin_where "from $text"
+    }
+  }
+  set key [list [place_of $start] [place_of [$path_end pin]] $min_max]
+  if {![dict exists $::pair_endpoints $key $end_name]} {
+    dict set ::pair_endpoints $key $end_name 1
+    dict incr ::pair_count $key
+  }
+  if {![dict exists $::pair_worst $key] || $slack < [dict get $::pair_worst $key]} {
+    dict set ::pair_worst $key $slack
+    dict set ::pair_text $key $text
+  }
+}
+
 # SLACK BY KIND AND PLACE
 set results {}
 set pair_worst [dict create]
 set pair_count [dict create]
 set pair_text [dict create]
+set pair_endpoints [dict create]
 foreach {check min_max} {setup max hold min} {
   # Worst slack of each kind from the worst 1000 endpoints of every path group, which hold more
   # data paths than a design has unit reset pins
@@ -241,36 +272,30 @@ foreach {check min_max} {setup max hold min} {
     incr failing([path_kind $path_end])
   }
 
-  set worst_margin ""
-  set margin_where ""
-  set margin_failing 0
+  set ::worst_margin ""
+  set ::margin_where ""
+  set ::margin_failing [dict create]
   if {[llength $unit_insts] > 0} {
     if {$min_max eq "max" && $worst(data) ne ""} {
-      set worst_margin [expr {$worst(data) - $tolerance * $worst_units}]
-      set margin_where $where(data)
+      set ::worst_margin [expr {$worst(data) - $tolerance * $worst_units}]
+      set ::margin_where $where(data)
     }
     foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 100000000 -endpoint_path_count 1 \
                         {*}$window_args] {
-      if {[path_kind $path_end] ne "data"} {
-        continue
-      }
-      set slack [sta::time_sta_ui [$path_end slack]]
-      set start [path_start $path_end]
-      if {$min_max eq "max"} {
-        set margin [expr {$slack - $tolerance * [path_units $path_end]}]
-        if {$margin < 0} {
-          incr margin_failing
+      take_path $path_end $min_max
+    }
+    # Without a window, every unit's own worst path to each endpoint as well, because an
+    # endpoint's worst path hides the other units that reach it.
+    if {[llength $window_args] == 0} {
+      foreach inst $unit_insts {
+        set clock_pin [get_pins -quiet [get_full_name $inst]/clk]
+        if {$clock_pin eq ""} {
+          continue
         }
-        if {$worst_margin eq "" || $margin < $worst_margin} {
-          set worst_margin $margin
-          set margin_where "from [get_full_name $start] to [get_full_name [$path_end pin]]"
+        foreach path_end [find_timing_paths -from $clock_pin -path_delay $min_max -group_path_count 100000000 \
+                            -endpoint_path_count 1] {
+          take_path $path_end $min_max
         }
-      }
-      set key [list [place_of $start] [place_of [$path_end pin]] $min_max]
-      dict incr pair_count $key
-      if {![dict exists $pair_worst $key] || $slack < [dict get $pair_worst $key]} {
-        dict set pair_worst $key $slack
-        dict set pair_text $key "[get_full_name $start] to [get_full_name [$path_end pin]]"
       }
     }
   }
@@ -284,11 +309,11 @@ foreach {check min_max} {setup max hold min} {
     }
   }
   if {$min_max eq "max" && [llength $unit_insts] > 0} {
-    if {$worst_margin eq ""} {
+    if {$::worst_margin eq ""} {
       lappend results "setup data worst_margin none"
     } else {
-      lappend results [format "setup data worst_margin %.1f failing %d tolerance %.1f %s" $worst_margin \
-        $margin_failing $tolerance $margin_where]
+      lappend results [format "setup data worst_margin %.1f failing %d tolerance %.1f %s" $::worst_margin \
+        [dict size $::margin_failing] $tolerance $::margin_where]
     }
   }
 }
