@@ -247,6 +247,23 @@ Layout                       Instances  Unrouted DRC WC setup WC hold WC recover
 Slacks are in ps. BC recovery and removal were positive in every layout, at least +1518.8 ps and +71.2 ps. All
 five routed netlists are equivalent to their RTL.
 
+UL16 sequencer at its own size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until commit 3310871 the synthesis of ``cm_job_seq`` took no parameter from its build, so every UL16 run above
+built the sequencer at its default of 64 antennas, with 64-bit masks where the UL16 top has 16-bit nets. The UL64
+figures were not affected. On commit e99a793 we synthesized and laid out the UL16 sequencer again (``make
+pnr-cm_job_seq``, 1,089 cells) and proved the routed netlist equivalent to its RTL at UL16 (``make
+equivalence-cm_job_seq``). The layout passed. Slacks are in ps.
+
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+Layout                       Instances  Unrouted DRC WC setup WC hold WC recovery WC removal BC setup BC hold
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+``ul16/cm_job_seq``          3,440      0        0   +898.5   +24.3   +1787.5     +44.6      +974.2   +21.1
+============================ ========== ======== === ======== ======= =========== ========== ======== =======
+
+BC recovery and removal were +1805.2 ps and +58.5 ps.
+
 Large units
 ~~~~~~~~~~~
 
