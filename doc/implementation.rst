@@ -13,8 +13,10 @@ Synthesis
 ``make synth`` synthesizes the UL64 build unit by unit at the slow corner (ASAP7 RVT SS), because the whole UL16
 build is already a million cells. The MAC, Jacobi and eigenvector arrays are synthesized as their shell (scheduler,
 drain, sequencer and exchange) with the repeated element as a black box, and each element on its own. The top is
-synthesized as glue with the units as black boxes. The same target builds the TRX64 set (``make synth-trx64``),
-which holds the downlink units and the units whose logic changes with ``TRX_EN``, each whole at TRX64 parameters.
+synthesized as glue with the units as black boxes. A shell and the glue read the timing models of their black
+boxes (Paths between units), so they are built after them. The same target builds the TRX64 set (``make
+synth-trx64``), which holds the downlink units, the units whose logic changes with ``TRX_EN`` and the top glue, at
+TRX64 parameters.
 
 The figure of a unit is the worst slack of its written netlist, timed by OpenSTA with ideal clocks. The target
 fails on a negative figure or on a clock that synthesis relaxed. Two groups of paths are left out of the figure:
@@ -24,7 +26,8 @@ fails on a negative figure or on a clock that synthesis relaxed. Two groups of p
   (-1221.7 ps), and in the TRX64 set in ``cm_timing`` (-2676.2 ps), ``cm_control`` (-1224.7 ps) and the weight
   store, whose 24,576 calibration-table registers reset to 1.0 from ``rst_n`` and miss it by 74 ns. The layouts
   below time recovery and removal after the reset tree is built.
-- Paths through the black boxes of the array shells and the top glue, which are not timed.
+- Paths through the black boxes of the array shells and the top glue, which the unit's own figure cannot time.
+  ``make timing-assembled`` times them (Paths between units).
 
 For the release, ``make synth`` ran as one target on commit 36df24a, whose RTL is that of this release (later
 commits change only testbenches, checkers, documents and the layout flow). No unit relaxed the clock and every
@@ -304,8 +307,91 @@ Paths between units
 
 A unit's port budgets of 30% of the period on either side leave 70% for the logic on each side of a boundary, so a
 path from a register of one unit through logic of the next into its register can take 1.4 periods and pass the
-timing of both units. The per-unit figures above therefore do not time paths between units, and the top glue
-times none either.
+timing of both units. The per-unit figures above therefore do not time paths between units. They are timed by
+assembling the design from timing models of its units.
+
+``make timing-assembled`` writes a timing model of every unit netlist (``syn/assemble.tcl``, OpenSTA's
+``write_timing_model``). A model holds the setup and hold checks of the unit's inputs, the clock-to-output delays
+of its outputs and the delays of its combinational paths from an input to an output, as the netlist gives them at
+the slow corner. The array shells and the top glue are synthesized with the models of their black boxes read as
+Liberty cells, so that their logic sees the pin loads and arcs of the elements and units. Each array shell is then
+timed with its elements' models, and the top glue with the models of every unit, the shells' own models included.
+A path from a register of one unit through any number of others into a register of the next is thus timed against
+the period. The constraints are those of the units, ``syn/cm_top.sdc``, with ideal clocks.
+
+- Every net that a unit's port drives or loads gets 271.3 ps of wire (10% of the period) from its driver to each
+  load, for setup. A net that passes into an array element through a shell's port gets it twice, once in the
+  shell and once at the top.
+- ``syn/model_check.tcl`` times a wrapper that holds only the model from the same constraints and compares the
+  worst setup slack through every port with that of the netlist. A model may show at most 50 ps more setup slack
+  than its netlist, and a port must be timed in both or in neither. The model's own optimism is then covered by a
+  margin: a path fails where its slack is below 50 ps for each unit model it passes.
+- Hold is listed and not judged. A model keeps one clock-to-output delay per output, the longest, so its hold
+  slack can exceed the netlist's by hundreds of picoseconds. Hold between units is judged in the whole UL16
+  netlist below and by the layouts' port budgets.
+- Recovery and removal are listed apart, as in unit timing.
+- A unit or shell lists its paths with less than 1,000 ps of slack in its table of pairs, and the top lists
+  every unit's worst path to each endpoint.
+- The check is as good as the models. A shell's model is checked against the shell timed with its elements'
+  models, so a path through a shell at the top carries the errors of the shell's and the elements' models and is
+  given the margin of one unit. The check compares the worst path through each port, so an optimistic arc can
+  hide behind a worse one at the same port. An element's model is written from one instance, synthesized at the
+  last row and column, and stands for all of them.
+
+``make timing-selftest``, in CI, runs small generated netlists of inverter chains through the same scripts:
+units that each meet their own budgets but miss the period when assembled, the same with wire and with a
+feedthrough unit between them, and a model that does not belong to its netlist. Each must give the outcome that
+its chain lengths predict from the Liberty tables.
+
+We ran ``make timing-assembled`` on commit 23dbd34, with every unit synthesized on the RTL of commit ab32441 (later
+commits change only the flow, tests and documents). The leaf units' models were written by ``syn/assemble.tcl``
+before its changes for designs that hold units, which do not touch a design without them. Every model passed its
+check. Over all models the model's setup slack exceeded the netlist's by at most 25.1 ps (``trx64/cm_control``)
+and fell below it by up to 1,502.2 ps (``ul64/cm_eigvec_array``), and the model's hold slack exceeded the
+netlist's by up to 1,601.8 ps (``ul64/cm_jacobi_array``). Slacks are in ps, and the margin is the slack less 50 ps
+for each unit model on the path.
+
+======================== ===== ========== ========== ========== =========================================================
+Design                   Units Setup      Margin     Hold       Worst setup path
+======================== ===== ========== ========== ========== =========================================================
+``ul64/cm_mac_array``    528   -124,495.3 -124,495.3 +32.7      ``mul_valid_s1`` to ``prod_valid_s2``
+``ul64/cm_jacobi_array`` 44    -3,983.9   -3,983.9   +40.2      ``step_cycle_q[0]`` to ``jac_eig_rot_valid``
+``ul64/cm_eigvec_array`` 64    -10,317.8  -10,317.8  +22.5      ``count_q[2]`` to ``step_done_q``
+``ul64/cm_track``        64    +185.5     +135.5     +35.8      ``g_group[4].u_group.tag_s2[1]`` to an accumulator's ``a_s2``
+``ul64/cm_top``          14    -6,992.2   -7,092.2   +48.0      ``u_jacobi_array`` to ``u_eigvec_array/jac_eig_rot_valid``
+``trx64/cm_mac_array``   560   -131,305.7 -131,305.7 +39.7      ``mul_valid_s1`` to ``g_precode.dl_valid[2]``
+``trx64/cm_top``         16    -6,992.2   -7,092.2   +48.0      ``u_jacobi_array`` to ``u_eigvec_array/jac_eig_rot_valid``
+======================== ===== ========== ========== ========== =========================================================
+
+So the assembled UL64 and TRX64 designs miss the clock, and only the transform shell meets it. Nearly every failing
+path runs through a net that fans out from one driver to many unit or element pins and that no run has buffered:
+
+- Inside the shells, the sequencers' broadcasts into the elements. ``jac_eig_rot_valid`` is an AND of sequencer
+  state that drives the shell's port and 36 processor pins of 16.9 fF each (610 fF, a slew of 8.6 ns). In the MAC
+  array ``mul_valid_s1`` reaches all 512 cells. Synthesis does not build trees for pins of black boxes, also when
+  it reads their models, and a try on the Jacobi shell with fan-out and transition limits on the design removed
+  half of its slew violations and none on that port net.
+- Between units, outputs that drive heavy unit inputs. ``ctl_all_soft_reset`` drives 12 unit pins with 323.6 fF
+  (2,179.7 ps from the control unit's clock), and ``trk_eig_rd_row`` drives the eigenvector shell's input, which
+  fans out to its 64 processors, with 482.4 fF (3,169.7 ps). Each unit was built for a load of 2 fF per output.
+- One path holds no such net: the APB read, from ``apb_paddr[8]`` through the control unit's decode to
+  ``apb_prdata[8]``, misses by 215.3 ps, because the block's own port budgets of 30% on each side and the wire on
+  both of its nets leave 543 ps for 1,029.2 ps of decode.
+
+Of the rows of the top's table of pairs (``pairs.rpt``), 17 of 84 at UL64 and 19 of 99 at TRX64 have a failing
+setup path. Apart from the APB read, each of them runs through the control unit's soft reset, the Jacobi array's
+rotation broadcast, the transform's row address or the selector's column read into the eigenvector array. The
+other pairs of units meet the clock with the wire, the worst by +463.4 ps at UL64 (normalizer to covariance store)
+and by +186.5 ps at TRX64 (ingress to weight store). The slews of these nets lie far
+outside the cells' tables, so the failing figures say that the nets need buffer trees, not what a buffered net
+would take. A buffered figure needs a layout of the top and of the array shells with their elements, which we have
+not made.
+
+The whole UL16 netlist was also compared with its assembly from the UL16 unit models (``syn/compare_assembly.py``,
+with no wire). Each model agrees with its own netlist, but the whole netlist is a different synthesis result:
+flat synthesis optimizes across the units, joins equal registers of different units, and drives some nets
+differently. Of the 59 pairs compared, 10 differ by more than the models' tolerance, by up to 325.7 ps (selector
+to sequencer), and the comparison fails. The two timings therefore do not check each other path by path.
 
 ``make timing-ul16`` times the whole UL16 netlist of ``make synth-ul16`` as one design, from ``syn/cm_top.sdc`` at
 the slow corner with ideal clocks and no wires (``syn/time_top.tcl``). Besides the worst paths it lists the worst
@@ -317,7 +403,8 @@ hold slack +41.6 ps, from an input port. Of the 70 pairs of units with a path be
 +844.8 ps (weight store to MAC array) and the worst hold +52.8 ps (normalizer to transform). On a loaded machine
 synthesis took about 25 minutes and the timing about 8, in under 7 GB each. Synthesis's own slack report of the same
 netlist gives -380.3 ps on the diagonal processors' CORDIC stages, where OpenSTA gives +217.5 ps on the same stages,
-and we have not found why the two differ. The figures here are those of OpenSTA, as for every unit.
+and we have not found why the two differ. The figures here are those of OpenSTA, as for every unit. Flat synthesis
+buffers the nets that the assembly leaves bare, which is why this netlist meets the clock.
 
 We also tried budgets that add up: 30% on inputs and 80% on outputs, so that the driving unit has 20% from its
 register to its port, the receiving unit 70% from its port to its register, and 10% is left for the wire. Every
@@ -362,8 +449,8 @@ missed setup: ``cov_nrm_rd_data`` by up to 418 ps, ``trk_eig_load_data`` by 395 
 beam outputs by 260 ps. The normalizer's ``nrm_cov_rd_word`` and the selector's ``sel_eig_rd_col``, which pass
 through a little logic after their registers, missed by 25.7 and 34.7 ps. In ``cm_jacobi_proc`` and the TRX16 weight store, BC hold on output ports failed by up to
 30.4 ps where WC setup had no room left for the hold buffers. ``make synth`` under the same budgets failed on the
-feedthroughs of the table at UL64 and TRX64. The constraints therefore keep 30% on both sides, and the UL64 and
-TRX64 units are not timed across their boundaries (README, Known issues).
+feedthroughs of the table at UL64 and TRX64. The constraints therefore keep 30% on both sides, and paths between units are
+timed by the assembly above.
 
 Layout
 ------
