@@ -54,8 +54,8 @@ occasion that would wait for its bank. At ``D`` of 3 or 4 the pulse comes a slot
 slot, when the occasion can already be closed, so an early pulse can make a set superseded there (weights section,
 Superseding a late set).
 
-X6 to X9 are faults found in the 1.2 RTL and in the port budgets of its unit constraints, each with its mend and
-the test or run that covers it.
+X6 to X10 are faults found in the 1.2 RTL, in the port budgets of its unit constraints and in the assembled
+full-size design, each with its mend or its state and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -770,10 +770,23 @@ the test or run that covers it.
        one unit through logic in the next into its register can take 1.4 periods and still pass the timing of
        both units, and the top is synthesized with the units as black boxes.
      - medium
-     - Open. The whole UL16 netlist is timed as one design from the top's constraints, which times every path
-       between units against the period at that size. Budgets that add up (30% in, 80% out, 10% for the wire)
-       hold in synthesis for every path that starts or ends at a register, but twelve units have combinational
-       paths from an input to an output, which no such budgets can meet, and in layout wide registered outputs of
-       the large units miss the 20% left to them (implementation notes, Paths between units). The UL64 units are
-       not timed across their boundaries.
-     - ``make timing-ul16``: no path between units fails.
+     - Paths between units are timed by assembling the design from timing models of the unit netlists, each
+       checked against its netlist, with 10% of the period as wire on every unit net and a margin for the models'
+       error (implementation notes, Paths between units). The shells and the top glue are synthesized with the
+       models of their black boxes. Budgets that add up (30% in, 80% out) were tried first and fail on the
+       combinational paths from an input to an output of twelve units. The assembly finds the faults of row X10.
+     - ``make timing-assembled``, ``make timing-selftest``, ``make timing-ul16``.
+   * - X10
+     - Broadcast nets that fan out from one driver to many unit or element pins are left without buffers, because
+       each unit is built for 2 fF on its outputs, synthesis builds no trees for pins of black boxes, and neither
+       the top nor an array shell with its elements is laid out. In the assembled UL64 and TRX64 designs they
+       miss the clock by up to 131 ns: the array sequencers' broadcasts into their elements, the control unit's
+       soft reset into 12 units, and the transform's row address and the selector's column read into the
+       eigenvector array. The APB read from ``apb_paddr`` to ``apb_prdata`` through the control unit's decode
+       misses by 215.3 ps under the block's port budgets and the wire.
+     - high
+     - Open. Fan-out and transition limits on the Jacobi shell's synthesis removed half of its slew violations and
+       none on the rotation broadcast, which is also the shell's output port. The nets need buffer trees from a
+       layout of the top and of each array with its elements, or registered copies of each broadcast near its
+       readers, and the APB read a registered decode or a wait state.
+     - ``make timing-assembled`` fails.
