@@ -37,6 +37,31 @@ synthesized again by its own target (``make build/synth/ul64/cm_mac_array/sta.rp
 ``make synth`` in the same folder found every other unit current and printed the tables below with exit status 0.
 The first invocation took 35 minutes of wall time with three units at a time.
 
+Synthesis with box models
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` passed on commit 23dbd34. Every unit was synthesized on the RTL of commit ab32441, which that commit
+keeps, and the array shells and the top glue, at UL64 and TRX64, again on commit e99a793 with the timing models of
+their black boxes. The script change of that commit reads the models only where a unit has black boxes. No unit
+relaxed the clock and every unit meets it. The units not listed here are within 0.1 ps of the mends' table below
+(Disable, report port and calibration mends) or of the UL64 table, apart from ``cm_cov_store`` (+574.7 ps) and
+``cm_subspace_sel`` (+286.8 ps). Slacks are in ps.
+
+======================== ======= ========== ======================================================
+Unit                     Cells   Slack (ps) Worst path
+======================== ======= ========== ======================================================
+``ul64/cm_mac_array``    620,595 +477.8     ``ing_mac_vec_desc[28]`` to ``mac_ws_rd_valid``
+``ul64/cm_jacobi_array`` 8,443   +1375.7    ``ctl_all_soft_reset`` to ``sweep_q[2]``
+``ul64/cm_eigvec_array`` 61,912  +1505.4    ``trk_eig_load_valid`` to ``load_data_q[1569]``
+``ul64/cm_track``        73,272  +526.6     ``u_energy.term_first_s1`` to ``u_energy.trk_sel_energy[34]``
+``ul64/cm_top``          2,169   +2583.8    ``u_reset_sync.stage[0]`` to ``u_reset_sync.stage[1]``
+``trx64/cm_mac_array``   618,893 +300.5     ``ing_mac_vec_desc[16]`` to ``mac_ws_rd_abs_slot[13]``
+``trx64/cm_top``         22      +2583.8    ``u_reset_sync.stage[0]`` to ``u_reset_sync.stage[1]``
+======================== ======= ========== ======================================================
+
+These figures time each shell and the glue alone, with their black boxes as empty cells, so they leave out the
+paths into the boxes. Those are timed in Paths between units, where they fail.
+
 UL64 build
 ~~~~~~~~~~
 
