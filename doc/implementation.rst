@@ -43,9 +43,9 @@ Synthesis with box models
 ``make synth`` passed on commit 23dbd34. Every unit was synthesized on the RTL of commit ab32441, which that commit
 keeps, and the array shells and the top glue, at UL64 and TRX64, again on commit e99a793 with the timing models of
 their black boxes. The script change of that commit reads the models only where a unit has black boxes. No unit
-relaxed the clock and every unit meets it. The units not listed here are within 0.1 ps of the mends' table below
-(Disable, report port and calibration mends) or of the UL64 table, apart from ``cm_cov_store`` (+574.7 ps) and
-``cm_subspace_sel`` (+286.8 ps). Slacks are in ps.
+relaxed the clock and every unit meets it, the worst by +219.6 ps (``cm_jacobi_diag``). The table below holds the
+shells and the glue, which this run built anew. The other figures are those that ``make synth`` prints, and the
+tables of this section were not brought up to date with them. Slacks are in ps.
 
 ======================== ======= ========== ======================================================
 Unit                     Cells   Slack (ps) Worst path
