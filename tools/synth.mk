@@ -165,8 +165,10 @@ $(SYN_DIR)/trx16/%/sta.rpt: $(SYN_DIR)/trx16/%/netlist.v syn/time_netlist.tcl
 
 # The netlist reader of OpenSTA takes no parameters on instances, which only the black boxes of
 # the array shells and the top glue carry. Paths through a black box are not timed.
+STRIP_PARAMETERS := perl -pe 's/^(\s*\w+) \#\((?:[^()]|\((?:[^()])*\))*\) /$$1 /'
+
 define TIME_NETLIST
-@perl -pe 's/^(\s*\w+) #\((?:[^()]|\((?:[^()])*\))*\) /$$1 /' $< > $(@D)/netlist_sta.v
+@$(STRIP_PARAMETERS) $< > $(@D)/netlist_sta.v
 @DESIGN_NAME=$* TIME_NETLIST=$(@D)/netlist_sta.v TIME_SDC=syn/cm_top.sdc TIME_REPORT=$@ \
 	  TIME_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)" sta -threads $(SYN_THREADS) -no_splash -exit syn/time_netlist.tcl > $(@D)/sta.log 2>&1
 endef
@@ -235,7 +237,6 @@ ASSEMBLED_INPUTS = $(SYN_DIR)/$(1)/cm_top/assembly.rpt $(ASSEMBLED_MODELS) \
 # as an intermediate file, and remade on the next run. Unlike .PRECIOUS, this still deletes a
 # model whose run is interrupted.
 .NOTINTERMEDIATE: $(SYN_DIR)/%/model.lib
-.SECONDEXPANSION:
 $(SYN_DIR)/%/model.lib: $(SYN_DIR)/%/netlist.v $$(call BOX_MODELS_OF,$$*) syn/assemble.tcl
 	$(call ASSEMBLE,$*,$(@D)/model.lib)
 
@@ -252,7 +253,7 @@ $(SYN_DIR)/%/cm_top/assembly.rpt: $(SYN_DIR)/%/cm_top/netlist.v $$(call BOX_MODE
 
 # $(1) build/unit, $(2) model to write or empty. The reports go in the unit's folder.
 define ASSEMBLE
-@perl -pe 's/^(\s*\w+) #\((?:[^()]|\((?:[^()])*\))*\) /$$1 /' $(SYN_DIR)/$(1)/netlist.v > $(SYN_DIR)/$(1)/netlist_model.v
+@$(STRIP_PARAMETERS) $(SYN_DIR)/$(1)/netlist.v > $(SYN_DIR)/$(1)/netlist_model.v
 @rm -f $(SYN_DIR)/$(1)/assembly.rpt
 @echo "assembly $(1)"
 @DESIGN_NAME=$(notdir $(1)) TIME_NETLIST=$(SYN_DIR)/$(1)/netlist_model.v \
