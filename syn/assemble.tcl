@@ -61,8 +61,8 @@ foreach inst [get_cells *] {
 # WIRES
 # Each net that a unit's port drives or loads gets TIME_WIRE on every arc from its driver to a
 # load, a port of this design included, for setup only: hold takes no wire delay, which is the
-# earlier case. The clock stays ideal. The delays go in as interconnect delays of a delay file, because OpenSTA has no command
-# that annotates one net arc.
+# earlier case. The clock stays ideal. The delays go in as interconnect delays of a delay file,
+# because OpenSTA has no command that annotates one net arc.
 proc sdf_name {pin_name} {
   # Instance names of the netlist may hold any character. OpenSTA gives a backslash of the name
   # doubled, so the name is unescaped first. Then every character that is not a letter, digit or
@@ -90,14 +90,18 @@ set nets_done [dict create]
 foreach inst $unit_insts {
   foreach pin [get_pins -of_objects $inst] {
     set net [get_nets -quiet -of_objects $pin]
-    if {$net eq "" || [get_full_name $net] in $clock_net_names || [dict exists $nets_done [get_full_name $net]]} {
+    if {$net eq ""} {
       continue
     }
-    dict set nets_done [get_full_name $net] 1
+    set net_name [get_full_name $net]
+    if {$net_name in $clock_net_names || [dict exists $nets_done $net_name]} {
+      continue
+    }
+    dict set nets_done $net_name 1
+
     # A port of this design on the net is its driver or a load.
     set drivers {}
     set loads {}
-    set net_name [get_full_name $net]
     if {[dict exists $port_directions $net_name]} {
       if {[dict get $port_directions $net_name] eq "input"} {
         lappend drivers $net_name
@@ -421,7 +425,6 @@ if {[info exists ::env(TIME_MODEL_OUT)]} {
   puts $wrapper "  $design u_model ([join [lmap name $names {format ".%s(%s)" $name $name}] {, }]);"
   puts $wrapper "endmodule"
   close $wrapper
-
 
   set port_file [open [file join $work ports.txt] w]
   foreach row $ports {
